@@ -1,0 +1,293 @@
+package vn_eq_pkg;
+
+  // bus geometry
+  localparam int unsigned AXI_ADDR_W = 40;
+  localparam int unsigned AXI_DATA_W = 512;
+  localparam int unsigned AXI_STRB_W = AXI_DATA_W / 8;
+  localparam int unsigned AXI_ID_W = 4;
+  localparam int unsigned AXI_LEN_W = 8;
+  localparam int unsigned BEAT_BYTES = AXI_DATA_W / 8;
+  localparam int unsigned BEAT_BYTES_W = $clog2(BEAT_BYTES + 1);
+  localparam int unsigned BURST_BEATS = 16;
+  localparam int unsigned MAX_OUTSTANDING = 16;
+  localparam int unsigned AXIL_ADDR_W = 20;
+  localparam int unsigned AXIL_DATA_W = 32;
+  localparam int unsigned AXIL_STRB_W = AXIL_DATA_W / 8;
+  localparam int unsigned REC_LEN_W = 32;
+
+  // stream output beat: symbols, decisions and flags
+  localparam int unsigned STREAM_USER_W = 8;
+
+  // datapath geometry
+  localparam int unsigned NUM_TRIB = 4;
+  localparam int unsigned NUM_POL = 2;
+  localparam int unsigned GRP_SAMPLES = 16;
+  localparam int unsigned GRP_COUNT_W = $clog2(GRP_SAMPLES + 1);
+  localparam int unsigned VEC_SAMPLES = 8;
+  localparam int unsigned VEC_SYMBOLS = 4;
+  localparam int unsigned NVALID_W = $clog2(VEC_SAMPLES + 1);
+  localparam int unsigned VIDX_W = 32;
+
+  // number formats
+  localparam int unsigned ADC_BITS_MIN = 6;
+  localparam int unsigned ADC_BITS_MAX = 10;
+  localparam int unsigned SAMP_W = 12;
+  localparam int unsigned EQ_W = 14;
+  localparam int unsigned SYM_W = 16;
+  localparam int unsigned COEF_W = 16;
+  localparam int unsigned COEF_FRAC = 14;
+  localparam int unsigned COEF_ACC_W = 32;
+  localparam int unsigned DEC_W = 6;
+  localparam int unsigned PHASE_W = 16;
+  localparam int unsigned CNT_W = 48;
+
+  // filter and search ranges
+  localparam int unsigned MIMO_TAPS_MAX = 15;
+  localparam int unsigned MIMO_CENTER = 7;
+  localparam int unsigned MIMO_TAPS_W = 4;
+  localparam int unsigned MIMO_FILTERS = NUM_TRIB * NUM_TRIB;
+  localparam int unsigned BFLY_TAPS_MIN = 3;
+  localparam int unsigned BFLY_TAPS_MAX = 31;
+  localparam int unsigned BFLY_CENTER = 15;
+  localparam int unsigned BFLY_TAPS_W = 5;
+  localparam int unsigned BFLY_FILTERS = 4;
+  localparam int unsigned BPS_LANES = 32;
+  localparam int unsigned BPS_WIN_MIN = 9;
+  localparam int unsigned BPS_WIN_MAX = 65;
+  localparam int unsigned BPS_WIN_W = 7;
+
+  // record control
+  localparam int unsigned DESC_QUEUE_DEPTH = 8;
+  localparam int unsigned DESKEW_MAX = 64;
+  localparam int unsigned DESKEW_W = 8;
+  localparam int unsigned BLOCK_LOG2_W = 4;
+
+  // rate: input samples per output sample, unsigned, RATIO_FRAC fraction bits
+  localparam int unsigned RATIO_W = 32;
+  localparam int unsigned RATIO_FRAC = 28;
+
+  // frequency and phase words: a full turn is 2**FREQ_W
+  localparam int unsigned FREQ_W = 32;
+
+  // flow control
+  localparam int unsigned RS_BUF_SAMPLES = 256;
+  localparam int unsigned OUTQ_DEPTH = 256;
+  localparam int unsigned CREDIT_W = 16;
+
+  typedef enum logic [1:0] {
+    MOD_QPSK  = 2'd0,
+    MOD_QAM16 = 2'd1,
+    MOD_QAM64 = 2'd2
+  } vn_mod_e;
+
+  typedef enum logic {
+    PACK_8  = 1'b0,
+    PACK_16 = 1'b1
+  } vn_pack_e;
+
+  typedef enum logic [1:0] {
+    PRBS_7  = 2'd0,
+    PRBS_15 = 2'd1,
+    PRBS_23 = 2'd2,
+    PRBS_31 = 2'd3
+  } vn_prbs_e;
+
+  typedef enum logic [2:0] {
+    ADAPT_FROZEN = 3'd0,
+    ADAPT_CMA    = 3'd1,
+    ADAPT_RDE    = 3'd2,
+    ADAPT_DD     = 3'd3,
+    ADAPT_AUTO   = 3'd4
+  } vn_adapt_mode_e;
+
+  typedef enum logic [1:0] {
+    COEF_KEEP   = 2'd0,
+    COEF_CENTER = 2'd1,
+    COEF_HOST   = 2'd2
+  } vn_coef_init_e;
+
+  typedef enum logic [1:0] {
+    BPS_PHASES_8  = 2'd0,
+    BPS_PHASES_16 = 2'd1,
+    BPS_PHASES_32 = 2'd2,
+    BPS_PHASES_64 = 2'd3
+  } vn_bps_phases_e;
+
+  // sample and symbol types
+  typedef logic signed [SAMP_W-1:0] vn_samp_t;
+  typedef logic signed [EQ_W-1:0] vn_eq_t;
+
+  typedef struct packed {
+    vn_eq_t re;
+    vn_eq_t im;
+  } vn_ceq_t;
+
+  typedef struct packed {
+    logic signed [SYM_W-1:0] re;
+    logic signed [SYM_W-1:0] im;
+  } vn_sym_t;
+
+  typedef logic signed [COEF_W-1:0] vn_coef_t;
+
+  typedef struct packed {
+    vn_coef_t re;
+    vn_coef_t im;
+  } vn_ccoef_t;
+
+  // host coefficients: mimo filter index is out * NUM_TRIB + in,
+  // butterfly filter index is 0 xx, 1 xy, 2 yx, 3 yy
+  typedef vn_coef_t [MIMO_FILTERS-1:0][MIMO_TAPS_MAX-1:0] vn_mimo_coef_t;
+  typedef vn_ccoef_t [BFLY_FILTERS-1:0][BFLY_TAPS_MAX-1:0] vn_bfly_coef_t;
+
+  // vector sideband
+  typedef struct packed {
+    logic                sor;
+    logic                eor;
+    logic                commit;
+    logic                err;
+    logic                flush;
+    logic                leadin;
+    logic [NVALID_W-1:0] nvalid;
+  } vn_side_t;
+
+  // source beat into ingest; an error beat carries no data
+  typedef struct packed {
+    logic [AXI_DATA_W-1:0]   data;
+    logic [BEAT_BYTES_W-1:0] nbytes;
+    logic                    last;
+    logic                    err;
+  } vn_beat_t;
+
+  // ingest to resampler, up to GRP_SAMPLES per tributary
+  typedef struct packed {
+    logic                                       valid;
+    logic                                       first;
+    logic                                       last;
+    logic                                       err;
+    logic [GRP_COUNT_W-1:0]                     count;
+    vn_samp_t [NUM_TRIB-1:0][GRP_SAMPLES-1:0]   samp;
+  } vn_grp_t;
+
+  // resampler to mimo
+  typedef struct packed {
+    logic                                       valid;
+    vn_side_t                                   side;
+    vn_samp_t [NUM_TRIB-1:0][VEC_SAMPLES-1:0]   samp;
+  } vn_vec_rs_t;
+
+  // mimo to butterfly
+  typedef struct packed {
+    logic                                       valid;
+    vn_side_t                                   side;
+    vn_eq_t [NUM_TRIB-1:0][VEC_SAMPLES-1:0]     samp;
+  } vn_vec_mimo_t;
+
+  // butterfly to foe, foe to bps: one symbol per polarization and slot
+  typedef struct packed {
+    logic                                       valid;
+    vn_side_t                                   side;
+    vn_ceq_t [NUM_POL-1:0][VEC_SYMBOLS-1:0]     sym;
+  } vn_vec_ceq_t;
+
+  // bps to decide
+  typedef struct packed {
+    logic                                                   valid;
+    vn_side_t                                               side;
+    vn_sym_t [NUM_POL-1:0][VEC_SYMBOLS-1:0]                 sym;
+    logic [NUM_POL-1:0][VEC_SYMBOLS-1:0][PHASE_W-1:0]       phase;
+    logic [NUM_POL-1:0][VEC_SYMBOLS-1:0]                    slip;
+  } vn_vec_bps_t;
+
+  // decide to output queue
+  typedef struct packed {
+    logic                                                   valid;
+    vn_side_t                                               side;
+    vn_sym_t [NUM_POL-1:0][VEC_SYMBOLS-1:0]                 sym;
+    logic [NUM_POL-1:0][VEC_SYMBOLS-1:0][7:0]               dec;
+    logic [NUM_POL-1:0][VEC_SYMBOLS-1:0]                    slip;
+    logic [NUM_POL-1:0]                                     lock;
+  } vn_vec_out_t;
+
+  // output queue entry, lead-in and flush slots never enter
+  typedef struct packed {
+    logic                                                   sor;
+    logic                                                   eor;
+    logic                                                   err;
+    logic [NVALID_W-1:0]                                    nvalid;
+    logic [NUM_POL-1:0]                                     lock;
+    logic [NUM_POL-1:0][VEC_SYMBOLS-1:0]                    slip;
+    vn_sym_t [NUM_POL-1:0][VEC_SYMBOLS-1:0]                 sym;
+    logic [NUM_POL-1:0][VEC_SYMBOLS-1:0][7:0]               dec;
+  } vn_outq_entry_t;
+
+  // record descriptor
+  typedef struct packed {
+    logic [AXI_ADDR_W-1:0] src_addr;
+    logic [REC_LEN_W-1:0]  length;
+    logic [AXI_ADDR_W-1:0] dst_sym_addr;
+    logic [AXI_ADDR_W-1:0] dst_dec_addr;
+    vn_coef_init_e         coef_init;
+    logic                  irq_on_done;
+  } vn_desc_t;
+
+  // record-class settings, copied into the queue entry at push
+  typedef struct packed {
+    logic [RATIO_W-1:0]                     ratio;
+    vn_pack_e                               pack;
+    logic [3:0]                             adc_bits;
+    logic [NUM_TRIB-1:0][DESKEW_W-1:0]      deskew;
+    logic                                   dc_enable;
+    logic                                   dc_freeze;
+    logic [3:0]                             dc_shift;
+    logic [NUM_TRIB-1:0][15:0]              dc_preset;
+    logic                                   gain_enable;
+    logic                                   gain_per_trib;
+    logic                                   gain_freeze;
+    logic [3:0]                             gain_shift;
+    logic [15:0]                            gain_target;
+    logic [NUM_TRIB-1:0][15:0]              gain_preset;
+    vn_mod_e                                modulation;
+    vn_prbs_e                               prbs_x;
+    vn_prbs_e                               prbs_y;
+  } vn_rec_cfg_t;
+
+  // block-class settings, taken at a commit vector or a record start
+  typedef struct packed {
+    logic                       timing_closed;
+    logic [4:0]                 timing_kp_shift;
+    logic [4:0]                 timing_ki_shift;
+    logic [15:0]                timing_clamp;
+    logic [MIMO_TAPS_W-1:0]     mimo_taps;
+    logic [BFLY_TAPS_W-1:0]     bfly_taps;
+    logic                       coef_load;
+    logic                       foe_closed;
+    logic [FREQ_W-1:0]          foe_freq;
+    logic [4:0]                 foe_gain_shift;
+    vn_bps_phases_e             bps_phases;
+    logic [BPS_WIN_W-1:0]       bps_window;
+    vn_adapt_mode_e             adapt_mode;
+    logic [4:0]                 adapt_mu_cma_shift;
+    logic [4:0]                 adapt_mu_dd_shift;
+    logic [4:0]                 adapt_mu_mimo_shift;
+    logic [7:0]                 adapt_interval;
+    logic [15:0]                adapt_guard_updates;
+    logic [15:0]                adapt_cma_updates;
+    logic [15:0]                adapt_rde_updates;
+    logic                       adapt_mimo_frozen;
+    logic                       adapt_guard_rearm;
+    logic                       stats_hist_run;
+    logic                       stats_snap_arm;
+  } vn_blk_cfg_t;
+
+  // per-polarization decision and BER state
+  typedef struct packed {
+    logic              lock;
+    logic [3:0]        hypothesis;
+    logic [CNT_W-1:0]  bits;
+    logic [CNT_W-1:0]  errors;
+    logic [CNT_W-1:0]  sync_attempts;
+    logic [CNT_W-1:0]  lock_losses;
+    logic [CNT_W-1:0]  slips;
+  } vn_ber_stat_t;
+
+endpackage
