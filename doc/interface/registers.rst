@@ -1,0 +1,500 @@
+Registers
+---------
+
+The host reaches the block through a 32-bit AXI4-Lite slave with a 20-bit byte address. Every
+register is one aligned 32-bit word, and address bits 1:0 are ignored. The write and the write
+address can arrive in either order, and a read and a write can be in progress together. Byte
+strobes are honoured on every storage register and on every bit that triggers an action, so a bit
+is written only when its byte lane is strobed. An access to an address that is not listed below
+answers SLVERR, and a write answered SLVERR changes nothing. A write to a read-only register or
+window is ignored and answers OKAY. Reserved bits read as zero and ignore writes.
+
+The access types are the following.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Type
+     - Meaning
+   * - RW
+     - Storage. Reads return the last value written.
+   * - RO
+     - Read only. Writes are ignored.
+   * - W1C
+     - Read the status. Writing 1 clears a bit, writing 0 leaves it. When an event sets a bit in
+       the same cycle as the host clears it, the bit stays set.
+   * - W1A
+     - Writing 1 starts an action. The read value is given per field.
+   * - RAZ
+     - Reads as zero and ignores writes. Used for readback whose unit is not built yet.
+
+Control and status
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 14 50
+
+   * - Address
+     - Name
+     - Type
+     - Reset
+     - Fields
+   * - 0x00000
+     - ID
+     - RO
+     - 0x564E4551
+     - Block identification (ASCII "VNEQ").
+   * - 0x00004
+     - CTRL
+     - W1A
+     - 0x00000000
+     - Bit 0 COMMIT requests a block-class commit and reads as 0. Bit 1 SOFT_RESET starts a soft
+       reset and reads as 1 while the soft reset runs.
+   * - 0x00008
+     - STATUS
+     - RO
+     - 0x00002000
+     - Bit 0 RUNNING (a record has started and its output is not complete). Bit 1 SRST_BUSY.
+       Bit 2 HALTED (the queue is halted by a bus error). Bit 3 COMMIT_BUSY. Bit 4
+       COMMIT_LAUNCHED (the commit marker has been placed and has not left the last unit).
+       Bit 5 SRC_STOP (the source is told to end the record's input). Bits 11:8 QUEUE_COUNT
+       (0 to 8). Bit 12 QUEUE_FULL. Bit 13 QUEUE_EMPTY.
+   * - 0x0000C
+     - BLOCK_LOG2
+     - RW
+     - 0x00000000
+     - Bits 3:0 give the block length of 2**BLOCK_LOG2 vectors at whose boundaries a commit
+       marker can be placed. It takes effect at once and is not block-class.
+   * - 0x00010
+     - INT_STATUS
+     - W1C
+     - 0x00000000
+     - Interrupt status, bits as in the interrupt table.
+   * - 0x00014
+     - INT_ENABLE
+     - RW
+     - 0x00000000
+     - Interrupt enable, bits as in the interrupt table. Bits 10:0 and 23:16 are storage.
+   * - 0x00020
+     - COMMIT_STATUS
+     - RO
+     - 0x00000000
+     - Bit 0 DIRECT (the last completed commit was applied between records). Bits 14:8 give the
+       causes of the last rejected commit: 8 REJ_BUSY, 9 REJ_SRST, 10 REJ_MIMO_TAPS,
+       11 REJ_BFLY_TAPS, 12 REJ_BPS_WINDOW, 13 REJ_ADAPT_MODE, 14 REJ_ADAPT_INTERVAL.
+   * - 0x00024
+     - COMMIT_VIDX
+     - RO
+     - 0x00000000
+     - Vector index within the record of the vector that carried the last launched commit
+       marker. A commit applied between records sets 0xFFFFFFFF.
+   * - 0x00028
+     - REC_STATUS
+     - RO
+     - 0x00000000
+     - Flags of the last completed record: bit 0 RD_ERR, bit 1 WR_ERR, bit 2 LEN_ERR.
+   * - 0x0002C
+     - REC_COUNT
+     - RO
+     - 0x00000000
+     - Records completed since hardware reset, modulo 2**32.
+   * - 0x00030
+     - PUSH_STATUS
+     - RO
+     - 0x00000000
+     - Causes of the last rejected push: bit 0 REJ_SRST, 1 REJ_LENGTH, 2 REJ_ALIGN,
+       3 REJ_COEF_INIT, 4 REJ_RATIO, 5 REJ_ADC_BITS, 6 REJ_DESKEW, 7 REJ_MODULATION.
+
+Interrupts
+~~~~~~~~~~
+
+INT_STATUS and INT_ENABLE share one bit layout, and ``irq_o`` is high while any bit is set in
+both. A status bit is set by its event whatever the enable. Bits marked reserved have a storage
+enable, but their status reads as zero until their source unit is connected.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 72
+
+   * - Bit
+     - Name
+     - Event
+   * - 0
+     - REC_DONE
+     - A record whose descriptor has IRQ_ON_DONE set has completed its output.
+   * - 1
+     - QUEUE_EMPTY
+     - A record start took the last queued descriptor.
+   * - 2
+     - RD_ERR
+     - The source reported a read error. The queue halts while this bit is set.
+   * - 3
+     - WR_ERR
+     - The sink reported a write error. The queue halts while this bit is set.
+   * - 4
+     - LEN_ERR
+     - The source reported a length mismatch against the descriptor.
+   * - 5
+     - QUEUE_OVERFLOW
+     - A push found the queue full and was dropped.
+   * - 6
+     - DESC_REJECT
+     - A push was dropped because a value was out of range or a soft reset was running.
+   * - 7
+     - COMMIT_DONE
+     - The active block-class set took the pending set.
+   * - 8
+     - COMMIT_REJECT
+     - A COMMIT request was rejected (causes in COMMIT_STATUS).
+   * - 9
+     - COMMIT_ABORT
+     - A soft reset ended a commit in flight.
+   * - 10
+     - SRST_DONE
+     - A soft reset has finished.
+   * - 16, 17
+     - PRBS_LOCK_X, PRBS_LOCK_Y
+     - Reserved for PRBS lock per polarization.
+   * - 18, 19
+     - PRBS_LOSS_X, PRBS_LOSS_Y
+     - Reserved for PRBS loss of lock per polarization.
+   * - 20, 21
+     - SLIP_X, SLIP_Y
+     - Reserved for a cycle slip per polarization.
+   * - 22
+     - SNAP_DONE
+     - Reserved for snapshot capture complete.
+   * - 23
+     - GUARD
+     - Reserved for a singularity-guard event.
+
+Descriptor staging
+~~~~~~~~~~~~~~~~~~
+
+Every staging register is RW with reset value zero. A push copies the staging registers and the
+record-class shadow into a new queue entry. Addresses are byte addresses, so SRC, DST_SYM and
+DST_DEC must have bits 5:0 zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 8 62
+
+   * - Address
+     - Name
+     - Type
+     - Fields
+   * - 0x00100
+     - DESC_SRC_LO
+     - RW
+     - Source address bits 31:0 (memory build).
+   * - 0x00104
+     - DESC_SRC_HI
+     - RW
+     - Bits 7:0 are source address bits 39:32.
+   * - 0x00108
+     - DESC_LENGTH
+     - RW
+     - Record length in bytes (expected packet length in the stream build).
+   * - 0x0010C
+     - DESC_DST_SYM_LO
+     - RW
+     - Symbol region address bits 31:0 (memory build).
+   * - 0x00110
+     - DESC_DST_SYM_HI
+     - RW
+     - Bits 7:0 are symbol region address bits 39:32.
+   * - 0x00114
+     - DESC_DST_DEC_LO
+     - RW
+     - Decision region address bits 31:0 (memory build).
+   * - 0x00118
+     - DESC_DST_DEC_HI
+     - RW
+     - Bits 7:0 are decision region address bits 39:32.
+   * - 0x0011C
+     - DESC_FLAGS
+     - RW
+     - Bits 1:0 COEF_INIT (0 keep, 1 center taps, 2 host coefficients). Bit 4 IRQ_ON_DONE.
+   * - 0x00120
+     - DESC_PUSH
+     - W1A
+     - Bit 0 PUSH queues the staged descriptor. Reads as zero.
+
+Record-class shadow
+~~~~~~~~~~~~~~~~~~~
+
+These registers are copied into the queue entry at push and reach the datapath when that record
+starts. Writing them never affects a queued or running record.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 8 14 48
+
+   * - Address
+     - Name
+     - Type
+     - Reset
+     - Fields
+   * - 0x00200
+     - REC_RATIO
+     - RW
+     - 0x10000000
+     - Input samples per output sample, unsigned with 28 fraction bits (half the oversampling
+       ratio). The reset value is 2 samples per symbol.
+   * - 0x00204
+     - REC_FORMAT
+     - RW
+     - 0x00000080
+     - Bit 0 PACK (0 8-bit, 1 16-bit containers). Bits 7:4 ADC_BITS. Bits 9:8 MODULATION
+       (0 QPSK, 1 16-QAM, 2 64-QAM). Bits 13:12 PRBS_X and 15:14 PRBS_Y (0 PRBS7, 1 PRBS15,
+       2 PRBS23, 3 PRBS31).
+   * - 0x00208
+     - REC_DESKEW
+     - RW
+     - 0x00000000
+     - One signed byte of integer deskew in samples per tributary: bits 7:0 XI, 15:8 XQ,
+       23:16 YI, 31:24 YQ.
+   * - 0x0020C
+     - REC_DC_CTRL
+     - RW
+     - 0x00000000
+     - Bit 0 ENABLE, bit 1 FREEZE, bits 7:4 SHIFT of DC removal.
+   * - 0x00210
+     - REC_DC_PRESET0
+     - RW
+     - 0x00000000
+     - DC preset, bits 15:0 XI and 31:16 XQ.
+   * - 0x00214
+     - REC_DC_PRESET1
+     - RW
+     - 0x00000000
+     - DC preset, bits 15:0 YI and 31:16 YQ.
+   * - 0x00218
+     - REC_GAIN_CTRL
+     - RW
+     - 0x00000000
+     - Bit 0 ENABLE, bit 1 PER_TRIB, bit 2 FREEZE, bits 7:4 SHIFT, bits 31:16 TARGET of gain
+       normalization.
+   * - 0x0021C
+     - REC_GAIN_PRESET0
+     - RW
+     - 0x00000000
+     - Gain preset, bits 15:0 XI and 31:16 XQ.
+   * - 0x00220
+     - REC_GAIN_PRESET1
+     - RW
+     - 0x00000000
+     - Gain preset, bits 15:0 YI and 31:16 YQ.
+
+A push is rejected when any of the following holds: DESC_LENGTH is zero or not a whole number of
+time instants (a multiple of 4 bytes with 8-bit packing, of 8 bytes with 16-bit packing), an
+address has bits 5:0 set, COEF_INIT is 3, REC_RATIO is outside 0x0A000000 to 0x40000000 (1.25 to
+8 samples per symbol), ADC_BITS is outside 6 to 10, a deskew byte is outside -64 to +64, or
+MODULATION is 3.
+
+Block-class registers
+~~~~~~~~~~~~~~~~~~~~~
+
+The block-class set has three copies with one word layout. The host writes the shadow at 0x00300.
+The pending copy at 0x00340 holds the set taken by the last accepted COMMIT, and the active copy
+at 0x00380 holds the set the datapath starts every record with. Pending and active are RO. The
+reset value of every copy is the one in the table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 14 56
+
+   * - Offset
+     - Name
+     - Reset
+     - Fields
+   * - 0x00
+     - BLK_TIMING
+     - 0x00000000
+     - Bit 0 CLOSED (timing loop closed), bits 12:8 KP_SHIFT, bits 20:16 KI_SHIFT.
+   * - 0x04
+     - BLK_TIMING_CLAMP
+     - 0x00000000
+     - Bits 15:0 CLAMP of the timing loop.
+   * - 0x08
+     - BLK_FILTER
+     - 0x00001F0F
+     - Bits 3:0 MIMO_TAPS, bits 12:8 BFLY_TAPS, bit 16 COEF_LOAD (load the host coefficients at
+       the commit marker).
+   * - 0x0C
+     - BLK_FOE
+     - 0x00000000
+     - Bit 0 CLOSED (frequency estimator closed), bits 12:8 GAIN_SHIFT.
+   * - 0x10
+     - BLK_FOE_FREQ
+     - 0x00000000
+     - Frequency word of the derotation NCO (a full turn is 2**32).
+   * - 0x14
+     - BLK_BPS
+     - 0x00002102
+     - Bits 1:0 PHASES (0 8, 1 16, 2 32, 3 64 test phases), bits 14:8 WINDOW in symbols.
+   * - 0x18
+     - BLK_ADAPT
+     - 0x00000100
+     - Bits 2:0 MODE (0 frozen, 1 CMA, 2 radius-directed, 3 decision-directed, 4 automatic),
+       bit 4 MIMO_FROZEN, bit 5 GUARD_REARM, bits 15:8 INTERVAL in vectors.
+   * - 0x1C
+     - BLK_ADAPT_MU
+     - 0x00000000
+     - Step-size shifts: bits 4:0 CMA, bits 12:8 DD, bits 20:16 MIMO.
+   * - 0x20
+     - BLK_ADAPT_UPD0
+     - 0x00000000
+     - Update counts: bits 15:0 GUARD, bits 31:16 CMA.
+   * - 0x24
+     - BLK_ADAPT_UPD1
+     - 0x00000000
+     - Update count: bits 15:0 RDE.
+   * - 0x28
+     - BLK_STATS
+     - 0x00000000
+     - Bit 0 HIST_RUN, bit 1 SNAP_ARM.
+
+A COMMIT is rejected when MIMO_TAPS is not odd in 1 to 15, BFLY_TAPS is not odd in 3 to 31,
+WINDOW is not odd in 9 to 65, MODE is above 4 or INTERVAL is zero. Offsets 0x2C to 0x3C of each
+copy answer SLVERR.
+
+Estimates and loops
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 8 62
+
+   * - Address
+     - Name
+     - Type
+     - Fields
+   * - 0x00400
+     - DC_EST0
+     - RO
+     - DC estimate, bits 15:0 XI and 31:16 XQ.
+   * - 0x00404
+     - DC_EST1
+     - RO
+     - DC estimate, bits 15:0 YI and 31:16 YQ.
+   * - 0x00408
+     - GAIN_EST0
+     - RO
+     - Applied gain, bits 15:0 XI and 31:16 XQ.
+   * - 0x0040C
+     - GAIN_EST1
+     - RO
+     - Applied gain, bits 15:0 YI and 31:16 YQ.
+   * - 0x00410
+     - TIMING_STEP
+     - RAZ
+     - Current NCO step of the timing loop.
+   * - 0x00414
+     - TIMING_INTEG
+     - RAZ
+     - Timing-loop integrator.
+   * - 0x00418
+     - FOE_EST
+     - RAZ
+     - Frequency estimate.
+   * - 0x00420
+     - ADAPT_STATUS
+     - RAZ
+     - Adaptation mode in use, guard and singularity flags.
+   * - 0x00424
+     - ADAPT_UPDATES
+     - RAZ
+     - Coefficient updates since record start.
+   * - 0x00428
+     - ADAPT_DET
+     - RAZ
+     - Center-tap determinant monitor.
+
+Decision and bit-error counters
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Polarization X is at base 0x00500 and Y at 0x00540. Every counter is 48 bits and RO. Reading LO
+returns bits 31:0 and latches bits 47:32 of the same counter, which a later read of HI returns
+(bits 15:0, upper bits zero). Each counter has its own latch, so reads of other registers in
+between do no harm. The latches reset to zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Offset
+     - Name
+     - Fields
+   * - 0x00
+     - BER_STATUS
+     - Bit 0 LOCK, bits 7:4 HYPOTHESIS.
+   * - 0x08, 0x0C
+     - BITS_LO, BITS_HI
+     - Bits compared.
+   * - 0x10, 0x14
+     - ERRORS_LO, ERRORS_HI
+     - Bit errors.
+   * - 0x18, 0x1C
+     - SYNC_LO, SYNC_HI
+     - Synchronization attempts.
+   * - 0x20, 0x24
+     - LOSS_LO, LOSS_HI
+     - Losses of lock.
+   * - 0x28, 0x2C
+     - SLIPS_LO, SLIPS_HI
+     - Cycle slips.
+
+Statistics
+~~~~~~~~~~
+
+Polarization X is at base 0x00600 and Y at 0x00640, each with COUNT (symbols accumulated),
+SIG_POW and ERR_POW as LO and HI pairs at offsets 0x00, 0x08 and 0x10. STATS_STATUS is at
+0x00680. All of them are RAZ until the statistics unit is connected, when they follow the 48-bit
+read rule above.
+
+Windows
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 22 8 54
+
+   * - Addresses
+     - Name
+     - Type
+     - Layout
+   * - 0x01000 to 0x013FF
+     - MIMO_COEF
+     - RW
+     - Word 16 f + t holds tap t (0 to 14) of filter f = 4 out + in. Bits 15:0 are the
+       coefficient, reads sign extend it. Words with t = 15 answer SLVERR.
+   * - 0x02000 to 0x021FF
+     - BFLY_COEF
+     - RW
+     - Word 32 f + t holds tap t (0 to 30) of filter f (0 xx, 1 xy, 2 yx, 3 yy), real part in
+       bits 15:0, imaginary part in bits 31:16. Words with t = 31 answer SLVERR.
+   * - 0x03000 to 0x033FF
+     - MIMO_COEF_RD
+     - RAZ
+     - Coefficient readout of the first stage, layout as MIMO_COEF.
+   * - 0x04000 to 0x041FF
+     - BFLY_COEF_RD
+     - RAZ
+     - Coefficient readout of the butterfly, layout as BFLY_COEF.
+   * - 0x08000 to 0x0FFFF
+     - SNAP
+     - RAZ
+     - Word 2 s + p holds snapshot symbol s of polarization p, I in bits 15:0 and Q in 31:16.
+   * - 0x10000 to 0x17FFF
+     - HIST
+     - RAZ
+     - Word 4096 p + b holds bin b of polarization p, with b = 64 i + q.
+
+Coefficients are 16-bit two's complement with 14 fraction bits. Writes to MIMO_COEF and BFLY_COEF
+answer SLVERR and change nothing while the coefficients may be in use: while a record whose
+descriptor has COEF_INIT 2 is running, and while a commit with COEF_LOAD set is busy. When the
+statistics unit is connected, SNAP and HIST will answer SLVERR while the snapshot captures or the
+histogram counts.

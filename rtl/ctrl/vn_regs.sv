@@ -1,0 +1,662 @@
+`include "vn_assert.svh"
+
+module vn_regs
+  import vn_eq_pkg::*;
+  import vn_eq_regs_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // register bus from the slave
+    input  logic                   wr_valid_i,
+    input  logic [AXIL_ADDR_W-1:0] wr_addr_i,
+    input  logic [AXIL_DATA_W-1:0] wr_data_i,
+    input  logic [AXIL_STRB_W-1:0] wr_strb_i,
+    output logic                   wr_err_o,
+    input  logic                   rd_valid_i,
+    input  logic [AXIL_ADDR_W-1:0] rd_addr_i,
+    output logic                   rd_done_o,
+    output logic [AXIL_DATA_W-1:0] rd_data_o,
+    output logic                   rd_err_o,
+    output logic                   irq_o,
+
+    // requests and settings to the sequencer and the datapath
+    output logic                             push_o,
+    output vn_desc_t                         push_desc_o,
+    output vn_rec_cfg_t                      push_cfg_o,
+    output logic                             commit_o,
+    output vn_blk_cfg_t                      blk_shadow_o,
+    output logic                             srst_o,
+    output logic                             halt_o,
+    output logic          [BLOCK_LOG2_W-1:0] block_log2_o,
+    output vn_mimo_coef_t                    mimo_coef_o,
+    output vn_bfly_coef_t                    bfly_coef_o,
+
+    // sequencer status
+    input logic        [                     INT_W-1:0] event_i,
+    input logic                                         running_i,
+    input logic                                         srst_busy_i,
+    input logic                                         commit_busy_i,
+    input logic                                         commit_launched_i,
+    input logic                                         src_stop_i,
+    input logic        [$clog2(DESC_QUEUE_DEPTH+1)-1:0] queue_count_i,
+    input logic                                         queue_full_i,
+    input logic                                         queue_empty_i,
+    input logic                                         commit_direct_i,
+    input logic        [              COMMIT_REJ_W-1:0] commit_rej_i,
+    input logic        [                    VIDX_W-1:0] commit_vidx_i,
+    input logic        [                           2:0] rec_status_i,
+    input logic        [                          31:0] rec_count_i,
+    input logic        [                PUSH_REJ_W-1:0] push_rej_i,
+    input logic                                         coef_lock_i,
+    input vn_blk_cfg_t                                  blk_pend_i,
+    input vn_blk_cfg_t                                  blk_act_i,
+
+    // readback from the datapath
+    input logic [NUM_TRIB-1:0][15:0] dc_est_i,
+    input logic [NUM_TRIB-1:0][15:0] gain_est_i,
+    input vn_ber_stat_t [NUM_POL-1:0] ber_stat_i
+);
+
+  typedef enum logic [4:0] {
+    T_NONE,
+    T_ID,
+    T_CTRL,
+    T_STATUS,
+    T_BLOCK_LOG2,
+    T_INT_STATUS,
+    T_INT_ENABLE,
+    T_COMMIT_STATUS,
+    T_COMMIT_VIDX,
+    T_REC_STATUS,
+    T_REC_COUNT,
+    T_PUSH_STATUS,
+    T_DESC,
+    T_DESC_PUSH,
+    T_REC,
+    T_BLK_SHADOW,
+    T_BLK_PEND,
+    T_BLK_ACT,
+    T_DC_EST,
+    T_GAIN_EST,
+    T_BER_STATUS,
+    T_BER_LO,
+    T_BER_HI,
+    T_MIMO,
+    T_BFLY,
+    T_RAZ
+  } target_e;
+
+  typedef struct packed {
+    target_e    target;
+    logic       pol;
+    logic [7:0] index;
+  } decode_t;
+
+  localparam int unsigned MIMO_TAP_W = $clog2(MIMO_TAP_STRIDE);
+  localparam int unsigned BFLY_TAP_W = $clog2(BFLY_TAP_STRIDE);
+  localparam int unsigned COUNTER_W = $clog2(BER_COUNTERS);
+
+  function automatic logic in_window(logic [AXIL_ADDR_W-1:0] addr, logic [AXIL_ADDR_W-1:0] base,
+                                     int unsigned words);
+    return (addr >= base) && (addr < base + AXIL_ADDR_W'(4 * words));
+  endfunction
+
+  function automatic logic [7:0] word_index(logic [AXIL_ADDR_W-1:0] addr,
+                                            logic [AXIL_ADDR_W-1:0] base);
+    return 8'((addr - base) >> 2);
+  endfunction
+
+  // address decode shared by reads and writes
+  // verilator lint_off UNUSEDSIGNAL
+  // the byte offset within a word is ignored
+  function automatic decode_t decode(logic [AXIL_ADDR_W-1:0] addr);
+    decode_t                   dec;
+    logic    [AXIL_ADDR_W-1:0] a;
+    logic    [            7:0] ber_word;
+    logic    [            7:0] index;
+    dec = '{target: T_NONE, pol: 1'b0, index: '0};
+    a   = {addr[AXIL_ADDR_W-1:2], 2'b00};
+    case (a)
+      REG_ID:            dec.target = T_ID;
+      REG_CTRL:          dec.target = T_CTRL;
+      REG_STATUS:        dec.target = T_STATUS;
+      REG_BLOCK_LOG2:    dec.target = T_BLOCK_LOG2;
+      REG_INT_STATUS:    dec.target = T_INT_STATUS;
+      REG_INT_ENABLE:    dec.target = T_INT_ENABLE;
+      REG_COMMIT_STATUS: dec.target = T_COMMIT_STATUS;
+      REG_COMMIT_VIDX:   dec.target = T_COMMIT_VIDX;
+      REG_REC_STATUS:    dec.target = T_REC_STATUS;
+      REG_REC_COUNT:     dec.target = T_REC_COUNT;
+      REG_PUSH_STATUS:   dec.target = T_PUSH_STATUS;
+      REG_DESC_PUSH:     dec.target = T_DESC_PUSH;
+      REG_DC_EST0, REG_DC_EST1: begin
+        dec.target = T_DC_EST;
+        dec.index  = word_index(a, REG_DC_EST0);
+      end
+      REG_GAIN_EST0, REG_GAIN_EST1: begin
+        dec.target = T_GAIN_EST;
+        dec.index  = word_index(a, REG_GAIN_EST0);
+      end
+      REG_TIMING_STEP, REG_TIMING_INTEG, REG_FOE_EST, REG_ADAPT_STATUS, REG_ADAPT_UPDATES,
+      REG_ADAPT_DET, REG_STATS_STATUS: begin
+        dec.target = T_RAZ;
+      end
+      default: begin
+        if (in_window(a, REG_DESC_SRC_LO, 8)) begin
+          dec.target = T_DESC;
+          dec.index  = word_index(a, REG_DESC_SRC_LO);
+        end else if (in_window(a, REG_REC_RATIO, 9)) begin
+          dec.target = T_REC;
+          dec.index  = word_index(a, REG_REC_RATIO);
+        end else if (in_window(a, BLK_SHADOW_BASE, BLK_WORDS)) begin
+          dec.target = T_BLK_SHADOW;
+          dec.index  = word_index(a, BLK_SHADOW_BASE);
+        end else if (in_window(a, BLK_PEND_BASE, BLK_WORDS)) begin
+          dec.target = T_BLK_PEND;
+          dec.index  = word_index(a, BLK_PEND_BASE);
+        end else if (in_window(a, BLK_ACT_BASE, BLK_WORDS)) begin
+          dec.target = T_BLK_ACT;
+          dec.index  = word_index(a, BLK_ACT_BASE);
+        end else if (in_window(a, BER_X_BASE, 2 * BER_POL_STRIDE / 4)) begin
+          dec.pol  = a >= BER_Y_BASE;
+          ber_word = word_index(a, dec.pol ? BER_Y_BASE : BER_X_BASE);
+          index    = (ber_word - 8'(BER_BITS_OFS / 4)) >> 1;
+          if (ber_word == 8'(BER_STATUS_OFS / 4)) begin
+            dec.target = T_BER_STATUS;
+          end else if (ber_word >= 8'(BER_BITS_OFS / 4) && index < 8'(BER_COUNTERS)) begin
+            dec.target = ber_word[0] ? T_BER_HI : T_BER_LO;
+            dec.index  = index;
+          end
+        end else if (in_window(
+                a, STATS_X_BASE, STATS_ERR_POW_OFS / 4 + 2
+            ) || in_window(
+                a, STATS_Y_BASE, STATS_ERR_POW_OFS / 4 + 2
+            )) begin
+          dec.target = T_RAZ;
+        end else if (in_window(a, MIMO_COEF_BASE, MIMO_FILTERS * MIMO_TAP_STRIDE)) begin
+          dec.index = word_index(a, MIMO_COEF_BASE);
+          if (dec.index[MIMO_TAP_W-1:0] < MIMO_TAP_W'(MIMO_TAPS_MAX)) begin
+            dec.target = T_MIMO;
+          end
+        end else if (in_window(a, BFLY_COEF_BASE, BFLY_FILTERS * BFLY_TAP_STRIDE)) begin
+          dec.index = word_index(a, BFLY_COEF_BASE);
+          if (dec.index[BFLY_TAP_W-1:0] < BFLY_TAP_W'(BFLY_TAPS_MAX)) begin
+            dec.target = T_BFLY;
+          end
+        end else if (in_window(a, MIMO_COEF_RD_BASE, MIMO_FILTERS * MIMO_TAP_STRIDE)) begin
+          if (word_index(a, MIMO_COEF_RD_BASE) % 8'(MIMO_TAP_STRIDE) < 8'(MIMO_TAPS_MAX)) begin
+            dec.target = T_RAZ;
+          end
+        end else if (in_window(a, BFLY_COEF_RD_BASE, BFLY_FILTERS * BFLY_TAP_STRIDE)) begin
+          if (word_index(a, BFLY_COEF_RD_BASE) % 8'(BFLY_TAP_STRIDE) < 8'(BFLY_TAPS_MAX)) begin
+            dec.target = T_RAZ;
+          end
+        end else if (in_window(
+                a, SNAP_BASE, NUM_POL * SNAP_SYMBOLS
+            ) || in_window(
+                a, HIST_X_BASE, NUM_POL * HIST_BINS
+            )) begin
+          dec.target = T_RAZ;
+        end
+      end
+    endcase
+    return dec;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // word views of the configuration structs
+  function automatic logic [31:0] desc_word(vn_desc_t desc, logic [3:0] index);
+    case (index)
+      4'd0: return desc.src_addr[31:0];
+      4'd1: return 32'(desc.src_addr[AXI_ADDR_W-1:32]);
+      4'd2: return desc.length;
+      4'd3: return desc.dst_sym_addr[31:0];
+      4'd4: return 32'(desc.dst_sym_addr[AXI_ADDR_W-1:32]);
+      4'd5: return desc.dst_dec_addr[31:0];
+      4'd6: return 32'(desc.dst_dec_addr[AXI_ADDR_W-1:32]);
+      4'd7:
+      return (32'(desc.coef_init) << DESC_FLAGS_COEF_INIT_LSB) |
+                      (32'(desc.irq_on_done) << DESC_FLAGS_IRQ_ON_DONE);
+      default: return '0;
+    endcase
+  endfunction
+
+  function automatic vn_desc_t desc_set(vn_desc_t desc, logic [3:0] index, logic [31:0] value);
+    vn_desc_t next;
+    next = desc;
+    case (index)
+      4'd0:    next.src_addr[31:0] = value;
+      4'd1:    next.src_addr[AXI_ADDR_W-1:32] = value[AXI_ADDR_W-33:0];
+      4'd2:    next.length = value;
+      4'd3:    next.dst_sym_addr[31:0] = value;
+      4'd4:    next.dst_sym_addr[AXI_ADDR_W-1:32] = value[AXI_ADDR_W-33:0];
+      4'd5:    next.dst_dec_addr[31:0] = value;
+      4'd6:    next.dst_dec_addr[AXI_ADDR_W-1:32] = value[AXI_ADDR_W-33:0];
+      4'd7: begin
+        next.coef_init   = vn_coef_init_e'(value[DESC_FLAGS_COEF_INIT_LSB+:2]);
+        next.irq_on_done = value[DESC_FLAGS_IRQ_ON_DONE];
+      end
+      default: next = desc;
+    endcase
+    return next;
+  endfunction
+
+  function automatic logic [31:0] rec_word(vn_rec_cfg_t cfg, logic [3:0] index);
+    logic [31:0] value;
+    value = '0;
+    case (index)
+      4'd0:    value = cfg.ratio;
+      4'd1: begin
+        value[REC_FORMAT_PACK]              = cfg.pack;
+        value[REC_FORMAT_ADC_BITS_LSB+:4]   = cfg.adc_bits;
+        value[REC_FORMAT_MODULATION_LSB+:2] = cfg.modulation;
+        value[REC_FORMAT_PRBS_X_LSB+:2]     = cfg.prbs_x;
+        value[REC_FORMAT_PRBS_Y_LSB+:2]     = cfg.prbs_y;
+      end
+      4'd2:    value = cfg.deskew;
+      4'd3: begin
+        value[REC_DC_ENABLE]       = cfg.dc_enable;
+        value[REC_DC_FREEZE]       = cfg.dc_freeze;
+        value[REC_DC_SHIFT_LSB+:4] = cfg.dc_shift;
+      end
+      4'd4:    value = {cfg.dc_preset[1], cfg.dc_preset[0]};
+      4'd5:    value = {cfg.dc_preset[3], cfg.dc_preset[2]};
+      4'd6: begin
+        value[REC_GAIN_ENABLE]         = cfg.gain_enable;
+        value[REC_GAIN_PER_TRIB]       = cfg.gain_per_trib;
+        value[REC_GAIN_FREEZE]         = cfg.gain_freeze;
+        value[REC_GAIN_SHIFT_LSB+:4]   = cfg.gain_shift;
+        value[REC_GAIN_TARGET_LSB+:16] = cfg.gain_target;
+      end
+      4'd7:    value = {cfg.gain_preset[1], cfg.gain_preset[0]};
+      4'd8:    value = {cfg.gain_preset[3], cfg.gain_preset[2]};
+      default: value = '0;
+    endcase
+    return value;
+  endfunction
+
+  function automatic vn_rec_cfg_t rec_set(vn_rec_cfg_t cfg, logic [3:0] index, logic [31:0] value);
+    vn_rec_cfg_t next;
+    next = cfg;
+    case (index)
+      4'd0:    next.ratio = value;
+      4'd1: begin
+        next.pack       = vn_pack_e'(value[REC_FORMAT_PACK]);
+        next.adc_bits   = value[REC_FORMAT_ADC_BITS_LSB+:4];
+        next.modulation = vn_mod_e'(value[REC_FORMAT_MODULATION_LSB+:2]);
+        next.prbs_x     = vn_prbs_e'(value[REC_FORMAT_PRBS_X_LSB+:2]);
+        next.prbs_y     = vn_prbs_e'(value[REC_FORMAT_PRBS_Y_LSB+:2]);
+      end
+      4'd2:    next.deskew = value;
+      4'd3: begin
+        next.dc_enable = value[REC_DC_ENABLE];
+        next.dc_freeze = value[REC_DC_FREEZE];
+        next.dc_shift  = value[REC_DC_SHIFT_LSB+:4];
+      end
+      4'd4:    {next.dc_preset[1], next.dc_preset[0]} = value;
+      4'd5:    {next.dc_preset[3], next.dc_preset[2]} = value;
+      4'd6: begin
+        next.gain_enable   = value[REC_GAIN_ENABLE];
+        next.gain_per_trib = value[REC_GAIN_PER_TRIB];
+        next.gain_freeze   = value[REC_GAIN_FREEZE];
+        next.gain_shift    = value[REC_GAIN_SHIFT_LSB+:4];
+        next.gain_target   = value[REC_GAIN_TARGET_LSB+:16];
+      end
+      4'd7:    {next.gain_preset[1], next.gain_preset[0]} = value;
+      4'd8:    {next.gain_preset[3], next.gain_preset[2]} = value;
+      default: next = cfg;
+    endcase
+    return next;
+  endfunction
+
+  function automatic logic [31:0] blk_word(vn_blk_cfg_t cfg, logic [3:0] index);
+    logic [31:0] value;
+    value = '0;
+    case (index)
+      4'(BLK_TIMING): begin
+        value[BLK_TIMING_CLOSED]    = cfg.timing_closed;
+        value[BLK_TIMING_KP_LSB+:5] = cfg.timing_kp_shift;
+        value[BLK_TIMING_KI_LSB+:5] = cfg.timing_ki_shift;
+      end
+      4'(BLK_TIMING_CLAMP): value[15:0] = cfg.timing_clamp;
+      4'(BLK_FILTER): begin
+        value[BLK_FILTER_MIMO_TAPS_LSB+:MIMO_TAPS_W] = cfg.mimo_taps;
+        value[BLK_FILTER_BFLY_TAPS_LSB+:BFLY_TAPS_W] = cfg.bfly_taps;
+        value[BLK_FILTER_COEF_LOAD]                  = cfg.coef_load;
+      end
+      4'(BLK_FOE): begin
+        value[BLK_FOE_CLOSED]      = cfg.foe_closed;
+        value[BLK_FOE_GAIN_LSB+:5] = cfg.foe_gain_shift;
+      end
+      4'(BLK_FOE_FREQ):     value = cfg.foe_freq;
+      4'(BLK_BPS): begin
+        value[BLK_BPS_PHASES_LSB+:2]         = cfg.bps_phases;
+        value[BLK_BPS_WINDOW_LSB+:BPS_WIN_W] = cfg.bps_window;
+      end
+      4'(BLK_ADAPT): begin
+        value[BLK_ADAPT_MODE_LSB+:3]     = cfg.adapt_mode;
+        value[BLK_ADAPT_MIMO_FROZEN]     = cfg.adapt_mimo_frozen;
+        value[BLK_ADAPT_GUARD_REARM]     = cfg.adapt_guard_rearm;
+        value[BLK_ADAPT_INTERVAL_LSB+:8] = cfg.adapt_interval;
+      end
+      4'(BLK_ADAPT_MU): begin
+        value[BLK_ADAPT_MU_CMA_LSB+:5]  = cfg.adapt_mu_cma_shift;
+        value[BLK_ADAPT_MU_DD_LSB+:5]   = cfg.adapt_mu_dd_shift;
+        value[BLK_ADAPT_MU_MIMO_LSB+:5] = cfg.adapt_mu_mimo_shift;
+      end
+      4'(BLK_ADAPT_UPD0): begin
+        value[BLK_ADAPT_UPD_GUARD_LSB+:16] = cfg.adapt_guard_updates;
+        value[BLK_ADAPT_UPD_CMA_LSB+:16]   = cfg.adapt_cma_updates;
+      end
+      4'(BLK_ADAPT_UPD1):   value[BLK_ADAPT_UPD_RDE_LSB+:16] = cfg.adapt_rde_updates;
+      4'(BLK_STATS): begin
+        value[BLK_STATS_HIST_RUN] = cfg.stats_hist_run;
+        value[BLK_STATS_SNAP_ARM] = cfg.stats_snap_arm;
+      end
+      default:              value = '0;
+    endcase
+    return value;
+  endfunction
+
+  function automatic vn_blk_cfg_t blk_set(vn_blk_cfg_t cfg, logic [3:0] index, logic [31:0] value);
+    vn_blk_cfg_t next;
+    next = cfg;
+    case (index)
+      4'(BLK_TIMING): begin
+        next.timing_closed   = value[BLK_TIMING_CLOSED];
+        next.timing_kp_shift = value[BLK_TIMING_KP_LSB+:5];
+        next.timing_ki_shift = value[BLK_TIMING_KI_LSB+:5];
+      end
+      4'(BLK_TIMING_CLAMP): next.timing_clamp = value[15:0];
+      4'(BLK_FILTER): begin
+        next.mimo_taps = value[BLK_FILTER_MIMO_TAPS_LSB+:MIMO_TAPS_W];
+        next.bfly_taps = value[BLK_FILTER_BFLY_TAPS_LSB+:BFLY_TAPS_W];
+        next.coef_load = value[BLK_FILTER_COEF_LOAD];
+      end
+      4'(BLK_FOE): begin
+        next.foe_closed     = value[BLK_FOE_CLOSED];
+        next.foe_gain_shift = value[BLK_FOE_GAIN_LSB+:5];
+      end
+      4'(BLK_FOE_FREQ):     next.foe_freq = value;
+      4'(BLK_BPS): begin
+        next.bps_phases = vn_bps_phases_e'(value[BLK_BPS_PHASES_LSB+:2]);
+        next.bps_window = value[BLK_BPS_WINDOW_LSB+:BPS_WIN_W];
+      end
+      4'(BLK_ADAPT): begin
+        next.adapt_mode        = vn_adapt_mode_e'(value[BLK_ADAPT_MODE_LSB+:3]);
+        next.adapt_mimo_frozen = value[BLK_ADAPT_MIMO_FROZEN];
+        next.adapt_guard_rearm = value[BLK_ADAPT_GUARD_REARM];
+        next.adapt_interval    = value[BLK_ADAPT_INTERVAL_LSB+:8];
+      end
+      4'(BLK_ADAPT_MU): begin
+        next.adapt_mu_cma_shift  = value[BLK_ADAPT_MU_CMA_LSB+:5];
+        next.adapt_mu_dd_shift   = value[BLK_ADAPT_MU_DD_LSB+:5];
+        next.adapt_mu_mimo_shift = value[BLK_ADAPT_MU_MIMO_LSB+:5];
+      end
+      4'(BLK_ADAPT_UPD0): begin
+        next.adapt_guard_updates = value[BLK_ADAPT_UPD_GUARD_LSB+:16];
+        next.adapt_cma_updates   = value[BLK_ADAPT_UPD_CMA_LSB+:16];
+      end
+      4'(BLK_ADAPT_UPD1):   next.adapt_rde_updates = value[BLK_ADAPT_UPD_RDE_LSB+:16];
+      4'(BLK_STATS): begin
+        next.stats_hist_run = value[BLK_STATS_HIST_RUN];
+        next.stats_snap_arm = value[BLK_STATS_SNAP_ARM];
+      end
+      default:              next = cfg;
+    endcase
+    return next;
+  endfunction
+
+  // verilator lint_off UNUSEDSIGNAL
+  // writes have no per-polarization target
+  decode_t                    wr_dec;
+  // verilator lint_on UNUSEDSIGNAL
+  logic    [            31:0] wr_mask;
+  logic                       wr_coef;
+
+  logic    [BLOCK_LOG2_W-1:0] block_log2_q;
+  logic [INT_W-1:0] int_status_q, int_enable_q;
+  logic        [      INT_W-1:0]                               int_clear;
+  vn_desc_t                                                    desc_q;
+  vn_rec_cfg_t                                                 rec_q;
+  vn_blk_cfg_t                                                 blk_q;
+  logic        [  COUNTER_W-1:0]                               counter;
+  logic        [           31:0]                               ber_low;
+  logic        [     CNT_W-33:0]                               ber_high;
+  logic                                                        wr_mimo;
+  logic                                                        wr_bfly;
+  logic        [AXIL_DATA_W-1:0]                               rd_mimo_word;
+  logic        [AXIL_DATA_W-1:0]                               rd_bfly_word;
+  logic        [    NUM_POL-1:0][BER_COUNTERS-1:0][CNT_W-33:0] hi_q;
+
+  logic        [    NUM_POL-1:0][BER_COUNTERS-1:0][ CNT_W-1:0] ber_counters;
+  logic                                                        rd_s1_q;
+  decode_t                                                     rd_dec_q;
+  logic        [           31:0]                               rd_word;
+
+  // write decode
+  assign wr_dec   = decode(wr_addr_i);
+  assign wr_coef  = wr_dec.target == T_MIMO || wr_dec.target == T_BFLY;
+  assign wr_err_o = wr_valid_i && (wr_dec.target == T_NONE || (wr_coef && coef_lock_i));
+
+  always_comb begin
+    for (int b = 0; b < AXIL_STRB_W; b++) begin
+      wr_mask[8*b+:8] = {8{wr_strb_i[b]}};
+    end
+  end
+
+
+  // action bits
+  assign commit_o = wr_valid_i && wr_dec.target == T_CTRL && wr_strb_i[0] && wr_data_i[CTRL_COMMIT];
+  assign srst_o   = wr_valid_i && wr_dec.target == T_CTRL && wr_strb_i[0] &&
+                    wr_data_i[CTRL_SOFT_RESET];
+  assign push_o   = wr_valid_i && wr_dec.target == T_DESC_PUSH && wr_strb_i[0] &&
+                    wr_data_i[DESC_PUSH_PUSH];
+
+  assign int_clear = (wr_valid_i && wr_dec.target == T_INT_STATUS) ?
+                     INT_W'(wr_data_i & wr_mask) : '0;
+
+  // storage
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      block_log2_q         <= '0;
+      int_status_q         <= '0;
+      int_enable_q         <= '0;
+      desc_q               <= '0;
+      rec_q                <= '0;
+      rec_q.ratio          <= RATIO_RESET;
+      rec_q.adc_bits       <= ADC_BITS_RESET;
+      blk_q                <= '0;
+      blk_q.mimo_taps      <= MIMO_TAPS_RESET;
+      blk_q.bfly_taps      <= BFLY_TAPS_RESET;
+      blk_q.bps_phases     <= vn_bps_phases_e'(BPS_PHASES_RESET);
+      blk_q.bps_window     <= BPS_WINDOW_RESET;
+      blk_q.adapt_interval <= ADAPT_INTERVAL_RESET;
+    end else begin
+      int_status_q <= ((int_status_q & ~int_clear) | event_i) & INT_BUILT_MASK;
+
+      if (wr_valid_i) begin
+        case (wr_dec.target)
+          T_BLOCK_LOG2: begin
+            if (wr_strb_i[0]) begin
+              block_log2_q <= wr_data_i[BLOCK_LOG2_W-1:0];
+            end
+          end
+          T_INT_ENABLE: begin
+            int_enable_q <= INT_W'((32'(int_enable_q) & ~wr_mask) | (wr_data_i & wr_mask)) &
+                            INT_ENABLE_MASK;
+          end
+          T_DESC: begin
+            desc_q <= desc_set(
+                desc_q,
+                wr_dec.index[3:0],
+                (desc_word(
+                    desc_q, wr_dec.index[3:0]) & ~wr_mask) | (wr_data_i & wr_mask)
+            );
+          end
+          T_REC: begin
+            rec_q <= rec_set(
+                rec_q,
+                wr_dec.index[3:0],
+                (rec_word(
+                    rec_q, wr_dec.index[3:0]) & ~wr_mask) | (wr_data_i & wr_mask)
+            );
+          end
+          T_BLK_SHADOW: begin
+            blk_q <= blk_set(
+                blk_q,
+                wr_dec.index[3:0],
+                (blk_word(
+                    blk_q, wr_dec.index[3:0]) & ~wr_mask) | (wr_data_i & wr_mask)
+            );
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  assign halt_o       = int_status_q[INT_RD_ERR] || int_status_q[INT_WR_ERR];
+  assign irq_o        = |(int_status_q & int_enable_q);
+  assign push_desc_o  = desc_q;
+  assign push_cfg_o   = rec_q;
+  assign blk_shadow_o = blk_q;
+  assign block_log2_o = block_log2_q;
+
+  always_comb begin
+    for (int p = 0; p < NUM_POL; p++) begin
+      ber_counters[p] = {
+        ber_stat_i[p].slips,
+        ber_stat_i[p].lock_losses,
+        ber_stat_i[p].sync_attempts,
+        ber_stat_i[p].errors,
+        ber_stat_i[p].bits
+      };
+    end
+  end
+
+  assign wr_mimo = wr_valid_i && wr_dec.target == T_MIMO && !coef_lock_i;
+  assign wr_bfly = wr_valid_i && wr_dec.target == T_BFLY && !coef_lock_i;
+
+  vn_coef_shadow u_coef (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .wr_mimo_i  (wr_mimo),
+      .wr_bfly_i  (wr_bfly),
+      .wr_index_i (wr_dec.index),
+      .wr_data_i  (wr_data_i),
+      .wr_strb_i  (wr_strb_i),
+      .rd_index_i (rd_dec_q.index),
+      .rd_mimo_o  (rd_mimo_word),
+      .rd_bfly_o  (rd_bfly_word),
+      .mimo_coef_o(mimo_coef_o),
+      .bfly_coef_o(bfly_coef_o)
+  );
+
+  // read decode, registered so that the data mux has its own cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_s1_q  <= 1'b0;
+      rd_dec_q <= '{target: T_NONE, pol: 1'b0, index: '0};
+    end else begin
+      rd_s1_q <= rd_valid_i;
+      if (rd_valid_i) begin
+        rd_dec_q <= decode(rd_addr_i);
+      end
+    end
+  end
+
+  // counter select by compare, so that no index runs past the five counters
+  always_comb begin
+    ber_low  = '0;
+    ber_high = '0;
+    for (int c = 0; c < BER_COUNTERS; c++) begin
+      if (counter == COUNTER_W'(c)) begin
+        ber_low  = ber_counters[rd_dec_q.pol][c][31:0];
+        ber_high = hi_q[rd_dec_q.pol][c];
+      end
+    end
+  end
+
+  // read data
+  assign counter = rd_dec_q.index[COUNTER_W-1:0];
+
+  always_comb begin
+    rd_word = '0;
+    case (rd_dec_q.target)
+      T_ID: rd_word = ID_VALUE;
+      T_STATUS: begin
+        rd_word[STATUS_RUNNING]                               = running_i;
+        rd_word[STATUS_SRST_BUSY]                             = srst_busy_i;
+        rd_word[STATUS_HALTED]                                = halt_o;
+        rd_word[STATUS_COMMIT_BUSY]                           = commit_busy_i;
+        rd_word[STATUS_COMMIT_LAUNCHED]                       = commit_launched_i;
+        rd_word[STATUS_SRC_STOP]                              = src_stop_i;
+        rd_word[STATUS_QUEUE_COUNT_LSB+:STATUS_QUEUE_COUNT_W] = queue_count_i;
+        rd_word[STATUS_QUEUE_FULL]                            = queue_full_i;
+        rd_word[STATUS_QUEUE_EMPTY]                           = queue_empty_i;
+      end
+      T_CTRL: rd_word[CTRL_SOFT_RESET] = srst_busy_i;
+      T_BLOCK_LOG2: rd_word = 32'(block_log2_q);
+      T_INT_STATUS: rd_word = 32'(int_status_q);
+      T_INT_ENABLE: rd_word = 32'(int_enable_q);
+      T_COMMIT_STATUS: begin
+        rd_word[COMMIT_DIRECT]                = commit_direct_i;
+        rd_word[COMMIT_REJ_LSB+:COMMIT_REJ_W] = commit_rej_i;
+      end
+      T_COMMIT_VIDX: rd_word = commit_vidx_i;
+      T_REC_STATUS: rd_word = 32'(rec_status_i);
+      T_REC_COUNT: rd_word = rec_count_i;
+      T_PUSH_STATUS: rd_word = 32'(push_rej_i);
+      T_DESC: rd_word = desc_word(desc_q, rd_dec_q.index[3:0]);
+      T_REC: rd_word = rec_word(rec_q, rd_dec_q.index[3:0]);
+      T_BLK_SHADOW: rd_word = blk_word(blk_q, rd_dec_q.index[3:0]);
+      T_BLK_PEND: rd_word = blk_word(blk_pend_i, rd_dec_q.index[3:0]);
+      T_BLK_ACT: rd_word = blk_word(blk_act_i, rd_dec_q.index[3:0]);
+      T_DC_EST:
+      rd_word = rd_dec_q.index[0] ? {dc_est_i[3], dc_est_i[2]} : {dc_est_i[1], dc_est_i[0]};
+      T_GAIN_EST:
+      rd_word = rd_dec_q.index[0] ? {gain_est_i[3], gain_est_i[2]} : {gain_est_i[1], gain_est_i[0]};
+      T_BER_STATUS: begin
+        rd_word[BER_STATUS_LOCK]       = ber_stat_i[rd_dec_q.pol].lock;
+        rd_word[BER_STATUS_HYP_LSB+:4] = ber_stat_i[rd_dec_q.pol].hypothesis;
+      end
+      T_BER_LO: rd_word = ber_low;
+      T_BER_HI: rd_word = 32'(ber_high);
+      T_MIMO: rd_word = rd_mimo_word;
+      T_BFLY: rd_word = rd_bfly_word;
+      default: rd_word = '0;
+    endcase
+  end
+
+  // high halves latched in the cycle the low half is read
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hi_q <= '0;
+    end else if (rd_s1_q && rd_dec_q.target == T_BER_LO) begin
+      for (int c = 0; c < BER_COUNTERS; c++) begin
+        if (counter == COUNTER_W'(c)) begin
+          hi_q[rd_dec_q.pol][c] <= ber_counters[rd_dec_q.pol][c][CNT_W-1:32];
+        end
+      end
+    end
+  end
+
+  assign rd_done_o = rd_s1_q;
+  assign rd_data_o = rd_word;
+  assign rd_err_o  = rd_dec_q.target == T_NONE;
+
+  // verilator lint_off SYNCASYNCNET
+  // disable iff in the assertions samples the asynchronous reset
+  `VN_ASSERT(status_only_built_bits, (int_status_q & ~INT_BUILT_MASK) == '0)
+  `VN_ASSERT(enable_only_defined_bits, (int_enable_q & ~INT_ENABLE_MASK) == '0)
+  `VN_ASSERT(irq_matches_status, irq_o == |(int_status_q & int_enable_q))
+  `VN_ASSERT(coef_write_blocked, wr_valid_i && wr_coef && coef_lock_i |-> wr_err_o)
+  `VN_ASSERT(
+      counter_index_range,
+      rd_s1_q && rd_dec_q.target inside {T_BER_LO, T_BER_HI} |-> rd_dec_q.index < 8'(BER_COUNTERS))
+  `VN_ASSERT_KNOWN(irq_known, irq_o)
+  // verilator lint_on SYNCASYNCNET
+
+endmodule
