@@ -1,0 +1,292 @@
+Reference model and channel generator
+=====================================
+
+The reference model is a bit-exact transaction model of the datapath, written in Python with
+NumPy from the interface specification alone. It takes the bytes of a record, the register
+settings and the vector indices at which commits took effect, and it returns what every unit
+emits, the result regions, the output stream beats and the counters. A channel generator makes
+the records. Both live in ``dv/model`` and run from the repository root with ``python3``.
+
+Structure
+---------
+
+Each unit has its own module, and ``vn_model.py`` chains them. A record passes through every unit
+in turn, and each unit returns the complete vector stream of the record at its output, lead-in
+and flush slots included, in the order the hardware emits them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Module
+     - Content
+   * - ``vn_fixed.py``
+     - Rounding, saturation and wrap helpers on integer arrays.
+   * - ``vn_vectors.py``
+     - The vector stream of one record (sideband and payload arrays) and the framing of a unit
+       with look-ahead.
+   * - ``vn_ingest.py``
+     - Unpacking, deskew, DC removal and gain normalization, group by group in sample time.
+   * - ``vn_resampler.py``
+     - Sample positions, the cubic interpolator, vector sideband, flush vectors, retired counts.
+   * - ``vn_mimo.py``, ``vn_butterfly.py``
+     - Coefficient registers, tap masks and the two filters.
+   * - ``vn_foe.py``, ``vn_bps.py``
+     - Frequency derotation and blind phase search with unwrap and slip flags.
+   * - ``vn_decide.py``
+     - Slicer, Gray demapper, the 16-hypothesis PRBS checker and the 48-bit counters.
+   * - ``vn_model.py``
+     - ``Record``, ``Model`` and ``RecordResult`` (result regions and stream beats).
+   * - ``vn_channel.py``, ``vn_prbs.py``, ``vn_const.py``
+     - Channel generator, PRBS sequences and the Gray constellations.
+   * - ``vn_config.py``, ``vn_pack.py``
+     - Settings with the package's field names and their register words, and the bit layout of
+       the package's vector structs.
+   * - ``vn_case.py``
+     - Case files: generation of records and setup, and the comparison of simulation outputs.
+
+State that outlives a record (the coefficient registers, the frequency NCO, the checker counters)
+is held in the unit objects of one ``Model``, so records are run in the order the hardware ran
+them, starting from hardware reset. ``Model.clear()`` stands for a soft reset. The closed loops
+and the adaptation engine are placed into this structure as they are built: each loop applies
+its update at the vector index that the specification gives, inside the unit that owns the
+state. Because a correction derived from vector n takes effect D vectors later, a unit with a loop
+can still process D vectors at a time with NumPy and update its state between the blocks. The double-precision twin for the accuracy targets will run the same chain with floating
+point in place of every rounding step and is not written yet.
+
+A record of one million symbols at 2 samples per symbol with 8-bit samples takes about 22 seconds
+in the model and 1.2 GB of memory, and about 6 seconds in the generator. With DC removal or gain
+normalization on, the ingest loops run group by group and add about 20 seconds. The model's own
+tests run with ``python3 -m unittest discover -s dv/model -p 'test_*.py'`` in a few seconds.
+
+Channel generator
+-----------------
+
+``vn_channel.generate(settings)`` returns the ADC codes of the four tributaries and what was sent.
+The transmitter takes the PRBS of each polarization in stream order, maps it to Gray-coded QPSK,
+16-QAM or 64-QAM with the bit order of the decision unit, and shapes it with a raised-cosine or
+root-raised-cosine pulse. The channel then applies, in this order, a polarization rotation,
+differential group delay between the principal states, a second rotation, a frequency offset with
+Wiener phase noise, receiver IQ phase and gain imbalance, per-tributary skew, additive white
+noise, DC offsets and ADC quantization. The sample instants follow the oversampling ratio and the
+sample-clock offset. Every random draw comes from one seeded generator, so a setting and a seed
+give the same record on every machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Setting
+     - Default
+     - Meaning
+   * - ``modulation``
+     - ``qpsk``
+     - ``qpsk``, ``qam16`` or ``qam64``.
+   * - ``symbols``
+     - 4096
+     - Symbols per polarization.
+   * - ``sps``
+     - 2.0
+     - Samples per symbol, 1.25 to 8.
+   * - ``pulse``, ``rolloff``, ``span``
+     - ``rrc``, 0.1, 32
+     - Pulse shape (``rc`` has no intersymbol interference at the symbol instants), roll-off and
+       length in symbols.
+   * - ``prbs_x``, ``prbs_y``
+     - ``prbs15``
+     - Polynomial of each polarization. ``prbs_seed_x`` and ``prbs_seed_y`` fix the start state,
+       which is drawn from the seed otherwise.
+   * - ``hypothesis``
+     - 0
+     - Ambiguity of the checker (0 to 15) under which the transmitted PRBS is recovered. The
+       inverse of that hypothesis is applied to the launched symbols.
+   * - ``timing_offset``
+     - 0
+     - Time of the first sample, in symbols. At 0 the first sample is the first symbol's centre.
+   * - ``skew``
+     - 0, 0, 0, 0
+     - Sampling time offset per tributary in symbols. A positive value samples the tributary
+       later, so its signal leads. A case may give ``lag_samples`` instead (see below).
+   * - ``iq_gain_db``, ``iq_phase_deg``
+     - 0, 0
+     - Gain ratio of I to Q and the phase error of Q, per polarization.
+   * - ``pol_theta``, ``pol_phi``, ``pol_theta_out``, ``pol_phi_out``
+     - 0
+     - Jones rotations before and after the differential group delay.
+   * - ``dgd``
+     - 0
+     - Differential group delay in symbols.
+   * - ``freq_offset``, ``phase``
+     - 0, 0
+     - Carrier offset in cycles per symbol and the starting phase in radians.
+   * - ``linewidth``
+     - 0
+     - Combined laser linewidth times the symbol period.
+   * - ``snr_db``
+     - none
+     - Es/N0 per polarization in dB, none for no noise.
+   * - ``dc_offset``
+     - 0, 0, 0, 0
+     - DC offset per tributary as a fraction of the ADC full scale.
+   * - ``adc_bits``, ``pack``
+     - 8, 8
+     - Significant bits (6 to 10) and container width (8 or 16).
+   * - ``adc_rms``
+     - none
+     - Signal level as RMS fraction of full scale. When none, the level is set so that the
+       constellation unit lands on half the level unit A in 12-bit samples, which the first stage
+       doubles to A.
+   * - ``ppm``
+     - 0
+     - Sample-clock offset in parts per million (positive samples faster).
+   * - ``seed``
+     - 1
+     - Seed of the noise, phase noise and PRBS start states.
+
+Case files
+----------
+
+A case file in ``dv/tests/cases`` describes a run of records. It is JSON with a ``description``,
+a ``seed``, optional ``defaults`` and a list of ``records``. Each record entry is merged over the
+defaults one level deep and can hold the following keys.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Key
+     - Content
+   * - ``channel``
+     - Generator settings as above. The record seed defaults to ``1000 * seed + index``.
+   * - ``rec``
+     - Record-class settings by package field name (``deskew``, ``dc_*``, ``gain_*``, and so on).
+       ``ratio``, ``modulation``, ``prbs_x``, ``prbs_y``, ``adc_bits`` and ``pack`` follow the
+       channel unless given.
+   * - ``blk``
+     - Block-class settings by package field name, over the register reset values. ``phases``
+       gives the number of test phases (8 to 64) in place of the ``bps_phases`` code.
+   * - ``coef_init``
+     - ``keep``, ``center`` or ``host``.
+   * - ``host_coef``
+     - Coefficient window contents: ``mimo`` is ``identity``, ``zero`` or a 16 x 15 list,
+       ``bfly`` is ``center``, ``rrc`` (matched filter on h_xx and h_yy) or a 4 x 31 list of
+       real and imaginary pairs, and ``outer`` adds random taps of at most that magnitude, drawn
+       from ``seed``, everywhere except on the main taps.
+   * - ``commits``
+     - Commits during the record, in order. Each has ``blk`` (changes over the record's set),
+       ``coef_load``, an optional ``host_coef`` written before the commit, and ``block_log2``.
+   * - ``lag_samples``
+     - Lag of each tributary in samples, converted to the generator's skew.
+   * - ``repeat``
+     - Number of copies of the entry, each with its own seed.
+   * - ``irq_on_done``
+     - Descriptor flag, 1 by default.
+
+Every record starts with the block-class set of its entry, committed while the block is idle.
+Commits inside a record set ``coef_load`` as given, and the record-start set always has it clear.
+The coefficient windows keep their last write (zero after reset) and are written before a record
+or a commit whose entry gives ``host_coef``. A case whose settings a push or a commit would
+reject is refused when it is read.
+
+Generated files
+~~~~~~~~~~~~~~~
+
+``python3 dv/model/vn_case.py gen --case CASE --out DIR`` writes the following into DIR.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - File
+     - Content
+   * - ``record_K.hex``
+     - Record K, one 64-byte beat a line as 128 hex digits, most significant byte first, so byte 0
+       of the beat is the last two digits. The last beat is padded with zero bytes.
+   * - ``record_K.bin``
+     - The same bytes as a binary file, record length exactly.
+   * - ``setup.json``
+     - Per record: index, file, length in bytes, beats, the three region addresses, the register
+       writes before the record (``shadow_writes``), the descriptor writes (``desc_writes``), the
+       writes of each mid-record commit, the expected vector and symbol counts when the record
+       has no commit, and the settings by field name.
+   * - ``setup.txt``
+     - The same sequence as one command a line, listed below.
+
+.. list-table:: Commands of ``setup.txt``
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Command
+     - Action of the testbench
+   * - ``record K FILE LENGTH SRC SYM DEC``
+     - Start record K. Load FILE at SRC (memory build) or queue it as one packet (stream build).
+   * - ``write ADDR DATA``
+     - AXI4-Lite write with all strobes, expecting OKAY.
+   * - ``commit``
+     - Write CTRL with COMMIT set and wait until STATUS.COMMIT_BUSY is clear. After
+       ``wait_running`` the commit lands inside the record, and the testbench then reads
+       COMMIT_VIDX and reports it.
+   * - ``wait_running``
+     - Wait until STATUS.RUNNING is set.
+   * - ``wait_done``
+     - Wait until the record has completed, then write the result files of record K.
+
+The region addresses are ``0x01_0000_0000``, ``0x02_0000_0000`` and ``0x03_0000_0000`` plus
+``K * 0x0100_0000`` for the source, symbol and decision regions.
+
+Simulation outputs
+~~~~~~~~~~~~~~~~~~
+
+``python3 dv/model/vn_case.py check --case CASE --dir DIR [--build mem|stream] [--monitors
+LIST]`` reads the files below from DIR, runs the model over every record in order and prints one
+line for each mismatch as record, region, offset, expected and seen. It exits with 1 on any
+mismatch or missing file and when no record could be compared. A missing status file ends the
+comparison. A commit vector index that is not a multiple of its block length is a mismatch, and an
+index of 0xFFFFFFFF (the commit was applied after the record) removes that commit from the
+record.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - File
+     - Content
+   * - ``result_K_status.txt``
+     - One ``NAME VALUE`` pair a line, decimal or with a ``0x`` prefix. ``commit_vidx`` appears
+       once for every commit of the record, in order, as read from COMMIT_VIDX. The optional
+       ``input_bytes`` gives the bytes that entered ingest when the input was cut short, and
+       ``input_error`` is 1 when it ended with an error beat. ``ber_x_NAME`` and ``ber_y_NAME``
+       for NAME in ``lock``, ``hypothesis``, ``bits``, ``errors``, ``sync``, ``loss`` and
+       ``slips`` are the counters read after the record (48-bit values whole). ``dc_est0``,
+       ``dc_est1``, ``gain_est0`` and ``gain_est1`` are the estimate registers. A missing name is
+       not compared.
+   * - ``result_K_sym.hex``, ``result_K_dec.hex``
+     - Memory build. The region from its first byte, two hex digits a byte in address order,
+       any number of bytes a line (32 is usual), ``xx`` for a byte that was never written. Bytes
+       past the expected length must be absent or ``xx``.
+   * - ``result_K_stream.hex``
+     - Stream build. One output beat a line: TLAST, TUSER, TKEEP and TDATA in hex, separated by
+       spaces, each most significant digit first. TDATA bytes with a clear TKEEP bit are not
+       compared.
+   * - ``mon_UNIT.hex``
+     - Bound monitor of one unit output for the whole run: every clock with a valid output, the
+       whole packed struct printed as hex (``%h``). UNIT is ``grp`` (``vn_grp_t``), ``rs``
+       (``vn_vec_rs_t``), ``mimo`` (``vn_vec_mimo_t``), ``bfly`` and ``foe`` (``vn_vec_ceq_t``),
+       ``bps`` (``vn_vec_bps_t``), ``dec`` (``vn_vec_out_t``), or ``outq`` for the entries popped
+       from the output queue (``vn_outq_entry_t``). Each record contributes its groups, every one
+       of its vectors (data vectors plus 11) or its entries, in order.
+
+The monitors listed with ``--monitors`` must be present. Every field of every struct is compared,
+so a monitor also checks lead-in and flush slots.
+
+Assumptions
+-----------
+
+The model follows the specification where it is explicit. Where it is silent, the model assumes
+the following, and these points are to be settled in the specification.
+
+* The phase search passes a lead-in slot that arrives before the ``sor`` vector straight to its
+  output, as the equalizer units do, so its output for a record has 11 lead-in slots, the data
+  vectors and no flush slots.
+* The decision unit's lock flag on the lead-in slots in front of a record is the lock state left
+  by the previous record.

@@ -1,0 +1,494 @@
+import argparse
+import copy
+import json
+import os
+import sys
+
+import numpy as np
+
+import vn_channel
+import vn_config
+import vn_model
+import vn_pack
+
+SRC_BASE = 0x01_0000_0000
+SYM_BASE = 0x02_0000_0000
+DEC_BASE = 0x03_0000_0000
+REGION_STRIDE = 0x0100_0000
+CASE_KEYS = {"channel", "rec", "blk", "coef_init", "host_coef", "commits", "repeat",
+             "irq_on_done", "lag_samples"}
+
+
+def merge(base, extra):
+    out = copy.deepcopy(base)
+    for key, value in (extra or {}).items():
+        if isinstance(value, dict) and isinstance(out.get(key), dict):
+            out[key] = merge(out[key], value)
+        else:
+            out[key] = copy.deepcopy(value)
+    return out
+
+
+def expand(case):
+    records = []
+    for entry in case["records"]:
+        unknown = set(entry) - CASE_KEYS
+        if unknown:
+            raise KeyError(f"unknown record keys {sorted(unknown)}")
+        merged = merge(case.get("defaults", {}), entry)
+        for _ in range(int(merged.get("repeat", 1))):
+            records.append(copy.deepcopy(merged))
+    return records
+
+
+def channel_settings(item, index, case_seed):
+    channel = copy.deepcopy(item.get("channel", {}))
+    channel.setdefault("seed", case_seed * 1000 + index)
+    sps = float(channel.get("sps", vn_channel.DEFAULTS["sps"]))
+    if "lag_samples" in item:
+        # a tributary that lags by L samples is sampled L / sps symbols early
+        channel["skew"] = [-float(lag) / sps for lag in item["lag_samples"]]
+    return vn_channel.settings(channel)
+
+
+def rec_settings(item, channel):
+    derived = {
+        "sps": channel["sps"],
+        "modulation": channel["modulation"],
+        "prbs_x": channel["prbs_x"],
+        "prbs_y": channel["prbs_y"],
+        "adc_bits": int(channel["adc_bits"]),
+        "pack": int(channel["pack"]),
+    }
+    return vn_config.rec_settings(merge(derived, item.get("rec", {})))
+
+
+def rrc_taps(rolloff, taps=31):
+    t = (np.arange(taps) - taps // 2) / 2.0
+    h = vn_channel.pulse(t, "rrc", rolloff)
+    h = h / np.sum(h * h)
+    return np.round(h * (1 << 14)).astype(np.int64)
+
+
+def spread(amplitude, shape, seed):
+    rng = np.random.default_rng(seed)
+    return rng.integers(-amplitude, amplitude + 1, shape) if amplitude else np.zeros(shape, dtype=np.int64)
+
+
+def host_coefficients(spec, channel):
+    spec = spec or {}
+    seed = int(spec.get("seed", 1))
+    outer = int(spec.get("outer", 0))
+    mimo = spec.get("mimo", "identity")
+    if isinstance(mimo, str):
+        base = np.zeros((16, 15), dtype=np.int64)
+        if mimo == "identity":
+            for trib in range(4):
+                base[5 * trib, 7] = 1 << 14
+        elif mimo != "zero":
+            raise ValueError(f"unknown MIMO coefficients {mimo}")
+        noise = spread(outer, (16, 15), seed)
+        noise[base != 0] = 0
+        mimo = base + noise
+    mimo = np.asarray(mimo, dtype=np.int64).reshape(16, 15)
+    bfly = spec.get("bfly", "center")
+    if isinstance(bfly, str):
+        taps = np.zeros(31, dtype=np.int64)
+        if bfly == "center":
+            taps[15] = 1 << 14
+        elif bfly == "rrc":
+            taps = rrc_taps(float(channel["rolloff"]))
+        else:
+            raise ValueError(f"unknown butterfly coefficients {bfly}")
+        base = np.zeros((4, 31, 2), dtype=np.int64)
+        base[0, :, 0] = taps
+        base[3, :, 0] = taps
+        noise = spread(outer, (4, 31, 2), seed + 1)
+        noise[:, 15, :] = 0
+        bfly = base + noise
+    bfly = np.asarray(bfly, dtype=np.int64).reshape(4, 31, 2)
+    return {"mimo": mimo.tolist(), "bfly": bfly.tolist()}
+
+
+def hex_words(writes):
+    return [[f"0x{address:05X}", f"0x{value & 0xFFFFFFFF:08X}"] for address, value in writes]
+
+
+def plan(case):
+    # the windows keep their last write, zero after reset
+    seed = int(case.get("seed", 1))
+    records = []
+    window = {"mimo": [[0] * 15 for _ in range(16)], "bfly": [[[0, 0]] * 31 for _ in range(4)]}
+    for index, item in enumerate(expand(case)):
+        channel = channel_settings(item, index, seed)
+        rec_cfg = rec_settings(item, channel)
+        if not vn_config.rec_valid(rec_cfg):
+            raise ValueError(f"record {index}: a push with these record-class settings is rejected")
+        blk = vn_config.blk_settings(None, item.get("blk", {}))
+        blk["coef_load"] = 0
+        if not vn_config.blk_valid(blk):
+            raise ValueError(f"record {index}: block-class set out of range")
+        coef_init = vn_config.COEF_INIT[item.get("coef_init", "center")]
+        write_host = "host_coef" in item
+        if write_host:
+            window = host_coefficients(item["host_coef"], channel)
+        start_window = window
+        commits = []
+        for commit in item.get("commits", []):
+            pending = vn_config.blk_settings(blk, commit.get("blk", {}))
+            pending["coef_load"] = int(bool(commit.get("coef_load", 0)))
+            if not vn_config.blk_valid(pending):
+                raise ValueError(f"record {index}: commit set out of range")
+            commit_write = "host_coef" in commit
+            if commit_write:
+                if coef_init == 2:
+                    raise ValueError(f"record {index}: the windows are locked during a COEF_INIT 2 record")
+                window = host_coefficients(commit["host_coef"], channel)
+            commits.append({"blk": pending, "host_coef": window, "write_host": commit_write,
+                            "block_log2": int(commit.get("block_log2", 6))})
+        records.append({"index": index, "channel": channel, "rec_cfg": rec_cfg, "blk": blk,
+                        "coef_init": coef_init, "host_coef": start_window, "write_host": write_host,
+                        "commits": commits, "irq_on_done": int(item.get("irq_on_done", 1))})
+    return records
+
+
+def record_bytes(entry):
+    channel = entry["channel"]
+    generated = vn_channel.generate(channel)
+    return vn_channel.pack_record(generated["codes"], generated["adc_bits"], int(channel["pack"])), generated
+
+
+def setup_entry(entry, length, expected):
+    index = entry["index"]
+    src = SRC_BASE + index * REGION_STRIDE
+    dst_sym = SYM_BASE + index * REGION_STRIDE
+    dst_dec = DEC_BASE + index * REGION_STRIDE
+    shadow = [(vn_config.REC_BASE + offset, value) for offset, value in vn_config.rec_words(entry["rec_cfg"])]
+    shadow += [(vn_config.BLK_SHADOW + offset, value) for offset, value in vn_config.blk_words(entry["blk"])]
+    if entry["write_host"]:
+        shadow += vn_config.coef_words(entry["host_coef"])
+    commits = []
+    for commit in entry["commits"]:
+        writes = [(vn_config.BLOCK_LOG2, commit["block_log2"])]
+        writes += [(vn_config.BLK_SHADOW + offset, value) for offset, value in vn_config.blk_words(commit["blk"])]
+        if commit["write_host"]:
+            writes += vn_config.coef_words(commit["host_coef"])
+        commits.append({"writes": hex_words(writes)})
+    return {
+        "index": index,
+        "file": f"record_{index}.hex",
+        "length": length,
+        "beats": -(-length // 64),
+        "src_addr": f"0x{src:010X}",
+        "dst_sym_addr": f"0x{dst_sym:010X}",
+        "dst_dec_addr": f"0x{dst_dec:010X}",
+        "shadow_writes": hex_words(shadow),
+        "desc_writes": hex_words(vn_config.desc_words(src, length, dst_sym, dst_dec,
+                                                      entry["coef_init"], entry["irq_on_done"])),
+        "commits": commits,
+        "expect": expected,
+        "settings": {"rec_cfg": entry["rec_cfg"], "blk": entry["blk"], "coef_init": entry["coef_init"],
+                     "channel": entry["channel"]},
+    }
+
+
+def setup_script(setup):
+    lines = []
+    for entry in setup["records"]:
+        lines.append(f"record {entry['index']} {entry['file']} {entry['length']} {entry['src_addr']} "
+                     f"{entry['dst_sym_addr']} {entry['dst_dec_addr']}")
+        lines += [f"write {address} {value}" for address, value in entry["shadow_writes"]]
+        lines.append("commit")
+        lines += [f"write {address} {value}" for address, value in entry["desc_writes"]]
+        lines.append(f"write 0x{vn_config.DESC_PUSH:05X} 0x00000001")
+        for commit in entry["commits"]:
+            lines.append("wait_running")
+            lines += [f"write {address} {value}" for address, value in commit["writes"]]
+            lines.append("commit")
+        lines.append("wait_done")
+    return "\n".join(lines) + "\n"
+
+
+def gen(case_path, out_dir):
+    with open(case_path) as handle:
+        case = json.load(handle)
+    os.makedirs(out_dir, exist_ok=True)
+    entries = []
+    for entry in plan(case):
+        data, _ = record_bytes(entry)
+        vn_channel.write_hex(os.path.join(out_dir, f"record_{entry['index']}.hex"), data)
+        with open(os.path.join(out_dir, f"record_{entry['index']}.bin"), "wb") as handle:
+            handle.write(data)
+        expected = {}
+        if not entry["commits"]:
+            result = replay_one(entry, data, [], False)
+            expected = {"vectors": int(len(result.entries["sor"])), "symbols": result.symbols(),
+                        "sym_bytes": 8 * result.symbols(), "dec_bytes": 2 * result.symbols()}
+        entries.append(setup_entry(entry, len(data), expected))
+    setup = {"case": os.path.splitext(os.path.basename(case_path))[0],
+             "description": case.get("description", ""),
+             "builds": case.get("builds", ["mem", "stream"]),
+             "seed": int(case.get("seed", 1)),
+             "records": entries}
+    with open(os.path.join(out_dir, "setup.json"), "w") as handle:
+        json.dump(setup, handle, indent=1)
+    with open(os.path.join(out_dir, "setup.txt"), "w") as handle:
+        handle.write(setup_script(setup))
+    print(f"{setup['case']}: {len(entries)} records written to {out_dir}")
+    return 0
+
+
+def model_record(entry, data, commit_vidx, error):
+    blk_sets = [entry["blk"]] + [commit["blk"] for commit in entry["commits"]]
+    hosts = [entry["host_coef"]] + [commit["host_coef"] for commit in entry["commits"]]
+    if len(commit_vidx) != len(entry["commits"]):
+        raise ValueError(f"record {entry['index']}: {len(entry['commits'])} commits planned, "
+                         f"{len(commit_vidx)} vector indices reported")
+    return vn_model.Record(data, entry["rec_cfg"], entry["coef_init"], blk_sets, hosts, commit_vidx, error)
+
+
+def replay_one(entry, data, commit_vidx, error):
+    return vn_model.Model().run(model_record(entry, data, commit_vidx, error))
+
+
+# simulation outputs
+
+def read_status(path):
+    status = {}
+    with open(path) as handle:
+        for line in handle:
+            words = line.split()
+            if len(words) < 2 or words[0].startswith("#"):
+                continue
+            status.setdefault(words[0], []).append(int(words[1], 0))
+    return status
+
+
+def read_region(path):
+    values = []
+    with open(path) as handle:
+        for line in handle:
+            text = "".join(line.split())
+            for spot in range(0, len(text), 2):
+                pair = text[spot:spot + 2].lower()
+                values.append(-1 if pair == "xx" else int(pair, 16))
+    return values
+
+
+def read_beats(path):
+    beats = []
+    with open(path) as handle:
+        for line in handle:
+            words = line.split()
+            if len(words) != 4:
+                continue
+            last, user, keep, data = words
+            raw = bytes.fromhex(data.rjust(128, "0"))[::-1]
+            beats.append((raw, int(keep, 16), int(last, 16), int(user, 16)))
+    return beats
+
+
+class Report:
+    def __init__(self, limit):
+        self.count = 0
+        self.limit = limit
+
+    def mismatch(self, record, region, offset, expected, seen):
+        self.count += 1
+        if self.count <= self.limit:
+            print(f"MISMATCH record {record} {region} offset {offset}: expected {expected} seen {seen}")
+
+    def missing(self, path):
+        self.count += 1
+        print(f"MISSING {path}")
+
+
+def compare_region(report, record, name, expected, seen):
+    for offset, value in enumerate(expected):
+        got = seen[offset] if offset < len(seen) else None
+        if got != value:
+            report.mismatch(record, name, offset, f"0x{value:02x}",
+                            "none" if got is None else ("unwritten" if got < 0 else f"0x{got:02x}"))
+    for offset in range(len(expected), len(seen)):
+        if seen[offset] >= 0:
+            report.mismatch(record, name, offset, "unwritten", f"0x{seen[offset]:02x}")
+
+
+def compare_beats(report, record, expected, seen):
+    if len(expected) != len(seen):
+        report.mismatch(record, "stream", "beats", len(expected), len(seen))
+    for number, (want, got) in enumerate(zip(expected, seen)):
+        data, keep, last, user = want
+        if keep != got[1]:
+            report.mismatch(record, "stream", f"beat {number} tkeep", f"0x{keep:016x}", f"0x{got[1]:016x}")
+        if last != got[2]:
+            report.mismatch(record, "stream", f"beat {number} tlast", last, got[2])
+        if user != got[3]:
+            report.mismatch(record, "stream", f"beat {number} tuser", f"0x{user:02x}", f"0x{got[3]:02x}")
+        for byte in range(64):
+            if (keep >> byte) & 1 and data[byte] != got[0][byte]:
+                report.mismatch(record, "stream", f"beat {number} byte {byte}",
+                                f"0x{data[byte]:02x}", f"0x{got[0][byte]:02x}")
+
+
+STATUS_FIELDS = [("lock", "lock"), ("hypothesis", "hypothesis"), ("bits", "bits"), ("errors", "errors"),
+                 ("sync", "sync_attempts"), ("loss", "lock_losses"), ("slips", "slips")]
+
+
+def compare_status(report, record, result, status):
+    for pol, name in enumerate(("x", "y")):
+        for key, field in STATUS_FIELDS:
+            label = f"ber_{name}_{key}"
+            if label in status:
+                expected = int(result.ber[pol][field])
+                if status[label][-1] != expected:
+                    report.mismatch(record, "status", label, expected, status[label][-1])
+    words = {
+        "dc_est0": result.ingest["dc_est"][0] | (result.ingest["dc_est"][1] << 16),
+        "dc_est1": result.ingest["dc_est"][2] | (result.ingest["dc_est"][3] << 16),
+        "gain_est0": result.ingest["gain_est"][0] | (result.ingest["gain_est"][1] << 16),
+        "gain_est1": result.ingest["gain_est"][2] | (result.ingest["gain_est"][3] << 16),
+    }
+    for label, expected in words.items():
+        if label in status and status[label][-1] != expected:
+            report.mismatch(record, "status", label, f"0x{expected:08x}", f"0x{status[label][-1]:08x}")
+
+
+def expected_fields(unit, result):
+    if unit == "outq":
+        return dict(result.entries)
+    if unit == "grp":
+        counts = result.ingest["counts"]
+        samples = result.ingest["samples"]
+        groups = len(counts)
+        samp = np.zeros((groups, 4, 16), dtype=np.int64)
+        starts = np.concatenate([[0], np.cumsum(counts)])
+        for group in range(groups):
+            samp[group, :, :counts[group]] = samples[:, starts[group]:starts[group + 1]]
+        fields = {"valid": np.ones(groups, dtype=np.int64), "first": np.zeros(groups, dtype=np.int64),
+                  "last": np.zeros(groups, dtype=np.int64), "err": np.zeros(groups, dtype=np.int64),
+                  "count": np.asarray(counts, dtype=np.int64), "samp": samp}
+        fields["first"][0] = 1
+        fields["last"][-1] = 1
+        fields["err"][-1] = int(result.ingest["error"])
+        return fields
+    vectors = result.streams[unit]
+    fields = {"valid": np.ones(len(vectors), dtype=np.int64)}
+    fields.update(vectors.side)
+    for name, value in vectors.data.items():
+        fields[name] = value
+    return fields
+
+
+def compare_monitor(report, unit, lines, results):
+    layout = vn_pack.LAYOUTS[unit]
+    seen = vn_pack.unpack_lines(lines, layout) if lines else {}
+    position = 0
+    for record, result in enumerate(results):
+        want = expected_fields(unit, result)
+        count = len(want[layout[0][0]])
+        if position + count > len(lines):
+            report.mismatch(record, f"monitor {unit}", "entries", position + count, len(lines))
+            return
+        for name, _, _ in layout:
+            got = seen[name][position:position + count]
+            bad = np.nonzero(np.any((got != want[name]).reshape(count, -1), axis=1))[0]
+            for vector in bad:
+                report.mismatch(record, f"monitor {unit} {name}", f"entry {vector}",
+                                np.asarray(want[name][vector]).tolist(), np.asarray(got[vector]).tolist())
+        position += count
+    if position != len(lines):
+        report.mismatch("all", f"monitor {unit}", "entries", position, len(lines))
+
+
+def check(case_path, sim_dir, build, limit, monitors):
+    with open(case_path) as handle:
+        case = json.load(handle)
+    report = Report(limit)
+    model = vn_model.Model()
+    results = []
+    compared = 0
+    for entry in plan(case):
+        index = entry["index"]
+        status_path = os.path.join(sim_dir, f"result_{index}_status.txt")
+        if not os.path.exists(status_path):
+            report.missing(status_path)
+            break
+        status = read_status(status_path)
+        stored = os.path.join(sim_dir, f"record_{index}.bin")
+        if os.path.exists(stored):
+            with open(stored, "rb") as handle:
+                data = handle.read()
+        else:
+            data, _ = record_bytes(entry)
+        delivered = status.get("input_bytes", [len(data)])[-1]
+        error = bool(status.get("input_error", [0])[-1])
+        placed = []
+        kept = []
+        for number, value in enumerate(status.get("commit_vidx", [])):
+            if value == 0xFFFFFFFF:
+                print(f"NOTE record {index}: commit {number} was applied after the record")
+                continue
+            if number < len(entry["commits"]) and value % (1 << entry["commits"][number]["block_log2"]):
+                report.mismatch(index, "status", f"commit_vidx {number}", "a block boundary", value)
+            placed.append(value)
+            kept.append(number)
+        if len(status.get("commit_vidx", [])) == len(entry["commits"]):
+            entry = dict(entry, commits=[entry["commits"][number] for number in kept])
+        try:
+            result = model.run(model_record(entry, data[:delivered], placed, error))
+        except ValueError as problem:
+            report.mismatch(index, "status", "commit_vidx", "a valid commit vector", str(problem))
+            break
+        results.append(result)
+        compare_status(report, index, result, status)
+        if build == "mem":
+            for region, expected in (("sym", result.symbol_region()), ("dec", result.decision_region())):
+                path = os.path.join(sim_dir, f"result_{index}_{region}.hex")
+                if not os.path.exists(path):
+                    report.missing(path)
+                    continue
+                compare_region(report, index, region, list(expected), read_region(path))
+        else:
+            path = os.path.join(sim_dir, f"result_{index}_stream.hex")
+            if not os.path.exists(path):
+                report.missing(path)
+            else:
+                compare_beats(report, index, result.stream_beats(), read_beats(path))
+        compared += 1
+    for unit in monitors:
+        path = os.path.join(sim_dir, f"mon_{unit}.hex")
+        if not os.path.exists(path):
+            report.missing(path)
+            continue
+        with open(path) as handle:
+            lines = [line for line in handle if line.strip()]
+        compare_monitor(report, unit, lines, results)
+    print(f"{compared} records compared, {report.count} mismatches")
+    return 1 if report.count or compared == 0 else 0
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(prog="vn_case.py")
+    sub = parser.add_subparsers(dest="command", required=True)
+    gen_parser = sub.add_parser("gen", help="write the records and the setup of a case")
+    gen_parser.add_argument("--case", required=True)
+    gen_parser.add_argument("--out", required=True)
+    check_parser = sub.add_parser("check", help="compare simulation outputs with the model")
+    check_parser.add_argument("--case", required=True)
+    check_parser.add_argument("--dir", required=True)
+    check_parser.add_argument("--build", choices=("mem", "stream"), default="mem")
+    check_parser.add_argument("--monitors", default="", help="comma-separated units whose traces must be present")
+    check_parser.add_argument("--limit", type=int, default=50, help="mismatches printed")
+    args = parser.parse_args(argv)
+    if args.command == "gen":
+        return gen(args.case, args.out)
+    units = [unit for unit in args.monitors.split(",") if unit]
+    for unit in units:
+        if unit not in vn_pack.LAYOUTS:
+            parser.error(f"no monitor {unit}")
+    return check(args.case, args.dir, args.build, args.limit, units)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

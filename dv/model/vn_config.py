@@ -1,0 +1,187 @@
+import copy
+
+import vn_const
+import vn_prbs
+
+# record-class settings, package field names, register reset values
+REC_DEFAULTS = {
+    "ratio": 0x1000_0000,
+    "pack": 0,
+    "adc_bits": 8,
+    "deskew": [0, 0, 0, 0],
+    "dc_enable": 0,
+    "dc_freeze": 0,
+    "dc_shift": 0,
+    "dc_preset": [0, 0, 0, 0],
+    "gain_enable": 0,
+    "gain_per_trib": 0,
+    "gain_freeze": 0,
+    "gain_shift": 0,
+    "gain_target": 0,
+    "gain_preset": [0, 0, 0, 0],
+    "modulation": 0,
+    "prbs_x": 0,
+    "prbs_y": 0,
+}
+
+# block-class settings, package field names, register reset values
+BLK_DEFAULTS = {
+    "timing_closed": 0,
+    "timing_kp_shift": 0,
+    "timing_ki_shift": 0,
+    "timing_clamp": 0,
+    "mimo_taps": 15,
+    "bfly_taps": 31,
+    "coef_load": 0,
+    "foe_closed": 0,
+    "foe_freq": 0,
+    "foe_gain_shift": 0,
+    "bps_phases": 2,
+    "bps_window": 33,
+    "adapt_mode": 0,
+    "adapt_mu_cma_shift": 0,
+    "adapt_mu_dd_shift": 0,
+    "adapt_mu_mimo_shift": 0,
+    "adapt_interval": 1,
+    "adapt_guard_updates": 0,
+    "adapt_cma_updates": 0,
+    "adapt_rde_updates": 0,
+    "adapt_mimo_frozen": 0,
+    "adapt_guard_rearm": 0,
+    "stats_hist_run": 0,
+    "stats_snap_arm": 0,
+}
+
+COEF_INIT = {"keep": 0, "center": 1, "host": 2}
+PHASES = {8: 0, 16: 1, 32: 2, 64: 3}
+
+# register map
+BLOCK_LOG2 = 0x0000C
+DESC_BASE = 0x00100
+DESC_PUSH = 0x00120
+REC_BASE = 0x00200
+BLK_SHADOW = 0x00300
+MIMO_COEF = 0x01000
+BFLY_COEF = 0x02000
+
+
+def ratio_word(samples_per_symbol):
+    return int(round(float(samples_per_symbol) / 2 * (1 << 28)))
+
+
+def rec_settings(overrides=None):
+    cfg = copy.deepcopy(REC_DEFAULTS)
+    for key, value in (overrides or {}).items():
+        if key == "sps":
+            cfg["ratio"] = ratio_word(value)
+        elif key == "modulation":
+            cfg[key] = vn_const.MODULATIONS[vn_const.mod_name(value)] if isinstance(value, str) else int(value)
+        elif key in ("prbs_x", "prbs_y"):
+            cfg[key] = vn_prbs.POLY_CODES[vn_prbs.poly_name(value)]
+        elif key == "pack":
+            cfg[key] = {8: 0, 16: 1}.get(int(value), int(value))
+        elif key in REC_DEFAULTS:
+            cfg[key] = value
+        else:
+            raise KeyError(f"unknown record-class setting {key}")
+    return cfg
+
+
+def blk_settings(base=None, overrides=None):
+    cfg = copy.deepcopy(base if base is not None else BLK_DEFAULTS)
+    for key, value in (overrides or {}).items():
+        if key == "phases":
+            cfg["bps_phases"] = PHASES[int(value)]
+        elif key == "foe_freq":
+            cfg[key] = int(value) & 0xFFFFFFFF
+        elif key in BLK_DEFAULTS:
+            cfg[key] = int(value)
+        else:
+            raise KeyError(f"unknown block-class setting {key}")
+    return cfg
+
+
+def rec_words(cfg):
+    format_word = ((cfg["pack"] & 1) | ((cfg["adc_bits"] & 0xF) << 4)
+                   | ((cfg["modulation"] & 3) << 8) | ((cfg["prbs_x"] & 3) << 12)
+                   | ((cfg["prbs_y"] & 3) << 14))
+    deskew = 0
+    for k in range(4):
+        deskew |= (int(cfg["deskew"][k]) & 0xFF) << (8 * k)
+    dc_ctrl = (cfg["dc_enable"] & 1) | ((cfg["dc_freeze"] & 1) << 1) | ((cfg["dc_shift"] & 0xF) << 4)
+    gain_ctrl = ((cfg["gain_enable"] & 1) | ((cfg["gain_per_trib"] & 1) << 1)
+                 | ((cfg["gain_freeze"] & 1) << 2) | ((cfg["gain_shift"] & 0xF) << 4)
+                 | ((cfg["gain_target"] & 0xFFFF) << 16))
+
+    def pair(values, first):
+        return (int(values[first]) & 0xFFFF) | ((int(values[first + 1]) & 0xFFFF) << 16)
+
+    return [
+        (0x00, cfg["ratio"] & 0xFFFFFFFF),
+        (0x04, format_word),
+        (0x08, deskew),
+        (0x0C, dc_ctrl),
+        (0x10, pair(cfg["dc_preset"], 0)),
+        (0x14, pair(cfg["dc_preset"], 2)),
+        (0x18, gain_ctrl),
+        (0x1C, pair(cfg["gain_preset"], 0)),
+        (0x20, pair(cfg["gain_preset"], 2)),
+    ]
+
+
+def blk_words(cfg):
+    return [
+        (0x00, (cfg["timing_closed"] & 1) | ((cfg["timing_kp_shift"] & 0x1F) << 8)
+         | ((cfg["timing_ki_shift"] & 0x1F) << 16)),
+        (0x04, cfg["timing_clamp"] & 0xFFFF),
+        (0x08, (cfg["mimo_taps"] & 0xF) | ((cfg["bfly_taps"] & 0x1F) << 8)
+         | ((cfg["coef_load"] & 1) << 16)),
+        (0x0C, (cfg["foe_closed"] & 1) | ((cfg["foe_gain_shift"] & 0x1F) << 8)),
+        (0x10, cfg["foe_freq"] & 0xFFFFFFFF),
+        (0x14, (cfg["bps_phases"] & 3) | ((cfg["bps_window"] & 0x7F) << 8)),
+        (0x18, (cfg["adapt_mode"] & 7) | ((cfg["adapt_mimo_frozen"] & 1) << 4)
+         | ((cfg["adapt_guard_rearm"] & 1) << 5) | ((cfg["adapt_interval"] & 0xFF) << 8)),
+        (0x1C, (cfg["adapt_mu_cma_shift"] & 0x1F) | ((cfg["adapt_mu_dd_shift"] & 0x1F) << 8)
+         | ((cfg["adapt_mu_mimo_shift"] & 0x1F) << 16)),
+        (0x20, (cfg["adapt_guard_updates"] & 0xFFFF) | ((cfg["adapt_cma_updates"] & 0xFFFF) << 16)),
+        (0x24, cfg["adapt_rde_updates"] & 0xFFFF),
+        (0x28, (cfg["stats_hist_run"] & 1) | ((cfg["stats_snap_arm"] & 1) << 1)),
+    ]
+
+
+def blk_valid(cfg):
+    return (cfg["mimo_taps"] % 2 == 1 and 1 <= cfg["mimo_taps"] <= 15
+            and cfg["bfly_taps"] % 2 == 1 and 3 <= cfg["bfly_taps"] <= 31
+            and cfg["bps_window"] % 2 == 1 and 9 <= cfg["bps_window"] <= 65
+            and cfg["adapt_mode"] <= 4 and cfg["adapt_interval"] != 0)
+
+
+def rec_valid(cfg):
+    deskew = [value - 256 if value >= 128 else value for value in (int(v) & 0xFF for v in cfg["deskew"])]
+    return (0x0A00_0000 <= cfg["ratio"] <= 0x4000_0000 and 6 <= cfg["adc_bits"] <= 10
+            and all(-64 <= value <= 64 for value in deskew) and cfg["modulation"] <= 2)
+
+
+def coef_words(host):
+    writes = []
+    for f in range(16):
+        for t in range(15):
+            writes.append((MIMO_COEF + 4 * (16 * f + t), int(host["mimo"][f][t]) & 0xFFFF))
+    for f in range(4):
+        for t in range(31):
+            re, im = host["bfly"][f][t]
+            writes.append((BFLY_COEF + 4 * (32 * f + t), (int(re) & 0xFFFF) | ((int(im) & 0xFFFF) << 16)))
+    return writes
+
+
+def desc_words(src, length, dst_sym, dst_dec, coef_init, irq_on_done):
+    return [
+        (DESC_BASE + 0x00, src & 0xFFFFFFFF),
+        (DESC_BASE + 0x04, (src >> 32) & 0xFF),
+        (DESC_BASE + 0x08, length & 0xFFFFFFFF),
+        (DESC_BASE + 0x0C, dst_sym & 0xFFFFFFFF),
+        (DESC_BASE + 0x10, (dst_sym >> 32) & 0xFF),
+        (DESC_BASE + 0x14, dst_dec & 0xFFFFFFFF),
+        (DESC_BASE + 0x18, (dst_dec >> 32) & 0xFF),
+        (DESC_BASE + 0x1C, (coef_init & 3) | ((irq_on_done & 1) << 4)),
+    ]
