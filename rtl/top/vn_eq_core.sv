@@ -31,7 +31,6 @@ module vn_eq_core
   // record control to the bus units
   output logic                     rec_start_o,
   output vn_desc_t                 rec_desc_o,
-  output vn_rec_cfg_t              rec_cfg_o,
   output logic                     src_stop_o,
   output logic                     bus_abort_o,
   output logic                     bus_clear_o,
@@ -53,6 +52,7 @@ module vn_eq_core
   input  logic                     snk_idle_i
 );
 
+  vn_rec_cfg_t    rec_cfg;
   vn_blk_cfg_t    blk_pend;
   vn_blk_cfg_t    blk_act;
   vn_mimo_coef_t  mimo_coef;
@@ -111,7 +111,7 @@ module vn_eq_core
     .irq_o            (irq_o),
     .rec_start_o      (rec_start_o),
     .rec_desc_o       (rec_desc_o),
-    .rec_cfg_o        (rec_cfg_o),
+    .rec_cfg_o        (rec_cfg),
     .blk_pend_o       (blk_pend),
     .blk_act_o        (blk_act),
     .block_log2_o     (block_log2),
@@ -145,7 +145,7 @@ module vn_eq_core
     .clear_i           (dp_clear),
     .abort_i           (ingest_abort),
     .rec_start_i       (rec_start_o),
-    .rec_cfg_i         (rec_cfg_o),
+    .rec_cfg_i         (rec_cfg),
     .beat_valid_i      (src_beat_valid_i),
     .beat_i            (src_beat_i),
     .beat_ready_o      (src_beat_ready_o),
@@ -166,7 +166,7 @@ module vn_eq_core
     .rst_ni            (rst_ni),
     .clear_i           (dp_clear),
     .rec_start_i       (rec_start_o),
-    .rec_cfg_i         (rec_cfg_o),
+    .rec_cfg_i         (rec_cfg),
     .blk_pend_i        (blk_pend),
     .blk_act_i         (blk_act),
     .block_log2_i      (block_log2),
@@ -224,7 +224,7 @@ module vn_eq_core
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .clear_i    (dp_clear),
-    .rec_cfg_i  (rec_cfg_o),
+    .rec_cfg_i  (rec_cfg),
     .blk_pend_i (blk_pend),
     .blk_act_i  (blk_act),
     .vec_i      (foe_vec),
@@ -236,7 +236,7 @@ module vn_eq_core
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .clear_i    (dp_clear),
-    .rec_cfg_i  (rec_cfg_o),
+    .rec_cfg_i  (rec_cfg),
     .vec_i      (bps_vec),
     .vec_o      (dec_vec),
     .ber_stat_o (ber_stat)

@@ -71,7 +71,6 @@ module vn_eq_mem_top
 
   logic           rec_start;
   vn_desc_t       rec_desc;
-  vn_rec_cfg_t    rec_cfg;
   logic           src_stop;
   logic           bus_abort;
   logic           bus_clear;
@@ -120,7 +119,6 @@ module vn_eq_mem_top
     .irq_o             (irq_o),
     .rec_start_o       (rec_start),
     .rec_desc_o        (rec_desc),
-    .rec_cfg_o         (rec_cfg),
     .src_stop_o        (src_stop),
     .bus_abort_o       (bus_abort),
     .bus_clear_o       (bus_clear),

@@ -1,0 +1,20 @@
+# one clock for datapath, buses and registers, in picoseconds
+set clock_period 2500
+create_clock -name clk -period $clock_period [get_ports clk_i]
+set_clock_uncertainty 50 [get_clocks clk]
+
+# every port is registered on both sides of the boundary, so a fixed share of the cycle
+# is left to the neighbour
+set data_inputs [list]
+foreach port [all_inputs] {
+  if {[get_name $port] ne "clk_i" && [get_name $port] ne "rst_ni"} {
+    lappend data_inputs $port
+  }
+}
+set_input_delay -clock clk -max 1000 $data_inputs
+set_input_delay -clock clk -min 100 $data_inputs
+set_output_delay -clock clk -max 1000 [all_outputs]
+set_output_delay -clock clk -min 100 [all_outputs]
+
+# rst_ni only drives the reset synchronizer, whose first flop may go metastable by design
+set_false_path -from [get_ports rst_ni]
