@@ -1,0 +1,28 @@
+ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
+BUILD ?= $(ROOT)/build/unit/resampler
+PYTHON ?= python3
+SEED ?= 1
+RANDOM_RECORDS ?= 24
+
+RTL := $(ROOT)/rtl/pkg/vn_eq_pkg.sv $(wildcard $(ROOT)/rtl/resampler/*.sv)
+TB := $(ROOT)/dv/unit/resampler/tb_resampler.sv
+MODEL := $(ROOT)/dv/model/vn_resampler.py $(ROOT)/dv/unit/resampler/gen_cases.py
+
+VERILATOR_FLAGS := --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style \
+	--timescale 1ns/1ps --x-assign unique --x-initial unique -I$(ROOT)/rtl/include --top-module tb_resampler
+
+.PHONY: test clean
+
+test: $(BUILD)/obj/Vtb_resampler $(BUILD)/cases_$(SEED).txt
+	cd $(BUILD) && ./obj/Vtb_resampler +cases=cases_$(SEED).txt +verilator+seed+$(SEED) +verilator+rand+reset+2
+
+$(BUILD)/cases_$(SEED).txt: $(MODEL)
+	mkdir -p $(BUILD)
+	$(PYTHON) $(ROOT)/dv/unit/resampler/gen_cases.py --seed $(SEED) --random $(RANDOM_RECORDS) $@
+
+$(BUILD)/obj/Vtb_resampler: $(RTL) $(TB)
+	mkdir -p $(BUILD)
+	verilator $(VERILATOR_FLAGS) --Mdir $(BUILD)/obj $(RTL) $(TB) >$(BUILD)/build.log 2>&1 || { tail -40 $(BUILD)/build.log; exit 1; }
+
+clean:
+	rm -rf $(BUILD)

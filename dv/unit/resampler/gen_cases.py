@@ -1,0 +1,137 @@
+#!/usr/bin/env python3
+"""Write the resampler testbench cases, with expected vectors from the reference model."""
+
+import argparse
+import pathlib
+import sys
+
+import numpy as np
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
+
+import vn_resampler  # noqa: E402
+
+ONE = 1 << 28
+GROUP_MAX = 16
+SIDE_BITS = ("sor", "eor", "commit", "err", "flush", "leadin")
+
+
+def ratio_of(samples_per_symbol):
+    return int(round(samples_per_symbol / 2 * ONE))
+
+
+def make_samples(rng, count, amplitude):
+    if amplitude == "full":
+        return rng.integers(-2048, 2048, size=(4, count))
+    if amplitude == "edge":
+        return rng.choice([-2048, 2047], size=(4, count))
+    t = np.arange(count)
+    tone = np.stack([np.cos(2 * np.pi * f * t + p) for f, p in
+                     ((0.11, 0.0), (0.11, 1.3), (0.23, 0.4), (0.07, 2.0))])
+    noise = rng.normal(0.0, 20.0, size=(4, count))
+    return np.clip(np.round(amplitude * tone + noise), -2048, 2047).astype(np.int64)
+
+
+def make_groups(rng, count, gap_percent, full_groups, error):
+    groups = []
+    left = count
+    while left > 0:
+        size = GROUP_MAX if full_groups else int(rng.integers(0, GROUP_MAX + 1))
+        size = min(size, left)
+        gap = 0
+        if gap_percent and rng.integers(0, 100) < gap_percent:
+            gap = int(rng.integers(1, 8))
+        groups.append((size, gap))
+        left -= size
+    if not groups or (error and rng.integers(0, 2)):
+        groups.append((0, int(rng.integers(0, 4))))
+    return groups
+
+
+def write_case(out, rng, ratio, count, *, error=False, half=False, block_log2=0,
+               commit_at=-1, gap_percent=0, full_groups=False, amplitude="full",
+               abort=0, abort_at=0):
+    samples = make_samples(rng, count, amplitude)
+    groups = make_groups(rng, count, gap_percent, full_groups, error)
+    vec = vn_resampler.process(samples, ratio, input_error=error)
+    total = len(vec)
+    data = int(np.sum(vec.side["flush"] == 0))
+    out.write(f"R {ratio:08x} {count} {int(error)} {int(half)} {block_log2} {commit_at} "
+              f"{data} {total} {vec.s_min} {len(groups)} {abort} {abort_at}\n")
+    for t in range(count):
+        out.write("S " + " ".join(f"{int(v) & 0xfff:03x}" for v in samples[:, t]) + "\n")
+    for size, gap in groups:
+        out.write(f"G {size} {gap}\n")
+    samp = vec.data["samp"]
+    retired = vec.data["retired"]
+    for n in range(total):
+        bits = 0
+        for position, name in enumerate(SIDE_BITS):
+            bits |= int(vec.side[name][n]) << position
+        words = " ".join(f"{int(samp[n, k, s]) & 0xfff:03x}"
+                         for k in range(4) for s in range(8))
+        out.write(f"V {bits:02x} {int(vec.side['nvalid'][n])} {int(retired[n])} {words}\n")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--random", type=int, default=24, help="number of random records")
+    parser.add_argument("out", type=pathlib.Path)
+    args = parser.parse_args()
+    rng = np.random.default_rng(args.seed)
+
+    with args.out.open("w") as out:
+        # rates at both ends and in between, input at full rate
+        write_case(out, rng, ratio_of(2.0), 2000, full_groups=True)
+        write_case(out, rng, ratio_of(1.25), 1500, full_groups=True)
+        write_case(out, rng, ratio_of(8.0), 3000, full_groups=True)
+        write_case(out, rng, ratio_of(3.3), 1777, gap_percent=20, error=True)
+        write_case(out, rng, ratio_of(4.0), 1600, full_groups=True)
+        write_case(out, rng, ratio_of(4.0), 8000, full_groups=True)
+
+        # nco wrap next to the limits, and clamped ratios
+        write_case(out, rng, 0x0A00_0001, 2500, gap_percent=10)
+        write_case(out, rng, 0x3FFF_FFFF, 2500, gap_percent=10)
+        write_case(out, rng, 0x0800_0000, 300)
+        write_case(out, rng, 0x5000_0000, 300)
+
+        # saturation and small signals
+        write_case(out, rng, ratio_of(2.6), 900, amplitude="edge")
+        write_case(out, rng, ratio_of(5.7), 900, amplitude=1500.0)
+
+        # empty and short records, ends with and without error
+        write_case(out, rng, ratio_of(2.0), 0, error=True)
+        write_case(out, rng, ratio_of(8.0), 0)
+        for count in (1, 2, 3, 7, 8, 9, 16, 17, 31, 32, 33):
+            for sps in (1.25, 2.0, 8.0):
+                write_case(out, rng, ratio_of(sps), count, error=bool(count % 2))
+
+        # phase search at 64 phases, commit markers
+        write_case(out, rng, ratio_of(2.0), 800, half=True, full_groups=True)
+        write_case(out, rng, ratio_of(2.0), 800, block_log2=0, commit_at=40, full_groups=True)
+        write_case(out, rng, ratio_of(2.0), 800, block_log2=3, commit_at=25, gap_percent=30)
+        write_case(out, rng, ratio_of(6.0), 800, block_log2=5, commit_at=10, half=True)
+        write_case(out, rng, ratio_of(2.0), 64, block_log2=4, commit_at=0)
+
+        # clear and reset in mid traffic, then normal records
+        write_case(out, rng, ratio_of(2.0), 1200, abort=1, abort_at=60, full_groups=True)
+        write_case(out, rng, ratio_of(3.0), 500)
+        write_case(out, rng, ratio_of(8.0), 1200, abort=2, abort_at=45, gap_percent=20)
+        write_case(out, rng, ratio_of(1.5), 500)
+
+        # random records
+        for _ in range(args.random):
+            ratio = int(rng.integers(0x0A00_0000, 0x4000_0001))
+            count = int(rng.integers(0, 2500))
+            write_case(out, rng, ratio, count,
+                       error=bool(rng.integers(0, 4) == 0),
+                       half=bool(rng.integers(0, 4) == 0),
+                       block_log2=int(rng.integers(0, 6)),
+                       commit_at=int(rng.integers(-1, 200)),
+                       gap_percent=int(rng.choice([0, 10, 50])),
+                       amplitude=("full", "edge", 300.0, 1800.0)[int(rng.integers(0, 4))])
+
+
+if __name__ == "__main__":
+    main()
