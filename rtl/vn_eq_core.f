@@ -31,6 +31,7 @@ rtl/carrier/vn_bps_window.sv
 rtl/carrier/vn_bps_argmin.sv
 rtl/carrier/vn_bps_unwrap.sv
 rtl/carrier/vn_bps.sv
+rtl/decide/vn_prbs_check.sv
 rtl/decide/vn_decide.sv
 rtl/bus/vn_outq.sv
 rtl/top/vn_eq_core.sv

@@ -1,0 +1,454 @@
+`include "vn_assert.svh"
+
+module vn_butterfly
+  import vn_eq_pkg::*;
+(
+    input  logic          clk_i,
+    // verilator lint_off SYNCASYNCNET
+    // rst_ni also disables the assertions
+    input  logic          rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    input  logic          clear_i,
+    input  vn_coef_init_e coef_init_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // only the tap count and coef_load of the block-class sets concern this unit
+    input  vn_blk_cfg_t   blk_pend_i,
+    input  vn_blk_cfg_t   blk_act_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  vn_bfly_coef_t host_coef_i,
+    input  vn_vec_mimo_t  vec_i,
+    output vn_vec_ceq_t   vec_o
+);
+
+  localparam int unsigned TAPS = BFLY_TAPS_MAX;
+  localparam int unsigned AHEAD = BFLY_CENTER;
+  localparam int unsigned BEHIND = TAPS - 1 - BFLY_CENTER;
+  localparam int unsigned LOOKAHEAD = 2;
+  localparam int unsigned WIN = BEHIND + VEC_SAMPLES - 1 + AHEAD;
+  localparam int unsigned BACK = LOOKAHEAD * VEC_SAMPLES + BEHIND;
+  localparam int unsigned HIST_VECS = (BACK + VEC_SAMPLES - 1) / VEC_SAMPLES;
+  localparam int unsigned OLDEST = HIST_VECS * VEC_SAMPLES - BACK;
+  localparam int unsigned CURRENT = WIN - BACK;
+  localparam int unsigned TERMS = NUM_POL * TAPS;
+  localparam int unsigned DSUM_W = EQ_W + 1;
+  localparam int unsigned CSUM_W = COEF_W + 1;
+  localparam int unsigned PROD_W = COEF_W + DSUM_W;
+  localparam int unsigned SUM_W = PROD_W + $clog2(TERMS);
+  localparam int unsigned OUT_W = SUM_W + 1;
+  localparam int unsigned KINDS = 3;
+  localparam int unsigned LANES = NUM_POL * VEC_SYMBOLS * KINDS;
+  localparam int unsigned ACC_SHIFT = COEF_ACC_W - COEF_W;
+  localparam int unsigned OUT_SHIFT = COEF_FRAC;
+
+  typedef logic signed [COEF_ACC_W-1:0] vn_acc_t;
+  typedef struct packed {
+    vn_acc_t re;
+    vn_acc_t im;
+  } vn_cacc_t;
+  typedef vn_cacc_t [BFLY_FILTERS-1:0][TAPS-1:0] vn_acc_set_t;
+  typedef vn_eq_t [NUM_TRIB-1:0][WIN-1:0] vn_window_t;
+  typedef logic signed [DSUM_W-1:0] vn_dsum_t;
+  typedef logic signed [CSUM_W-1:0] vn_csum_t;
+  typedef logic signed [PROD_W-1:0] vn_prod_t;
+  typedef struct packed {
+    vn_coef_t re;
+    vn_csum_t diff;
+    vn_csum_t sum;
+  } vn_cpre_t;
+  typedef vn_cpre_t [BFLY_FILTERS-1:0][TAPS-1:0] vn_cpre_set_t;
+  typedef struct packed {
+    logic     valid;
+    vn_side_t side;
+  } vn_tag_t;
+
+  localparam vn_acc_t AccOne = vn_acc_t'(1) <<< (COEF_FRAC + ACC_SHIFT);
+
+  function automatic vn_acc_set_t center_set();
+    vn_acc_set_t set;
+    set = '0;
+    set[0][BFLY_CENTER].re = AccOne;
+    set[BFLY_FILTERS-1][BFLY_CENTER].re = AccOne;
+    return set;
+  endfunction
+
+  function automatic vn_acc_set_t host_set(vn_bfly_coef_t host);
+    vn_acc_set_t set;
+    for (int f = 0; f < BFLY_FILTERS; f++) begin
+      for (int k = 0; k < TAPS; k++) begin
+        set[f][k].re = {host[f][k].re, {ACC_SHIFT{1'b0}}};
+        set[f][k].im = {host[f][k].im, {ACC_SHIFT{1'b0}}};
+      end
+    end
+    return set;
+  endfunction
+
+  function automatic bit tap_active(int unsigned k, logic [BFLY_TAPS_W-1:0] taps);
+    int unsigned distance;
+    distance = (k > BFLY_CENTER) ? k - BFLY_CENTER : BFLY_CENTER - k;
+    return distance <= (32'(taps) >> 1);
+  endfunction
+
+  function automatic vn_coef_t coef_round(vn_acc_t acc);
+    logic signed [          COEF_ACC_W:0] extended;
+    logic signed [          COEF_ACC_W:0] biased;
+    logic signed [COEF_ACC_W-ACC_SHIFT:0] rounded;
+    extended = (COEF_ACC_W + 1)'(acc);
+    biased = extended + (COEF_ACC_W + 1)'((1 << (ACC_SHIFT - 1)) - 1) +
+        (COEF_ACC_W + 1)'(!extended[COEF_ACC_W]);
+    rounded = (COEF_ACC_W - ACC_SHIFT + 1)'(biased >>> ACC_SHIFT);
+    if (rounded > (COEF_ACC_W - ACC_SHIFT + 1)'((1 << (COEF_W - 1)) - 1)) begin
+      return vn_coef_t'((1 << (COEF_W - 1)) - 1);
+    end
+    return vn_coef_t'(rounded);
+  endfunction
+
+  function automatic vn_bfly_coef_t coef_set(vn_acc_set_t acc, logic [BFLY_TAPS_W-1:0] taps);
+    vn_bfly_coef_t set;
+    for (int f = 0; f < BFLY_FILTERS; f++) begin
+      for (int k = 0; k < TAPS; k++) begin
+        set[f][k].re = tap_active(k, taps) ? coef_round(acc[f][k].re) : '0;
+        set[f][k].im = tap_active(k, taps) ? coef_round(acc[f][k].im) : '0;
+      end
+    end
+    return set;
+  endfunction
+
+  function automatic vn_cpre_set_t presum_set(vn_bfly_coef_t coef);
+    vn_cpre_set_t set;
+    for (int f = 0; f < BFLY_FILTERS; f++) begin
+      for (int k = 0; k < TAPS; k++) begin
+        set[f][k].re   = coef[f][k].re;
+        set[f][k].diff = vn_csum_t'(coef[f][k].im) - vn_csum_t'(coef[f][k].re);
+        set[f][k].sum  = vn_csum_t'(coef[f][k].re) + vn_csum_t'(coef[f][k].im);
+      end
+    end
+    return set;
+  endfunction
+
+  function automatic vn_eq_t out_round(logic signed [OUT_W-1:0] sum);
+    logic signed [          OUT_W:0] extended;
+    logic signed [          OUT_W:0] biased;
+    logic signed [OUT_W-OUT_SHIFT:0] rounded;
+    extended = (OUT_W + 1)'(sum);
+    biased   = extended + (OUT_W + 1)'((1 << (OUT_SHIFT - 1)) - 1) + (OUT_W + 1)'(!extended[OUT_W]);
+    rounded  = (OUT_W - OUT_SHIFT + 1)'(biased >>> OUT_SHIFT);
+    if (rounded > (OUT_W - OUT_SHIFT + 1)'((1 << (EQ_W - 1)) - 1)) begin
+      return vn_eq_t'((1 << (EQ_W - 1)) - 1);
+    end
+    if (rounded < -(OUT_W - OUT_SHIFT + 1)'(1 << (EQ_W - 1))) begin
+      return vn_eq_t'(1 << (EQ_W - 1));
+    end
+    return vn_eq_t'(rounded);
+  endfunction
+
+  function automatic vn_prod_t mul(logic signed [CSUM_W-1:0] coef, vn_dsum_t data);
+    return $signed(PROD_W'(coef)) * $signed(PROD_W'(data));
+  endfunction
+
+  // input register
+  logic                                     in_valid_q;
+  vn_side_t                                 in_side_q;
+  vn_eq_t   [NUM_TRIB-1:0][VEC_SAMPLES-1:0] in_samp_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_valid_q <= 1'b0;
+      in_side_q  <= '0;
+    end else begin
+      in_valid_q <= vec_i.valid && !clear_i;
+      in_side_q  <= vec_i.side;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    in_samp_q <= vec_i.samp;
+  end
+
+  // sample history, newest vector first, and window
+  logic                                                                data_in;
+  logic                                                                sor_in;
+  vn_eq_t     [HIST_VECS-2:0][          NUM_TRIB-1:0][VEC_SAMPLES-1:0] hist_q;
+  vn_eq_t     [ NUM_TRIB-1:0][VEC_SAMPLES-OLDEST-1:0]                  oldest_q;
+  vn_eq_t     [HIST_VECS-2:0][          NUM_TRIB-1:0][VEC_SAMPLES-1:0] hist;
+  vn_eq_t     [ NUM_TRIB-1:0][VEC_SAMPLES-OLDEST-1:0]                  oldest;
+  vn_window_t                                                          window;
+
+  assign data_in = in_valid_q && !in_side_q.leadin;
+  assign sor_in  = data_in && in_side_q.sor;
+  assign hist    = sor_in ? '0 : hist_q;
+  assign oldest  = sor_in ? '0 : oldest_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hist_q   <= '0;
+      oldest_q <= '0;
+    end else if (data_in) begin
+      hist_q[0] <= in_samp_q;
+      for (int d = 1; d < HIST_VECS - 1; d++) begin
+        hist_q[d] <= hist[d-1];
+      end
+      for (int t = 0; t < NUM_TRIB; t++) begin
+        for (int s = 0; s < VEC_SAMPLES - OLDEST; s++) begin
+          oldest_q[t][s] <= hist[HIST_VECS-2][t][OLDEST+s];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < NUM_TRIB; t++) begin
+      for (int s = 0; s < VEC_SAMPLES - OLDEST; s++) begin
+        window[t][s] = oldest[t][s];
+      end
+      for (int d = 0; d < HIST_VECS - 1; d++) begin
+        for (int s = 0; s < VEC_SAMPLES; s++) begin
+          window[t][VEC_SAMPLES-OLDEST+(HIST_VECS-2-d)*VEC_SAMPLES+s] = hist[d][t][s];
+        end
+      end
+      for (int s = 0; s < CURRENT; s++) begin
+        window[t][WIN-CURRENT+s] = in_samp_q[t][s];
+      end
+    end
+  end
+
+  // sideband delay
+  vn_side_t side_out;
+
+  vn_side_delay #(
+      .LOOKAHEAD(LOOKAHEAD)
+  ) u_side_delay (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(clear_i),
+      .valid_i(in_valid_q),
+      .side_i (in_side_q),
+      .side_o (side_out)
+  );
+
+  // coefficient and tap-count loads
+  logic                          load_sor;
+  logic                          load_commit;
+  vn_acc_set_t                   acc_q;
+  vn_acc_set_t                   acc_d;
+  logic        [BFLY_TAPS_W-1:0] taps_q;
+  logic        [BFLY_TAPS_W-1:0] taps_d;
+  logic                          load_q;
+  logic                          load2_q;
+
+  assign load_sor    = in_valid_q && side_out.sor;
+  assign load_commit = in_valid_q && side_out.commit;
+
+  always_comb begin
+    acc_d  = acc_q;
+    taps_d = taps_q;
+    if (load_sor) begin
+      taps_d = blk_act_i.bfly_taps;
+      unique case (coef_init_i)
+        COEF_CENTER: acc_d = center_set();
+        COEF_HOST:   acc_d = host_set(host_coef_i);
+        default:     acc_d = acc_q;
+      endcase
+    end
+    if (load_commit) begin
+      taps_d = blk_pend_i.bfly_taps;
+      if (blk_pend_i.coef_load) begin
+        acc_d = host_set(host_coef_i);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_q   <= center_set();
+      taps_q  <= BFLY_TAPS_W'(BFLY_TAPS_MAX);
+      load_q  <= 1'b0;
+      load2_q <= 1'b0;
+    end else if (clear_i) begin
+      acc_q   <= center_set();
+      taps_q  <= BFLY_TAPS_W'(BFLY_TAPS_MAX);
+      load_q  <= 1'b1;
+      load2_q <= 1'b0;
+    end else begin
+      acc_q   <= acc_d;
+      taps_q  <= taps_d;
+      load_q  <= load_sor || load_commit;
+      load2_q <= load_q;
+    end
+  end
+
+  // rounded coefficients and their pre-sums, registered only after a load
+  vn_bfly_coef_t coef_q;
+  vn_cpre_set_t  cpre_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      coef_q <= coef_set(center_set(), BFLY_TAPS_W'(BFLY_TAPS_MAX));
+    end else if (load_q) begin
+      coef_q <= coef_set(acc_q, taps_q);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cpre_q <= presum_set(coef_set(center_set(), BFLY_TAPS_W'(BFLY_TAPS_MAX)));
+    end else if (load2_q) begin
+      cpre_q <= presum_set(coef_q);
+    end
+  end
+
+  // window pipeline with the data pre-sums, aligned with the coefficient pipeline
+  vn_window_t                        window2_q;
+  vn_window_t                        window3_q;
+  vn_window_t                        window4_q;
+  vn_dsum_t   [NUM_POL-1:0][WIN-1:0] dsum4_q;
+  vn_tag_t                           tag2_q;
+  vn_tag_t                           tag3_q;
+  vn_tag_t                           tag4_q;
+  vn_tag_t                           tag5_q;
+
+  always_ff @(posedge clk_i) begin
+    window2_q <= window;
+    window3_q <= window2_q;
+    window4_q <= window3_q;
+    for (int p = 0; p < NUM_POL; p++) begin
+      for (int j = 0; j < WIN; j++) begin
+        dsum4_q[p][j] <= vn_dsum_t'(window3_q[2*p][j]) + vn_dsum_t'(window3_q[2*p+1][j]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag2_q <= '0;
+      tag3_q <= '0;
+      tag4_q <= '0;
+      tag5_q <= '0;
+    end else if (clear_i) begin
+      tag2_q <= '0;
+      tag3_q <= '0;
+      tag4_q <= '0;
+      tag5_q <= '0;
+    end else begin
+      tag2_q <= '{valid: in_valid_q, side: side_out};
+      tag3_q <= tag2_q;
+      tag4_q <= tag3_q;
+      tag5_q <= tag4_q;
+    end
+  end
+
+  // three-multiplier products: k1 = c_re (d_re + d_im), k2 = d_re (c_im - c_re),
+  // k3 = d_im (c_re + c_im)
+  logic [LANES-1:0][TERMS-1:0][PROD_W-1:0] prod_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < NUM_POL; p++) begin
+      for (int s = 0; s < VEC_SYMBOLS; s++) begin
+        for (int q = 0; q < NUM_POL; q++) begin
+          for (int k = 0; k < TAPS; k++) begin
+            prod_q[(p*VEC_SYMBOLS+s)*KINDS+0][q*TAPS+k] <= mul(
+                CSUM_W'(cpre_q[2*p+q][k].re), dsum4_q[q][2*s-k+TAPS-1]
+            );
+            prod_q[(p*VEC_SYMBOLS+s)*KINDS+1][q*TAPS+k] <= mul(
+                cpre_q[2*p+q][k].diff, DSUM_W'(window4_q[2*q][2*s-k+TAPS-1])
+            );
+            prod_q[(p*VEC_SYMBOLS+s)*KINDS+2][q*TAPS+k] <= mul(
+                cpre_q[2*p+q][k].sum, DSUM_W'(window4_q[2*q+1][2*s-k+TAPS-1])
+            );
+          end
+        end
+      end
+    end
+  end
+
+  // adder trees
+  logic    [LANES-1:0][SUM_W-1:0] sum;
+  vn_tag_t                        sum_tag;
+
+  vn_add_tree #(
+      .LANES(LANES),
+      .N    (TERMS),
+      .IN_W (PROD_W),
+      .OUT_W(SUM_W),
+      .TAG_W($bits(vn_tag_t))
+  ) u_add_tree (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(clear_i),
+      .tag_i  (tag5_q),
+      .term_i (prod_q),
+      .tag_o  (sum_tag),
+      .sum_o  (sum)
+  );
+
+  // real and imaginary parts
+  logic    [NUM_POL-1:0][VEC_SYMBOLS-1:0][OUT_W-1:0] re_q;
+  logic    [NUM_POL-1:0][VEC_SYMBOLS-1:0][OUT_W-1:0] im_q;
+  vn_tag_t                                           part_tag_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < NUM_POL; p++) begin
+      for (int s = 0; s < VEC_SYMBOLS; s++) begin
+        re_q[p][s] <= OUT_W'($signed(
+            sum[(p*VEC_SYMBOLS+s)*KINDS+0]
+        )) - OUT_W'($signed(
+            sum[(p*VEC_SYMBOLS+s)*KINDS+2]
+        ));
+        im_q[p][s] <= OUT_W'($signed(
+            sum[(p*VEC_SYMBOLS+s)*KINDS+0]
+        )) + OUT_W'($signed(
+            sum[(p*VEC_SYMBOLS+s)*KINDS+1]
+        ));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      part_tag_q <= '0;
+    end else if (clear_i) begin
+      part_tag_q <= '0;
+    end else begin
+      part_tag_q <= sum_tag;
+    end
+  end
+
+  // round, saturate and emit
+  logic                                    out_valid_q;
+  vn_side_t                                out_side_q;
+  vn_ceq_t  [NUM_POL-1:0][VEC_SYMBOLS-1:0] out_sym_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+      out_side_q  <= '0;
+    end else if (clear_i) begin
+      out_valid_q <= 1'b0;
+      out_side_q  <= '0;
+    end else begin
+      out_valid_q <= part_tag_q.valid;
+      out_side_q  <= part_tag_q.side;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < NUM_POL; p++) begin
+      for (int s = 0; s < VEC_SYMBOLS; s++) begin
+        out_sym_q[p][s].re <= part_tag_q.side.leadin ? '0 : out_round(re_q[p][s]);
+        out_sym_q[p][s].im <= part_tag_q.side.leadin ? '0 : out_round(im_q[p][s]);
+      end
+    end
+  end
+
+  assign vec_o.valid = out_valid_q;
+  assign vec_o.side  = out_side_q;
+  assign vec_o.sym   = out_sym_q;
+
+  `VN_ASSERT_KNOWN(valid_known_a, vec_o.valid)
+  `VN_ASSERT_KNOWN(side_known_a, vec_o.valid ? vec_o.side : '0)
+  `VN_ASSERT(leadin_zero_a, vec_o.valid && vec_o.side.leadin |-> vec_o.sym == '0)
+  `VN_ASSERT(load_on_data_a, load_sor || load_commit |-> !side_out.leadin && !side_out.flush)
+  `VN_ASSERT(presum_follows_a, load2_q |=> cpre_q[0][BFLY_CENTER].re == coef_q[0][BFLY_CENTER].re)
+  `VN_COVER(commit_load_c, load_commit && blk_pend_i.coef_load)
+  `VN_COVER(sor_commit_c, load_sor && load_commit)
+
+endmodule
