@@ -1,0 +1,10 @@
++incdir+rtl/include
+rtl/pkg/vn_eq_pkg.sv
+rtl/carrier/vn_carrier_tab_pkg.sv
+rtl/carrier/vn_carrier_rot.sv
+rtl/carrier/vn_bps_argmin.sv
+rtl/carrier/vn_bps_dist.sv
+rtl/carrier/vn_bps_window.sv
+rtl/carrier/vn_bps_unwrap.sv
+rtl/carrier/vn_bps.sv
+dv/unit/bps/tb_bps.sv

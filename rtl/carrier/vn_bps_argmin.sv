@@ -1,0 +1,67 @@
+`include "vn_assert.svh"
+
+module vn_bps_argmin #(
+    parameter int unsigned SUM_W = 10
+) (
+    input  logic                   clk_i,
+    // verilator lint_off SYNCASYNCNET
+    // rst_ni also disables the assertions
+    input  logic                   rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    input  logic [63:0][SUM_W-1:0] sum_i,
+    output logic [ 5:0]            index_o
+);
+
+  localparam int unsigned IDX_W = 6;
+  localparam int unsigned INPUTS = 1 << IDX_W;
+
+  typedef struct packed {
+    logic [SUM_W-1:0] sum;
+    logic [IDX_W-1:0] index;
+  } cand_t;
+
+  // lower index wins unless the upper one is strictly smaller
+  function automatic cand_t pick(cand_t lower, cand_t upper);
+    return (upper.sum < lower.sum) ? upper : lower;
+  endfunction
+
+  cand_t [   INPUTS-1:0] level0;
+  cand_t [ INPUTS/2-1:0] level1;
+  cand_t [ INPUTS/4-1:0] level2_q;
+  cand_t [ INPUTS/8-1:0] level3;
+  cand_t [INPUTS/16-1:0] level4_q;
+  cand_t [INPUTS/32-1:0] level5;
+  cand_t                 level6_q;
+
+  always_comb begin
+    for (int i = 0; i < INPUTS; i++) begin
+      level0[i].sum   = sum_i[i];
+      level0[i].index = IDX_W'(i);
+    end
+    for (int i = 0; i < INPUTS / 2; i++) level1[i] = pick(level0[2*i], level0[2*i+1]);
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < INPUTS / 4; i++) level2_q[i] <= pick(level1[2*i], level1[2*i+1]);
+  end
+
+  always_comb begin
+    for (int i = 0; i < INPUTS / 8; i++) level3[i] = pick(level2_q[2*i], level2_q[2*i+1]);
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < INPUTS / 16; i++) level4_q[i] <= pick(level3[2*i], level3[2*i+1]);
+  end
+
+  always_comb begin
+    for (int i = 0; i < INPUTS / 32; i++) level5[i] = pick(level4_q[2*i], level4_q[2*i+1]);
+  end
+
+  always_ff @(posedge clk_i) level6_q <= pick(level5[0], level5[1]);
+
+  assign index_o = level6_q.index;
+
+  `VN_ASSERT(argmin_is_min, !$isunknown($past(level4_q)) |-> level6_q.sum <= $past(level4_q[0].sum)
+                            && level6_q.sum <= $past(level4_q[1].sum))
+
+endmodule

@@ -1,0 +1,137 @@
+`include "vn_assert.svh"
+
+module vn_foe
+  import vn_eq_pkg::*;
+  import vn_carrier_tab_pkg::*;
+(
+    input  logic        clk_i,
+    // verilator lint_off SYNCASYNCNET
+    // rst_ni also disables the assertions
+    input  logic        rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    input  logic        clear_i,
+    // only the frequency word is used
+    // verilator lint_off UNUSEDSIGNAL
+    input  vn_blk_cfg_t blk_pend_i,
+    input  vn_blk_cfg_t blk_act_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  vn_vec_ceq_t vec_i,
+    output vn_vec_ceq_t vec_o
+);
+
+  localparam int unsigned LATENCY = 7;
+  localparam int unsigned INDEX_W = 10;
+  localparam logic [FREQ_W-1:0] ROUND_OFFSET = FREQ_W'(1) << (FREQ_W - INDEX_W - 1);
+
+  typedef vn_ceq_t [NUM_POL-1:0][VEC_SYMBOLS-1:0] sym_block_t;
+
+  // frequency copy
+  logic [FREQ_W-1:0] freq_q, freq_d;
+
+  always_comb begin
+    freq_d = freq_q;
+    if (vec_i.side.commit) freq_d = blk_pend_i.foe_freq;
+    else if (vec_i.side.sor) freq_d = blk_act_i.foe_freq;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) freq_q <= '0;
+    else if (clear_i) freq_q <= '0;
+    else if (vec_i.valid) freq_q <= freq_d;
+  end
+
+  // valid and sideband alignment
+  logic     [LATENCY-1:0] valid_q;
+  vn_side_t [LATENCY-1:0] side_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      side_q  <= '0;
+    end else if (clear_i) begin
+      valid_q <= '0;
+      side_q  <= '0;
+    end else begin
+      valid_q <= {valid_q[LATENCY-2:0], vec_i.valid};
+      side_q  <= {side_q[LATENCY-2:0], vec_i.side};
+    end
+  end
+
+  // input and frequency
+  sym_block_t              sym1_q;
+  logic       [FREQ_W-1:0] freq1_q;
+
+  always_ff @(posedge clk_i) begin
+    sym1_q  <= vec_i.sym;
+    freq1_q <= freq_d;
+  end
+
+  // nco, kept with the rounding offset of the table index
+  logic [FREQ_W-1:0] theta_q, theta_base;
+
+  assign theta_base = side_q[0].sor ? ROUND_OFFSET : theta_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) theta_q <= ROUND_OFFSET;
+    else if (clear_i) theta_q <= ROUND_OFFSET;
+    else if (valid_q[0]) theta_q <= theta_base + (freq1_q << 2);
+  end
+
+  // base phase and slot steps
+  sym_block_t sym2_q;
+  logic [FREQ_W-1:0] base2_q, step1_q, step3_q;
+
+  always_ff @(posedge clk_i) begin
+    sym2_q  <= sym1_q;
+    base2_q <= theta_base;
+    step1_q <= freq1_q;
+    step3_q <= freq1_q + (freq1_q << 1);
+  end
+
+  // slot phases
+  sym_block_t                                sym3_q;
+  logic       [VEC_SYMBOLS-1:0][INDEX_W-1:0] index3_q;
+  logic       [VEC_SYMBOLS-1:0][ FREQ_W-1:0] slot_phase;
+
+  assign slot_phase[0] = base2_q;
+  assign slot_phase[1] = base2_q + step1_q;
+  assign slot_phase[2] = base2_q + (step1_q << 1);
+  assign slot_phase[3] = base2_q + step3_q;
+
+  always_ff @(posedge clk_i) begin
+    sym3_q <= sym2_q;
+    for (int s = 0; s < VEC_SYMBOLS; s++) begin
+      index3_q[s] <= slot_phase[s][FREQ_W-1-:INDEX_W];
+    end
+  end
+
+  // table and rotation
+  sym_block_t sym_out;
+
+  for (genvar p = 0; p < NUM_POL; p++) begin : g_pol
+    for (genvar s = 0; s < VEC_SYMBOLS; s++) begin : g_slot
+      vn_carrier_rot #(
+          .OUT_W(EQ_W)
+      ) u_rot (
+          .clk_i     (clk_i),
+          .rst_ni    (rst_ni),
+          .sym_i     (sym3_q[p][s]),
+          .quadrant_i(index3_q[s][INDEX_W-1-:2]),
+          .cos_i     (FOE_COS[index3_q[s][INDEX_W-3:0]]),
+          .sin_i     (FOE_SIN[index3_q[s][INDEX_W-3:0]]),
+          .re_o      (sym_out[p][s].re),
+          .im_o      (sym_out[p][s].im)
+      );
+    end
+  end
+
+  assign vec_o.valid = valid_q[LATENCY-1];
+  assign vec_o.side  = side_q[LATENCY-1];
+  assign vec_o.sym   = sym_out;
+
+  `VN_ASSERT_KNOWN(foe_valid_known, vec_o.valid)
+  `VN_ASSERT(foe_latency, vec_i.valid ##1 !clear_i [* LATENCY] |-> vec_o.valid)
+  `VN_ASSERT(foe_no_extra, vec_o.valid |-> $past(vec_i.valid, LATENCY))
+  `VN_ASSERT(foe_side_delay, vec_o.valid |-> vec_o.side == $past(vec_i.side, LATENCY))
+
+endmodule
