@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/pkg/vn_eq_pkg.sv
+rtl/ingest/vn_aaf_tab_pkg.sv
 rtl/pkg/vn_eq_regs_pkg.sv
 rtl/carrier/vn_carrier_tab_pkg.sv
 rtl/common/vn_rst_sync.sv
@@ -15,6 +16,7 @@ rtl/ctrl/vn_seq.sv
 rtl/ctrl/vn_ctrl.sv
 rtl/ingest/vn_deskew.sv
 rtl/ingest/vn_dcgain.sv
+rtl/ingest/vn_aaf.sv
 rtl/ingest/vn_ingest.sv
 rtl/resampler/vn_rs_buffer.sv
 rtl/resampler/vn_rs_nco.sv

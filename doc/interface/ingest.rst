@@ -2,9 +2,9 @@ Ingest and output queue
 =======================
 
 Ingest (``vn_ingest``) takes source beats of 512 bits, one record at a time, and turns them into
-sample groups for the resampler. Each popped beat becomes exactly one group of up to 16 samples per
-tributary. On the way the samples are unpacked to 12 bits, deskewed per tributary, cleared of DC
-and normalized in gain. Ingest is the last point in the datapath that can stall. It pops a beat
+sample groups for the resampler, up to 16 samples per tributary each. On the way the samples are
+unpacked to 12 bits, deskewed per tributary, cleared of DC, normalized in gain and low-pass
+filtered ahead of the resampler (see Anti-alias filter). Ingest is the last point in the datapath that can stall. It pops a beat
 only when it holds enough sample credits for the resampler input buffer and enough output credits
 for the output queue, so nothing after it ever waits.
 
@@ -214,8 +214,10 @@ Output groups
 is the c of the beat, so 0 to 16 with 8-bit packing and 0 to 8 with 16-bit packing. ``first`` is
 set on the record's first group, ``last`` on the group of the beat with ``beat_i.last`` or
 ``beat_i.err`` set, and ``err`` on the group of a beat with ``beat_i.err`` set. An error beat
-carries no samples, so its group has count 0. A group appears on ``grp_o`` 5 clocks after its beat
-is popped, in pop order, and ``grp_o.valid`` is low in other clocks.
+carries no samples, so its group has count 0. This describes the groups that enter the anti-alias
+filter, 5 clocks after their beat is popped. The filter splits them as its section states (the
+first group loses 7 samples and a flush group follows the last), so a group reaches ``grp_o`` 9
+clocks after its beat is popped, in pop order, and ``grp_o.valid`` is low in other clocks.
 
 Credits
 -------
@@ -242,10 +244,11 @@ that ends the record. A clock in which ``abort_i`` is high, or after it, pops no
 
 A changed counter is seen by the pop decision of the next clock. The credit loop L of the
 resampler input buffer runs from the clock in which a beat is popped to the clock in which the
-returned credit can first pop another beat. Ingest accounts for 6 clocks of it (the pop clock, 5
-clocks to ``grp_o`` and 1 clock from ``samp_credit_ret_i`` to the pop decision). The buffer of 256
-samples per tributary sustains 16 samples per clock for any L up to 28, which leaves the resampler
-22 clocks from a group on ``grp_o`` to its credit on ``samp_credit_ret_i``.
+returned credit can first pop another beat. Ingest accounts for 10 clocks of it (the pop clock, 9
+clocks to ``grp_o`` and 1 clock from ``samp_credit_ret_i`` to the pop decision). The anti-alias
+filter holds back 7 charged samples per tributary, so 249 credits circulate, which sustains 16
+samples per clock for any L up to 27 and leaves the resampler 17 clocks from a group on ``grp_o``
+to its credit on ``samp_credit_ret_i``.
 
 The output queue holds 256 entries. Every data vector in flight holds ``S_min`` output credits
 until its entry is popped, and every charged sample not yet retired holds its own credit. Only

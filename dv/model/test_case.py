@@ -71,6 +71,25 @@ class CaseFileTest(unittest.TestCase):
         with self.assertRaises(ValueError):
             vn_case.plan(case)
 
+    def test_windows_written_before_first_load(self):
+        case = {"seed": 2, "defaults": {"channel": {"symbols": 64}},
+                "records": [{"coef_init": "keep"},
+                            {"coef_init": "center", "commits": [{"coef_load": 1}]},
+                            {"coef_init": "host"},
+                            {"coef_init": "host", "host_coef": {"mimo": "zero"}}]}
+        records = vn_case.plan(case)
+        self.assertEqual([entry["write_host"] for entry in records], [False, False, False, True])
+        self.assertTrue(records[1]["commits"][0]["write_host"])
+        self.assertEqual(records[1]["commits"][0]["host_coef"]["mimo"][0][7], 0)
+
+        case["records"] = case["records"][2:]
+        records = vn_case.plan(case)
+        self.assertEqual([entry["write_host"] for entry in records], [True, True])
+        setup = vn_case.setup_entry(records[0], 512, {})
+        written = {int(address, 16) for address, _ in setup["shadow_writes"]}
+        self.assertEqual(len(written & {0x01000 + 4 * word for word in range(256)}), 240)
+        self.assertEqual(len(written & {0x02000 + 4 * word for word in range(128)}), 124)
+
 
 class CaseTest(unittest.TestCase):
     @classmethod
@@ -154,6 +173,57 @@ class CaseTest(unittest.TestCase):
         code, text = self.run_check(folder, "stream", ["mimo"])
         self.assertEqual(code, 1)
         self.assertIn("monitor mimo samp", text)
+
+    def edit_monitor(self, folder, unit, change):
+        path = os.path.join(folder, f"mon_{unit}.hex")
+        with open(path) as handle:
+            lines = [line for line in handle if line.strip()]
+        fields = vn_pack.unpack_lines(lines, vn_pack.LAYOUTS[unit])
+        change(fields)
+        with open(path, "w") as handle:
+            handle.write("\n".join(vn_pack.pack_fields(fields, vn_pack.LAYOUTS[unit])) + "\n")
+
+    def test_monitor_compares_data_vectors_only(self):
+        folder = self.fresh("mem")
+        # record 0 has 175 data vectors and 11 further slots
+        first = 175 + 11
+
+        def outside(fields):
+            # the slots ahead of record 1 turned into flush slots with other contents
+            for entry in (first, first + 1, first + 2):
+                fields["leadin"][entry] = 0
+                fields["flush"][entry] = 1
+                fields["sym"][entry] = 1000
+                fields["phase"][entry] = 77
+        self.edit_monitor(folder, "bps", outside)
+        code, text = self.run_check(folder, "mem", ["bps"])
+        self.assertEqual(code, 0, text)
+
+        def data_value(fields):
+            fields["phase"][first + 20, 1, 2] ^= 256
+        self.edit_monitor(folder, "bps", data_value)
+        code, text = self.run_check(folder, "mem", ["bps"])
+        self.assertEqual(code, 1)
+        self.assertIn("record 1 monitor bps phase", text)
+
+        folder = self.fresh("mem")
+
+        def data_as_leadin(fields):
+            fields["leadin"][first + 30] = 1
+        self.edit_monitor(folder, "dec", data_as_leadin)
+        code, text = self.run_check(folder, "mem", ["dec"])
+        self.assertEqual(code, 1)
+        self.assertIn("record 1 monitor dec offset data vectors: expected 176 seen 175", text)
+
+        folder = self.fresh("mem")
+        path = os.path.join(folder, "mon_foe.hex")
+        with open(path) as handle:
+            lines = handle.readlines()
+        with open(path, "w") as handle:
+            handle.writelines(lines[:-1])
+        code, text = self.run_check(folder, "mem", ["foe"])
+        self.assertEqual(code, 1)
+        self.assertIn("monitor foe offset entries: expected 373 seen 372", text)
 
     def test_wrong_commit_index_is_seen(self):
         for wrong in ("64", "192"):

@@ -4,10 +4,12 @@ import numpy as np
 
 import vn_bps
 import vn_butterfly
+import vn_channel
 import vn_config
 import vn_decide
 import vn_foe
 import vn_mimo
+import vn_model
 import vn_prbs
 import vn_resampler
 from vn_vectors import Vectors
@@ -235,6 +237,42 @@ class DecideTest(unittest.TestCase):
         self.assertEqual(locked[391], 1)
         self.assertEqual(locked[392], 0)
         self.assertEqual(locked[523], 1)
+
+
+class RecordRulesTest(unittest.TestCase):
+    CHANNEL = {"modulation": "qpsk", "pulse": "rc", "rolloff": 0.3, "symbols": 1200, "snr_db": 30,
+               "pack": 16, "adc_bits": 10, "prbs_x": "prbs15", "prbs_y": "prbs23"}
+
+    def record(self, **changes):
+        channel = vn_channel.settings(dict(self.CHANNEL, **changes))
+        generated = vn_channel.generate(channel)
+        data = vn_channel.pack_record(generated["codes"], generated["adc_bits"], 16)
+        rec = vn_config.rec_settings({"modulation": 0, "pack": 1, "adc_bits": 10,
+                                      "prbs_x": channel["prbs_x"], "prbs_y": channel["prbs_y"]})
+        blk = vn_config.blk_settings(None, {"phases": 32, "bps_window": 17})
+        return vn_model.Record(data, rec, 1, [blk], [host()])
+
+    def test_equal_polynomials_take_lowest_hypothesis(self):
+        # with one polynomial on both polarizations the unswapped hypothesis also passes
+        for prbs_y, expected in (("prbs15", 1), ("prbs23", 9)):
+            result = vn_model.Model().run(self.record(hypothesis=9, prbs_y=prbs_y))
+            for pol in range(2):
+                stat = result.ber[pol]
+                self.assertEqual((stat["lock"], stat["hypothesis"], stat["errors"]), (1, expected, 0), prbs_y)
+
+    def test_lock_on_slots_ahead_of_a_record(self):
+        model = vn_model.Model()
+        model.run(self.record(seed=5))
+        out = model.run(self.record(seed=6)).streams["dec"]
+        ahead = int(np.argmax(out.side["sor"]))
+        self.assertEqual(ahead, 11)
+        self.assertTrue(np.all(out.data["lock"][:ahead] == 1))
+        self.assertEqual(out.data["lock"][ahead].tolist(), [0, 0])
+
+        model.clear()
+        out = model.run(self.record(seed=7)).streams["dec"]
+        self.assertTrue(np.all(out.data["lock"][:11] == 0))
+        self.assertTrue(np.all(out.data["lock"][-1] == 1))
 
 
 if __name__ == "__main__":

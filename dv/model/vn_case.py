@@ -115,10 +115,12 @@ def hex_words(writes):
 
 
 def plan(case):
-    # the windows keep their last write, zero after reset
+    # the windows keep their last write, and their reset value is not specified, so the first
+    # load from windows that no entry has written yet writes them (all zero) beforehand
     seed = int(case.get("seed", 1))
     records = []
     window = {"mimo": [[0] * 15 for _ in range(16)], "bfly": [[[0, 0]] * 31 for _ in range(4)]}
+    written = False
     for index, item in enumerate(expand(case)):
         channel = channel_settings(item, index, seed)
         rec_cfg = rec_settings(item, channel)
@@ -129,9 +131,10 @@ def plan(case):
         if not vn_config.blk_valid(blk):
             raise ValueError(f"record {index}: block-class set out of range")
         coef_init = vn_config.COEF_INIT[item.get("coef_init", "center")]
-        write_host = "host_coef" in item
-        if write_host:
+        write_host = "host_coef" in item or (coef_init == 2 and not written)
+        if "host_coef" in item:
             window = host_coefficients(item["host_coef"], channel)
+        written = written or write_host
         start_window = window
         commits = []
         for commit in item.get("commits", []):
@@ -139,11 +142,13 @@ def plan(case):
             pending["coef_load"] = int(bool(commit.get("coef_load", 0)))
             if not vn_config.blk_valid(pending):
                 raise ValueError(f"record {index}: commit set out of range")
-            commit_write = "host_coef" in commit
+            commit_write = "host_coef" in commit or (pending["coef_load"] == 1 and not written)
             if commit_write:
                 if coef_init == 2:
                     raise ValueError(f"record {index}: the windows are locked during a COEF_INIT 2 record")
-                window = host_coefficients(commit["host_coef"], channel)
+                if "host_coef" in commit:
+                    window = host_coefficients(commit["host_coef"], channel)
+            written = written or commit_write
             commits.append({"blk": pending, "host_coef": window, "write_host": commit_write,
                             "block_log2": int(commit.get("block_log2", 6))})
         records.append({"index": index, "channel": channel, "rec_cfg": rec_cfg, "blk": blk,
@@ -380,25 +385,48 @@ def expected_fields(unit, result):
     return fields
 
 
+def compare_entries(report, record, unit, layout, want, got, count):
+    for name, _, _ in layout:
+        bad = np.nonzero(np.any((got[name][:count] != want[name][:count]).reshape(count, -1), axis=1))[0]
+        for vector in bad:
+            report.mismatch(record, f"monitor {unit} {name}", f"entry {vector}",
+                            np.asarray(want[name][vector]).tolist(), np.asarray(got[name][vector]).tolist())
+
+
 def compare_monitor(report, unit, lines, results):
     layout = vn_pack.LAYOUTS[unit]
-    seen = vn_pack.unpack_lines(lines, layout) if lines else {}
-    position = 0
-    for record, result in enumerate(results):
-        want = expected_fields(unit, result)
-        count = len(want[layout[0][0]])
-        if position + count > len(lines):
-            report.mismatch(record, f"monitor {unit}", "entries", position + count, len(lines))
-            return
-        for name, _, _ in layout:
-            got = seen[name][position:position + count]
-            bad = np.nonzero(np.any((got != want[name]).reshape(count, -1), axis=1))[0]
-            for vector in bad:
-                report.mismatch(record, f"monitor {unit} {name}", f"entry {vector}",
-                                np.asarray(want[name][vector]).tolist(), np.asarray(got[vector]).tolist())
-        position += count
-    if position != len(lines):
-        report.mismatch("all", f"monitor {unit}", "entries", position, len(lines))
+    seen = vn_pack.unpack_lines(lines, layout) if lines else {name: np.zeros(0) for name, _, _ in layout}
+    wanted = [expected_fields(unit, result) for result in results]
+    total = sum(len(want[layout[0][0]]) for want in wanted)
+    if total != len(lines):
+        report.mismatch("all", f"monitor {unit}", "entries", total, len(lines))
+
+    # groups and queue entries are all data, compared one for one
+    if unit in ("grp", "outq"):
+        position = 0
+        for record, want in enumerate(wanted):
+            count = len(want[layout[0][0]])
+            got = {name: value[position:position + count] for name, value in seen.items()}
+            compare_entries(report, record, unit, layout, want, got, min(count, len(lines) - position))
+            position += count
+        return
+
+    # lead-in and flush slots are skipped, because the specification leaves open what the phase
+    # search emits for lead-in slots arriving ahead of a record
+    data = np.nonzero((seen["leadin"] == 0) & (seen["flush"] == 0))[0]
+    starts = [spot for spot, index in enumerate(data) if seen["sor"][index]]
+    if len(starts) != len(wanted):
+        report.mismatch("all", f"monitor {unit}", "records", len(wanted), len(starts))
+    bounds = starts[:len(wanted)] + [len(data)]
+    for record, want in enumerate(wanted[:len(starts)]):
+        keep = (want["leadin"] == 0) & (want["flush"] == 0)
+        want = {name: np.asarray(value)[keep] for name, value in want.items()}
+        rows = data[bounds[record]:bounds[record + 1]]
+        count = int(np.sum(keep))
+        if len(rows) != count:
+            report.mismatch(record, f"monitor {unit}", "data vectors", count, len(rows))
+        got = {name: value[rows] for name, value in seen.items()}
+        compare_entries(report, record, unit, layout, want, got, min(count, len(rows)))
 
 
 def check(case_path, sim_dir, build, limit, monitors):

@@ -1,5 +1,6 @@
 import numpy as np
 
+import vn_aaf
 import vn_fixed
 
 BEAT_BYTES = 64
@@ -122,7 +123,7 @@ def loops(samples, counts, cfg):
     return out, state
 
 
-def process(data, cfg, error=False):
+def process(data, cfg, error=False, antialias=True):
     # an error beat closes the record with an empty group
     samples, counts = unpack(data, int(cfg["pack"]), cfg["adc_bits"])
     if error:
@@ -130,4 +131,5 @@ def process(data, cfg, error=False):
     aligned = deskew(samples, cfg["deskew"])
     out, state = loops(aligned, counts, cfg)
     dc_est, gain_est = state.estimates(cfg)
-    return {"samples": out, "counts": counts, "dc_est": dc_est, "gain_est": gain_est, "error": bool(error)}
+    result = {"samples": out, "counts": counts, "dc_est": dc_est, "gain_est": gain_est, "error": bool(error)}
+    return vn_aaf.process(result, cfg["ratio"]) if antialias else result

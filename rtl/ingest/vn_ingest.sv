@@ -317,17 +317,30 @@ module vn_ingest
       .gain_est_o     (gain_est_o)
   );
 
+  vn_grp_t scaled_grp;
+
   always_comb begin
-    grp_o.valid = tag_q[STAGES-1].valid;
-    grp_o.first = tag_q[STAGES-1].first;
-    grp_o.last  = tag_q[STAGES-1].last;
-    grp_o.err   = tag_q[STAGES-1].err;
-    grp_o.count = tag_q[STAGES-1].count;
-    grp_o.samp  = scaled;
+    scaled_grp.valid = tag_q[STAGES-1].valid;
+    scaled_grp.first = tag_q[STAGES-1].first;
+    scaled_grp.last  = tag_q[STAGES-1].last;
+    scaled_grp.err   = tag_q[STAGES-1].err;
+    scaled_grp.count = tag_q[STAGES-1].count;
+    scaled_grp.samp  = scaled;
   end
 
+  // anti-alias filter
+  vn_aaf u_aaf (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(clear_i),
+      .load_i (start_q),
+      .ratio_i(cfg_q.ratio),
+      .grp_i  (scaled_grp),
+      .grp_o  (grp_o)
+  );
+
   logic unused_cfg;
-  assign unused_cfg = ^{cfg_q.ratio, cfg_q.modulation, cfg_q.prbs_x, cfg_q.prbs_y};
+  assign unused_cfg = ^{cfg_q.modulation, cfg_q.prbs_x, cfg_q.prbs_y};
 
   `VN_ASSERT(start_when_idle, rec_start_i |-> state_q == ST_IDLE)
   `VN_ASSERT(beat_hold,

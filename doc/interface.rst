@@ -1,0 +1,109 @@
+Vantaa-EQ interface specification
+=================================
+
+Vantaa-EQ equalizes and carrier-recovers dual-polarization coherent records. Four real ADC
+tributaries (XI, XQ, YI, YQ) pass ingest (unpacking, deskew, DC removal and gain normalization),
+a Farrow resampler, a 4x4 real MIMO filter, a 2x2 complex butterfly, frequency derotation and
+blind phase search, and leave as symbols and Gray-demapped decisions with PRBS bit-error counts.
+Two builds share one core. The memory build (``vn_eq_mem_top``) reads records and writes results
+over a 512-bit AXI4 master. The stream build (``vn_eq_stream_top``) takes records on a 512-bit
+AXI4-Stream and sends results on another. Both have an AXI4-Lite register port and one level
+interrupt.
+
+This document specifies what is seen at the ports and registers. Everything runs on one clock,
+``clk_i``, at 400 MHz.
+
+Ports
+-----
+
+Ports common to both builds:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 10 54
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``clk_i``
+     - in
+     - 1
+     - Clock for datapath, buses and registers.
+   * - ``rst_ni``
+     - in
+     - 1
+     - Asynchronous active-low reset. Deassertion is synchronized inside the block (two clocks).
+   * - ``s_axil_aw*``, ``s_axil_w*``, ``s_axil_b*``
+     - 
+     - 
+     - AXI4-Lite write channels: 20-bit byte address, 32-bit data, 4 strobes, ``awprot`` ignored.
+   * - ``s_axil_ar*``, ``s_axil_r*``
+     - 
+     - 
+     - AXI4-Lite read channels: 20-bit byte address, 32-bit data, ``arprot`` ignored.
+   * - ``irq_o``
+     - out
+     - 1
+     - Level interrupt, the OR of the enabled interrupt status bits.
+
+Memory build only:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 10 54
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``m_axi_ar*``, ``m_axi_r*``
+     - 
+     - 
+     - AXI4 read channels: 40-bit address, 4-bit ID (always 0), INCR bursts of up to 16 beats of
+       512 bits (``arsize`` 6), ``arcache`` 0011, ``arprot`` 000.
+   * - ``m_axi_aw*``, ``m_axi_w*``, ``m_axi_b*``
+     - 
+     - 
+     - AXI4 write channels: 40-bit address, 4-bit ID (always 0), INCR bursts of up to 16 beats of
+       512 bits, byte strobes.
+
+Stream build only:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 10 54
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``s_axis_tvalid_i``, ``s_axis_tready_o``, ``s_axis_tdata_i``, ``s_axis_tkeep_i``, ``s_axis_tlast_i``
+     - 
+     - 512
+     - Record input, one packet per record, layout as in a record in memory.
+   * - ``m_axis_tvalid_o``, ``m_axis_tready_i``, ``m_axis_tdata_o``, ``m_axis_tkeep_o``, ``m_axis_tlast_o``, ``m_axis_tuser_o``
+     - 
+     - 512
+     - Result output, one beat per vector, one packet per record.
+
+No port accepts a transfer while the logic behind it is in reset: every VALID and READY output is
+low while ``rst_ni`` is asserted and until its synchronized deassertion.
+
+.. include:: interface/registers.rst
+
+.. include:: interface/control.rst
+
+.. include:: interface/ingest.rst
+
+.. include:: interface/antialias.rst
+
+.. include:: interface/buses.rst
+
+.. include:: interface/resampler.rst
+
+.. include:: interface/equalizer.rst
+
+.. include:: interface/carrier.rst
+
+.. include:: interface/decide.rst

@@ -1,0 +1,228 @@
+import numpy as np
+
+import vn_aaf
+import vn_bps
+import vn_channel
+import vn_config
+import vn_const
+import vn_ingest
+import vn_model
+import vn_resampler
+
+LEVEL_UNIT = {0: 2048, 1: 916, 2: 447}
+LEVELS = {0: 2, 1: 4, 2: 8}
+FLUSH_SAMPLES = 8 * vn_resampler.FLUSH_VECTORS
+MIMO_TAPS, MIMO_CENTER = 15, 7
+BFLY_TAPS, BFLY_CENTER = 31, 15
+
+
+def loops(samples, counts, cfg):
+    # the ingest loops of the specification with every state in samples and no truncation
+    out = samples.astype(float)
+    dc_on = bool(cfg["dc_enable"])
+    gain_on = bool(cfg["gain_enable"])
+    if not dc_on and not gain_on:
+        return out
+
+    dc = [vn_ingest.signed(cfg["dc_preset"][k], 16) / 16.0 for k in range(4)]
+    presets = [(int(cfg["gain_preset"][k]) & 0xFFFF) / 4096.0 for k in range(4)]
+    shared = not cfg["gain_per_trib"]
+    gain = [presets[0]] * 4 if shared else presets
+    dc_step = 2.0 ** -(int(cfg["dc_shift"]) + 6)
+    gain_step = 2.0 ** -(int(cfg["gain_shift"]) + 13)
+    target = float(int(cfg["gain_target"]) & 0xFFFF)
+    dc_history = [list(dc) for _ in range(vn_ingest.DC_DELAY)]
+    gain_history = [list(gain) for _ in range(vn_ingest.GAIN_DELAY)]
+    starts = np.concatenate([[0], np.cumsum(counts)])
+
+    for group, count in enumerate(counts):
+        lo, hi = starts[group], starts[group + 1]
+        x = samples[:, lo:hi].astype(float)
+
+        # dc stage
+        applied = np.array(dc_history[0]) if dc_on else np.zeros(4)
+        y = x - applied[:, None]
+        if dc_on and not cfg["dc_freeze"]:
+            error = x.sum(axis=1) - count * applied
+            dc = [dc[k] + error[k] * dc_step for k in range(4)]
+        dc_history = dc_history[1:] + [list(dc)]
+
+        # gain stage
+        gains = np.array(gain_history[0]) if gain_on else np.ones(4)
+        out[:, lo:hi] = y * gains[:, None]
+        if gain_on and not cfg["gain_freeze"]:
+            magnitude = np.abs(y).sum(axis=1)
+            if shared:
+                error = 4 * count * target - magnitude.sum() * gains[0]
+                gain = [max(gain[0] + error * gain_step, 0.0)] * 4
+            else:
+                error = count * target - magnitude * gains
+                gain = [max(gain[k] + error[k] * gain_step, 0.0) for k in range(4)]
+        gain_history = gain_history[1:] + [list(gain)]
+    return out
+
+
+def antialias(samples, ratio):
+    taps = vn_aaf.TAPS[vn_aaf.coefficient_set(ratio)] / float(vn_aaf.ONE)
+    count = samples.shape[1]
+    return np.array([np.convolve(row, taps)[vn_aaf.DELAY:vn_aaf.DELAY + count] for row in samples])
+
+
+def resample(samples, ratio):
+    # Catmull-Rom at the exact positions, flush samples appended as zeros
+    samples = np.asarray(samples, dtype=float)
+    count = samples.shape[1]
+    step = vn_resampler.clamp_step(ratio)
+    outputs = vn_resampler.valid_outputs(count, step)
+    vectors = max(1, -(-outputs // 8))
+    position = np.arange(8 * vectors, dtype=np.int64) * step
+    index = position >> vn_resampler.RATIO_FRAC
+    frac = (position & ((1 << vn_resampler.RATIO_FRAC) - 1)) / float(1 << vn_resampler.RATIO_FRAC)
+    padded = np.concatenate([np.zeros((4, 2)), samples, np.zeros((4, 3))], axis=1)
+
+    def tap(offset):
+        return padded[:, np.clip(index + offset, -2, count + 2) + 2]
+
+    a, b, c, d = tap(-1), tap(0), tap(1), tap(2)
+    out = b + 0.5 * frac * (c - a + frac * (2 * a - 5 * b + 4 * c - d + frac * (3 * (b - c) + d - a)))
+    out[:, np.arange(8 * vectors) >= outputs] = 0.0
+    return np.concatenate([out, np.zeros((4, FLUSH_SAMPLES))], axis=1), outputs
+
+
+def active(taps, length, center):
+    return (np.abs(np.arange(length) - center) <= int(taps) // 2).astype(float)
+
+
+class Twin:
+    # coefficient registers as real numbers, carried from record to record
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.mimo = np.zeros((16, MIMO_TAPS))
+        for trib in range(4):
+            self.mimo[5 * trib, MIMO_CENTER] = 1.0
+        self.bfly = np.zeros((4, BFLY_TAPS), dtype=complex)
+        self.bfly[0, BFLY_CENTER] = 1.0
+        self.bfly[3, BFLY_CENTER] = 1.0
+
+    def load(self, record):
+        if record.commit_vidx:
+            raise ValueError("the twin runs records without commits")
+        if record.coef_init == 1:
+            self.reset()
+        elif record.coef_init == 2:
+            host = record.host_coef[0]
+            self.mimo = np.asarray(host["mimo"], dtype=float).reshape(16, MIMO_TAPS) / 2**14
+            bfly = np.asarray(host["bfly"], dtype=float).reshape(4, BFLY_TAPS, 2) / 2**14
+            self.bfly = bfly[..., 0] + 1j * bfly[..., 1]
+
+    def run(self, record):
+        # returns the phase search output of the data symbols, complex, per polarization
+        self.load(record)
+        cfg = record.rec_cfg
+        blk = record.blk_sets[0]
+        mod = vn_bps.modulation_code(cfg["modulation"])
+
+        # ingest and resampler
+        samples, counts = vn_ingest.unpack(record.data, int(cfg["pack"]), cfg["adc_bits"])
+        if record.error:
+            counts = np.concatenate([counts, [0]]) if len(record.data) else np.array([0])
+        aligned = vn_ingest.deskew(samples, cfg["deskew"])
+        x, outputs = resample(antialias(loops(aligned, counts, cfg), cfg["ratio"]), cfg["ratio"])
+
+        # 4x4 real filter, twice the input at a center tap of 1.0
+        coef = self.mimo * active(blk["mimo_taps"], MIMO_TAPS, MIMO_CENTER)[None, :]
+        y = np.zeros_like(x)
+        for o in range(4):
+            for i in range(4):
+                full = np.convolve(x[i], coef[4 * o + i])
+                y[o] += 2.0 * full[MIMO_CENTER:MIMO_CENTER + x.shape[1]]
+
+        # butterfly at the even samples
+        coef = self.bfly * active(blk["bfly_taps"], BFLY_TAPS, BFLY_CENTER)[None, :]
+        pol = np.array([y[0] + 1j * y[1], y[2] + 1j * y[3]])
+        sym = np.zeros((2, x.shape[1] // 2), dtype=complex)
+        for out_pol in range(2):
+            total = np.zeros(x.shape[1], dtype=complex)
+            for in_pol in range(2):
+                full = np.convolve(pol[in_pol], coef[2 * out_pol + in_pol])
+                total += full[BFLY_CENTER:BFLY_CENTER + x.shape[1]]
+            sym[out_pol] = total[0::2]
+
+        # frequency derotation with the exact NCO phase
+        freq = int(vn_ingest.signed(blk["foe_freq"], 32))
+        t = np.arange(sym.shape[1], dtype=np.int64)
+        phase = ((t * freq) & 0xFFFFFFFF) / 2.0**32
+        sym = sym * np.exp(-2j * np.pi * phase)[None, :]
+
+        # phase search without distance quantization
+        data_symbols = (outputs + 1) // 2
+        out = np.zeros((2, data_symbols), dtype=complex)
+        for p in range(2):
+            out[p] = phase_search(sym[p], mod, blk)[:data_symbols]
+        return out
+
+
+def phase_search(sym, mod, blk):
+    phases = vn_bps.phases_of(blk["bps_phases"])
+    half = vn_bps.half_window(blk["bps_window"])
+    top = LEVELS[mod] - 1
+    index = np.arange(phases) * (64 // phases)
+    v = sym[None, :] / LEVEL_UNIT[mod] * np.exp(-2j * np.pi * index / 256)[:, None]
+
+    def error(part):
+        level = np.clip(2 * np.floor(part / 2) + 1, -top, top)
+        return part - level
+
+    distance = error(v.real) ** 2 + error(v.imag) ** 2
+    cum = np.concatenate([np.zeros((phases, 1)), np.cumsum(distance, axis=1)], axis=1)
+    span = np.arange(len(sym))
+    upper = np.minimum(span + half + 1, len(sym))
+    lower = np.maximum(span - half, 0)
+    estimate = index[np.argmin(cum[:, upper] - cum[:, lower], axis=0)]
+    previous = np.concatenate([[0], estimate[:-1]])
+    unwrapped = np.cumsum(((estimate - previous + 32) & 63) - 32) & 255
+    return sym * np.exp(-2j * np.pi * unwrapped / 256)
+
+
+def model_symbols(result):
+    sym = result.entries["sym"]
+    valid = result.valid_slots()
+    out = []
+    for p in range(2):
+        out.append((sym[:, p, :, 0] + 1j * sym[:, p, :, 1])[valid])
+    return np.array(out)
+
+
+def snr_db(received, sent, skip):
+    # data-aided, with the complex gain that fits best
+    stop = min(received.shape[1], sent.shape[1]) - skip
+    figures = []
+    for p in range(2):
+        y = received[p, skip:stop]
+        s = sent[p, skip:stop]
+        gain = np.vdot(s, y) / np.vdot(s, s)
+        noise = np.mean(np.abs(y - gain * s) ** 2)
+        figures.append(10 * np.log10(np.mean(np.abs(gain * s) ** 2) / noise))
+    return figures
+
+
+def output_snr(channel, rec=None, blk=None, coef_init="center", host_coef=None, skip=64):
+    # output SNR in dB per polarization of the bit-exact model and of the twin for one record
+    channel = vn_channel.settings(channel)
+    generated = vn_channel.generate(channel)
+    data = vn_channel.pack_record(generated["codes"], generated["adc_bits"], int(channel["pack"]))
+    derived = {"sps": channel["sps"], "modulation": channel["modulation"], "prbs_x": channel["prbs_x"],
+               "prbs_y": channel["prbs_y"], "adc_bits": generated["adc_bits"],
+               "pack": int(channel["pack"])}
+    derived.update(rec or {})
+    rec_cfg = vn_config.rec_settings(derived)
+    blk_set = vn_config.blk_settings(None, blk or {})
+    record = vn_model.Record(data, rec_cfg, vn_config.COEF_INIT[coef_init], [blk_set], [host_coef])
+    model_out = model_symbols(vn_model.Model().run(record))
+    twin_out = Twin().run(record)
+    sent = generated["sent"]
+    return {"model": snr_db(model_out, sent, skip), "twin": snr_db(twin_out, sent, skip),
+            "symbols": int(model_out.shape[1])}
