@@ -69,8 +69,13 @@ module vn_aaf
         coef_q[j] <= vn_aaf_coef_t'(AAF_TABLE[0][j]);
       end
     end else if (load_i) begin
-      for (int j = 0; j < PAIRS; j++) begin
-        coef_q[j] <= vn_aaf_coef_t'(AAF_TABLE[set_sel][j]);
+      // select by compare so no index can pass the end of the table
+      for (int s = 0; s < AAF_SETS; s++) begin
+        if (set_sel == AAF_SET_W'(s)) begin
+          for (int j = 0; j < PAIRS; j++) begin
+            coef_q[j] <= vn_aaf_coef_t'(AAF_TABLE[s][j]);
+          end
+        end
       end
     end
   end
