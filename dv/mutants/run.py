@@ -1,0 +1,85 @@
+#!/usr/bin/env python3
+"""Run mutants from the table, each on a copy of the tree.
+
+A mutant is killed when its test fails on a check (assertion, mismatch or the
+testbench's cycle watchdog). A copy that does not build is reported as such,
+and a wall-clock time-out counts as a survivor, never as a kill.
+"""
+import argparse
+import csv
+import pathlib
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TABLE = pathlib.Path(__file__).with_name("table.tsv")
+
+
+def copy_tree(dest):
+    if dest.exists():
+        shutil.rmtree(dest)
+    shutil.copytree(ROOT, dest, ignore=shutil.ignore_patterns("build", ".git", "__pycache__"))
+
+
+def apply(dest, row):
+    path = dest / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        # the line may have moved since the draw: take it only where its text is unique
+        matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return False
+        index = matches[0]
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    path.write_text("".join(lines))
+    return True
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--units", help="file listing the units whose mutants run")
+    parser.add_argument("--work", default=str(ROOT / "build" / "mutants"))
+    parser.add_argument("--timeout", type=int, default=1800)
+    args = parser.parse_args()
+
+    with TABLE.open() as handle:
+        rows = list(csv.DictReader(handle, delimiter="\t"))
+    if args.units:
+        units = {u.strip() for u in open(args.units) if u.strip() and not u.startswith("#")}
+        rows = [r for r in rows if r["unit"] in units]
+    if not rows:
+        print("no mutants selected")
+        return 1
+
+    work = pathlib.Path(args.work)
+    results = []
+    for row in rows:
+        dest = work / row["id"]
+        copy_tree(dest)
+        if not apply(dest, row):
+            results.append((row["id"], "line-gone"))
+            continue
+        build = subprocess.run(["make", "-C", str(dest), "lint-verilator"], capture_output=True)
+        if build.returncode != 0:
+            results.append((row["id"], "no-build"))
+            continue
+        try:
+            run = subprocess.run(["make", "-C", str(dest), row["test"]], capture_output=True,
+                                 timeout=args.timeout)
+            results.append((row["id"], "killed" if run.returncode != 0 else "survived"))
+        except subprocess.TimeoutExpired:
+            results.append((row["id"], "timeout"))
+
+    failed = 0
+    for mutant, outcome in results:
+        print(f"{mutant}\t{outcome}")
+        failed += outcome != "killed"
+    print(f"{len(results) - failed} of {len(results)} killed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
