@@ -142,10 +142,16 @@ module vn_bps
   assign write_valid = carry_valid_q[LINE_DELAY-1];
   assign write_sor   = carry_side_q[LINE_DELAY-1].sor;
 
+  // slots that leave before any record start, or after a clear, are lead-in
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int v = 0; v <= LOOKAHEAD; v++) begin
-        line_side_q[v] <= '0;
+        line_side_q[v] <= LEADIN_SIDE;
+        line_cfg_q[v]  <= CFG_RESET;
+      end
+    end else if (clear_i) begin
+      for (int v = 0; v <= LOOKAHEAD; v++) begin
+        line_side_q[v] <= LEADIN_SIDE;
         line_cfg_q[v]  <= CFG_RESET;
       end
     end else if (write_valid) begin
