@@ -302,14 +302,18 @@ module vn_bps
     out_slip_q  <= {out_slip_q[ROT_LATENCY-2:0], slip};
   end
 
+  // lead-in slots leave with zero payload, whatever the line held before the record
+  logic out_leadin;
+
+  assign out_leadin  = out_side_q[ROT_LATENCY-1].leadin;
   assign vec_o.valid = out_valid_q[ROT_LATENCY-1];
   assign vec_o.side  = out_side_q[ROT_LATENCY-1];
-  assign vec_o.sym   = sym_out;
-  assign vec_o.slip  = out_slip_q[ROT_LATENCY-1];
+  assign vec_o.sym   = out_leadin ? '0 : sym_out;
+  assign vec_o.slip  = out_leadin ? '0 : out_slip_q[ROT_LATENCY-1];
 
   for (genvar p = 0; p < NUM_POL; p++) begin : g_phase
     for (genvar s = 0; s < VEC_SYMBOLS; s++) begin : g_slot
-      assign vec_o.phase[p][s] = {out_phase_q[ROT_LATENCY-1][p][s], 8'd0};
+      assign vec_o.phase[p][s] = out_leadin ? '0 : {out_phase_q[ROT_LATENCY-1][p][s], 8'd0};
     end
   end
 
