@@ -1,0 +1,50 @@
+SHELL := /bin/bash
+.SHELLFLAGS := -eo pipefail -c
+
+BUILD ?= build
+PYTHON ?= python3
+BUILDS := mem stream
+TOP_mem := vn_eq_mem_top
+TOP_stream := vn_eq_stream_top
+FLIST_mem := rtl/vn_eq_mem.f
+FLIST_stream := rtl/vn_eq_stream.f
+
+.PHONY: all lint lint-verilator lint-slang elab test test-model test-units test-resampler mutants help
+
+all: lint elab test
+
+help:
+	@echo "lint   Verilator -Wall and slang on each build"
+	@echo "elab   synthesis lint of each build (latches, loops, undriven and multiply driven nets)"
+	@echo "test   model self-tests, unit testbenches and top-level tests"
+
+# lint
+lint: lint-verilator lint-slang
+
+lint-verilator: $(addprefix lint-verilator-,$(BUILDS))
+
+lint-verilator-%:
+	verilator --lint-only -Wall rtl/lint/waivers.vlt --top-module $(TOP_$*) -f $(FLIST_$*)
+
+lint-slang: $(addprefix lint-slang-,$(BUILDS))
+
+lint-slang-%:
+	slang --top $(TOP_$*) -f $(FLIST_$*)
+
+# reference model self-tests
+test-model:
+	$(PYTHON) -m unittest discover -s dv/model -p 'test_*.py'
+
+# unit testbenches of the resampler and the phase search
+test-units: test-resampler test-bps
+
+test-resampler:
+	$(MAKE) -C dv/unit/resampler BUILD=$(abspath $(BUILD))/unit/resampler PYTHON=$(PYTHON)
+
+# one-line faults of the units whose own tests pass, each on a copy of the tree
+mutants:
+	$(PYTHON) dv/mutants/run.py --units dv/mutants/ci_units.txt --work $(abspath $(BUILD))/mutants
+
+include tools/flow.mk
+include dv/unit/bps/bps.mk
+include dv/tb.mk

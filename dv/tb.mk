@@ -1,0 +1,97 @@
+# top-level tests under Verilator and under the simulator
+include tools/sim.mk
+
+SEED ?= 1
+TB_OUT = $(BUILD)/tb
+TB_LIST = dv/tb/vn_tb.f
+TB_SOURCES = $(shell sed -n 's/^\(dv\/tb\/.*\.sv\)$$/\1/p' $(TB_LIST)) dv/tb/vn_tb_binds.svh
+TB_TOP_mem = vn_tb_mem_top
+TB_TOP_stream = vn_tb_stream_top
+TB_KNOWN = dv/tests/known_failures.txt
+TB_MONITORS = grp,rs,mimo,bfly,foe,bps,dec,outq
+TB_RTL = $(wildcard rtl/*/*.sv rtl/include/*.svh rtl/*.f)
+
+# test, build, case file (none without one), monitors compared (none or all)
+TB_TESTS_CI = \
+  reg_access:mem:none:none \
+  reg_access:stream:none:none \
+  hw_reset:mem:tb_reset:all \
+  hw_reset:stream:tb_reset:all \
+  soft_reset:mem:tb_reset:all \
+  soft_reset:stream:tb_reset:all \
+  commit_srst:mem:tb_commit_srst:all \
+  commit_srst:stream:tb_commit_srst:all \
+  queue8:mem:tb_queue8:all \
+  queue8:stream:tb_queue8:all \
+  taps_commit:mem:tb_taps_commit:all \
+  taps_commit:stream:tb_taps_commit:all \
+  short_records:mem:tb_short_records:all \
+  short_records:stream:tb_short_records:all \
+  rerun:mem:tb_rerun:all \
+  rerun:stream:tb_rerun:all \
+  mem_traffic:mem:tb_mem_traffic:all \
+  mem_slverr:mem:tb_read_errors:all \
+  mem_decerr:mem:tb_read_errors:all \
+  mem_bresp:mem:tb_write_error:all \
+  stream_gaps:stream:tb_stream_traffic:all \
+  stream_tlast:stream:tb_stream_tlast:all
+TB_TESTS_LONG = throughput:mem:tb_throughput:none
+
+tb_field = $(word $(2),$(subst :, ,$(1)))
+tb_id = $(call tb_field,$(1),1)-$(call tb_field,$(1),2)
+tb_monitors = $(if $(filter all,$(call tb_field,$(1),4)),$(TB_MONITORS),none)
+TB_IDS_CI = $(foreach t,$(TB_TESTS_CI),$(call tb_id,$(t)))
+
+# Verilator builds, one per top level, from random initial state
+TB_VL_FLAGS = --binary --timing --assert --timescale 1ns/1ps --x-assign unique --x-initial unique \
+  -O3 --threads 1 -j 0
+TB_VL_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+$(TB_OUT)/verilator/%/stamp: $(TB_SOURCES) dv/tb/vn_tb_%_top.sv $(TB_RTL) $(TB_LIST)
+	mkdir -p $(@D)
+	verilator $(TB_VL_FLAGS) -Mdir $(@D) -f $(FLIST_$*) -f $(TB_LIST) dv/tb/vn_tb_$*_top.sv \
+	  --top-module $(TB_TOP_$*) > $(@D)/build.log 2>&1 || (tail -30 $(@D)/build.log; exit 1)
+	touch $@
+
+.PHONY: tb-build-verilator test-verilator test-sim throughput throughput-sim
+
+tb-build-verilator: $(TB_OUT)/verilator/mem/stamp $(TB_OUT)/verilator/stream/stamp
+
+define TB_TEST_RULES
+.PHONY: test-$(call tb_id,$(1)) test-sim-$(call tb_id,$(1))
+test-$(call tb_id,$(1)): $(TB_OUT)/verilator/$(call tb_field,$(1),2)/stamp
+	dv/tb/run_test.sh $(TB_OUT)/verilator/$(call tb_id,$(1)) $(call tb_field,$(1),1) \
+	  $(call tb_field,$(1),2) $(call tb_field,$(1),3) $(call tb_monitors,$(1)) -- \
+	  $(TB_OUT)/verilator/$(call tb_field,$(1),2)/V$(TB_TOP_$(call tb_field,$(1),2)) $(TB_VL_RUN_FLAGS)
+
+test-sim-$(call tb_id,$(1)): $(TB_OUT)/sim/$(call tb_field,$(1),2).f
+	mkdir -p $(SIM_CACHE)
+	dv/tb/run_test.sh $(TB_OUT)/sim/$(call tb_id,$(1)) $(call tb_field,$(1),1) \
+	  $(call tb_field,$(1),2) $(call tb_field,$(1),3) $(call tb_monitors,$(1)) -- \
+	  $(call SIM_RUN,$(TB_TOP_$(call tb_field,$(1),2)),$(TB_OUT)/sim/$(call tb_field,$(1),2).f) \
+	  $(if $(RANDOM_INIT),$(call SIM_RANDOM_INIT,$(TOP_$(call tb_field,$(1),2))))
+endef
+
+$(foreach t,$(TB_TESTS_CI) $(TB_TESTS_LONG),$(eval $(call TB_TEST_RULES,$(t))))
+
+# the simulator reads the design and the testbench through one list per build
+$(TB_OUT)/sim/%.f: FORCE
+	mkdir -p $(@D)
+	printf '%s\n' "-f $(FLIST_$*)" "-f $(TB_LIST)" dv/tb/vn_tb_$*_top.sv > $@
+
+.PHONY: FORCE
+FORCE:
+
+test-verilator: tb-build-verilator
+	-$(MAKE) --no-print-directory -k $(addprefix test-,$(TB_IDS_CI))
+	dv/tb/summary.sh $(TB_OUT)/verilator $(TB_KNOWN) $(TB_IDS_CI)
+
+test-sim:
+	-$(MAKE) --no-print-directory -k $(addprefix test-sim-,$(TB_IDS_CI))
+	dv/tb/summary.sh $(TB_OUT)/sim $(TB_KNOWN) $(TB_IDS_CI)
+
+throughput: test-throughput-mem
+
+throughput-sim: test-sim-throughput-mem
+
+test: test-verilator test-sim

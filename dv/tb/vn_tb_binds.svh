@@ -1,0 +1,88 @@
+bind vn_ingest vn_tb_monitor #(
+    .WIDTH($bits(vn_eq_pkg::vn_grp_t)),
+    .NAME ("grp")
+) u_tb_mon_grp (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .valid_i(grp_o.valid),
+    .data_i (grp_o)
+);
+
+bind vn_ingest vn_tb_source_monitor u_tb_mon_source (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .rec_start_i (rec_start_i),
+    .beat_valid_i(beat_valid_i),
+    .beat_ready_i(beat_ready_o),
+    .beat_i      (beat_i)
+);
+
+bind vn_resampler vn_tb_monitor #(
+    .WIDTH($bits(vn_eq_pkg::vn_vec_rs_t)),
+    .NAME ("rs")
+) u_tb_mon_rs (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .valid_i(vec_o.valid),
+    .data_i (vec_o)
+);
+
+bind vn_mimo vn_tb_monitor #(
+    .WIDTH($bits(vn_eq_pkg::vn_vec_mimo_t)),
+    .NAME ("mimo")
+) u_tb_mon_mimo (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .valid_i(vec_o.valid),
+    .data_i (vec_o)
+);
+
+bind vn_butterfly vn_tb_monitor #(
+    .WIDTH($bits(vn_eq_pkg::vn_vec_ceq_t)),
+    .NAME ("bfly")
+) u_tb_mon_bfly (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .valid_i(vec_o.valid),
+    .data_i (vec_o)
+);
+
+bind vn_foe vn_tb_monitor #(
+    .WIDTH($bits(vn_eq_pkg::vn_vec_ceq_t)),
+    .NAME ("foe")
+) u_tb_mon_foe (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .valid_i(vec_o.valid),
+    .data_i (vec_o)
+);
+
+bind vn_bps vn_tb_monitor #(
+    .WIDTH($bits(vn_eq_pkg::vn_vec_bps_t)),
+    .NAME ("bps")
+) u_tb_mon_bps (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .valid_i(vec_o.valid),
+    .data_i (vec_o)
+);
+
+bind vn_decide vn_tb_monitor #(
+    .WIDTH($bits(vn_eq_pkg::vn_vec_out_t)),
+    .NAME ("dec")
+) u_tb_mon_dec (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .valid_i(vec_o.valid),
+    .data_i (vec_o)
+);
+
+bind vn_outq vn_tb_monitor #(
+    .WIDTH($bits(vn_eq_pkg::vn_outq_entry_t)),
+    .NAME ("outq")
+) u_tb_mon_outq (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .valid_i(entry_valid_o && entry_ready_i),
+    .data_i (entry_o)
+);

@@ -1,0 +1,754 @@
+package vn_tb_tests_pkg;
+
+  import vn_eq_pkg::*;
+  import vn_tb_pkg::*;
+  import vn_tb_env_pkg::*;
+
+  typedef enum int {
+    ACC_RW,
+    ACC_RO,
+    ACC_W1C,
+    ACC_W1A,
+    ACC_RAZ
+  } access_e;
+
+  typedef struct {
+    addr_t addr;
+    string name;
+    access_e access;
+    word_t reset;
+    word_t mask;
+  } reg_t;
+
+  class vn_tb_tests;
+    vn_tb_env env;
+    reg_t regs[$];
+    addr_t unmapped[$];
+    addr_t window_samples[9] = '{
+        20'h03000,
+        20'h03004,
+        20'h033B8,
+        20'h04000,
+        20'h041F8,
+        20'h08000,
+        20'h0FFFC,
+        20'h10000,
+        20'h17FFC
+    };
+    wr_order_e orders[3] = '{WR_AW_FIRST, WR_W_FIRST, WR_TOGETHER};
+    addr_t staged[4] = '{20'h00100, 20'h00108, 20'h0011C, 20'h00208};
+
+    // refused commits: shadow word, bad value, COMMIT_STATUS cause
+    addr_t bad_addr[5] = '{20'h00308, 20'h00308, 20'h00314, 20'h00318, 20'h00318};
+    word_t bad_value[5] = '{
+        32'h0000_1F04,
+        32'h0000_020F,
+        32'h0000_0802,
+        32'h0000_0105,
+        32'h0000_0000
+    };
+    word_t bad_cause[5] = '{
+        32'h0000_0400,
+        32'h0000_0800,
+        32'h0000_1000,
+        32'h0000_2000,
+        32'h0000_4000
+    };
+
+    function new(vn_tb_env env);
+      this.env = env;
+      build_map();
+    endfunction
+
+    local function void add(addr_t addr, string name, access_e access, word_t reset = 0,
+                            word_t mask = '1);
+      reg_t r;
+      r.addr   = addr;
+      r.name   = name;
+      r.access = access;
+      r.reset  = reset;
+      r.mask   = mask;
+      regs.push_back(r);
+    endfunction
+
+    // the register map as specified, one entry per word
+    local function void build_map();
+      string blk_names[BLK_WORDS] = '{
+          "TIMING",
+          "TIMING_CLAMP",
+          "FILTER",
+          "FOE",
+          "FOE_FREQ",
+          "BPS",
+          "ADAPT",
+          "ADAPT_MU",
+          "ADAPT_UPD0",
+          "ADAPT_UPD1",
+          "STATS"
+      };
+      string ber_names[11] = '{
+          "BER_STATUS",
+          "BITS_LO",
+          "BITS_HI",
+          "ERRORS_LO",
+          "ERRORS_HI",
+          "SYNC_LO",
+          "SYNC_HI",
+          "LOSS_LO",
+          "LOSS_HI",
+          "SLIPS_LO",
+          "SLIPS_HI"
+      };
+      int ber_offsets[11] = '{'h00, 'h08, 'h0C, 'h10, 'h14, 'h18, 'h1C, 'h20, 'h24, 'h28, 'h2C};
+
+      add(REG_ID, "ID", ACC_RO, 32'h564E_4551);
+      add(REG_CTRL, "CTRL", ACC_W1A);
+      add(REG_STATUS, "STATUS", ACC_RO, 32'h0000_2000);
+      add(REG_BLOCK_LOG2, "BLOCK_LOG2", ACC_RW, 0, 32'h0000_000F);
+      add(REG_INT_STATUS, "INT_STATUS", ACC_W1C);
+      add(REG_INT_ENABLE, "INT_ENABLE", ACC_RW, 0, 32'h00FF_07FF);
+      add(REG_COMMIT_STATUS, "COMMIT_STATUS", ACC_RO);
+      add(REG_COMMIT_VIDX, "COMMIT_VIDX", ACC_RO);
+      add(REG_REC_STATUS, "REC_STATUS", ACC_RO);
+      add(REG_REC_COUNT, "REC_COUNT", ACC_RO);
+      add(REG_PUSH_STATUS, "PUSH_STATUS", ACC_RO);
+
+      add(20'h00100, "DESC_SRC_LO", ACC_RW);
+      add(20'h00104, "DESC_SRC_HI", ACC_RW, 0, 32'h0000_00FF);
+      add(20'h00108, "DESC_LENGTH", ACC_RW);
+      add(20'h0010C, "DESC_DST_SYM_LO", ACC_RW);
+      add(20'h00110, "DESC_DST_SYM_HI", ACC_RW, 0, 32'h0000_00FF);
+      add(20'h00114, "DESC_DST_DEC_LO", ACC_RW);
+      add(20'h00118, "DESC_DST_DEC_HI", ACC_RW, 0, 32'h0000_00FF);
+      add(20'h0011C, "DESC_FLAGS", ACC_RW, 0, 32'h0000_0013);
+      add(REG_DESC_PUSH, "DESC_PUSH", ACC_W1A);
+
+      add(20'h00200, "REC_RATIO", ACC_RW, 32'h1000_0000);
+      add(20'h00204, "REC_FORMAT", ACC_RW, 32'h0000_0080, 32'h0000_F3F1);
+      add(20'h00208, "REC_DESKEW", ACC_RW);
+      add(20'h0020C, "REC_DC_CTRL", ACC_RW, 0, 32'h0000_00F3);
+      add(20'h00210, "REC_DC_PRESET0", ACC_RW);
+      add(20'h00214, "REC_DC_PRESET1", ACC_RW);
+      add(20'h00218, "REC_GAIN_CTRL", ACC_RW, 0, 32'hFFFF_00F7);
+      add(20'h0021C, "REC_GAIN_PRESET0", ACC_RW);
+      add(20'h00220, "REC_GAIN_PRESET1", ACC_RW);
+
+      for (int i = 0; i < BLK_WORDS; i++) begin
+        add(REG_BLK_SHADOW + addr_t'(4 * i), {"BLK_", blk_names[i]}, ACC_RW, BLK_RESET[i],
+            BLK_MASK[i]);
+        add(REG_BLK_PENDING + addr_t'(4 * i), {"PEND_", blk_names[i]}, ACC_RO, BLK_RESET[i]);
+        add(REG_BLK_ACTIVE + addr_t'(4 * i), {"ACT_", blk_names[i]}, ACC_RO, BLK_RESET[i]);
+      end
+
+      add(20'h00400, "DC_EST0", ACC_RO);
+      add(20'h00404, "DC_EST1", ACC_RO);
+      add(20'h00408, "GAIN_EST0", ACC_RO);
+      add(20'h0040C, "GAIN_EST1", ACC_RO);
+      add(20'h00410, "TIMING_STEP", ACC_RAZ);
+      add(20'h00414, "TIMING_INTEG", ACC_RAZ);
+      add(20'h00418, "FOE_EST", ACC_RAZ);
+      add(20'h00420, "ADAPT_STATUS", ACC_RAZ);
+      add(20'h00424, "ADAPT_UPDATES", ACC_RAZ);
+      add(20'h00428, "ADAPT_DET", ACC_RAZ);
+
+      for (int pol = 0; pol < NUM_POL; pol++) begin
+        addr_t base = pol == 0 ? REG_BER_X : REG_BER_Y;
+        for (int i = 0; i < 11; i++)
+        add(base + addr_t'(ber_offsets[i]), {pol == 0 ? "X_" : "Y_", ber_names[i]}, ACC_RO);
+        for (int i = 0; i < 6; i++)
+        add(20'h00600 + addr_t'(64 * pol + 4 * i), $sformatf("STATS_%0d_%0d", pol, i), ACC_RAZ);
+      end
+      add(20'h00680, "STATS_STATUS", ACC_RAZ);
+
+      // sampled words of the read-only windows
+      foreach (window_samples[i])
+      add(window_samples[i], $sformatf("WINDOW_%05h", window_samples[i]), ACC_RAZ);
+
+      unmapped = '{
+          20'h00018,
+          20'h0001C,
+          20'h00034,
+          20'h000FC,
+          20'h00124,
+          20'h001FC,
+          20'h00224,
+          20'h0032C,
+          20'h0033C,
+          20'h0036C,
+          20'h003AC,
+          20'h003BC,
+          20'h003C0,
+          20'h0041C,
+          20'h0042C,
+          20'h00504,
+          20'h00530,
+          20'h00544,
+          20'h00570,
+          20'h006C0,
+          20'h00684,
+          20'h00800,
+          20'h0103C,
+          20'h0107C,
+          20'h013FC,
+          20'h0207C,
+          20'h021FC,
+          20'h00FFC,
+          20'h02200,
+          20'h05000,
+          20'h07FFC,
+          20'h18000,
+          20'hFFFFC
+      };
+    endfunction
+
+    task automatic run();
+      case (env.test_name)
+        "reg_access": reg_access();
+        "hw_reset": reset_test(0);
+        "soft_reset": reset_test(1);
+        "commit_srst": commit_srst();
+        "queue8": data_test(1, 1);
+        "taps_commit", "short_records", "mem_traffic", "stream_gaps": data_test(0, 0);
+        "rerun": rerun();
+        "mem_slverr": read_error(RESP_SLVERR);
+        "mem_decerr": read_error(RESP_DECERR);
+        "mem_bresp": write_error();
+        "stream_tlast": stream_tlast();
+        "throughput": throughput();
+        default: fail($sformatf("no test named %s", env.test_name));
+      endcase
+    endtask
+
+    task automatic enable_interrupts();
+      env.host.wr(REG_INT_ENABLE, IRQ_ALL);
+    endtask
+
+    task automatic load_case();
+      if (!env.load_script(env.case_dir)) env.finish();
+    endtask
+
+    function automatic run_opts_t options(bit back_to_back = 0);
+      run_opts_t opt;
+      opt.back_to_back = back_to_back;
+      opt.skip_commits = 0;
+      opt.host_noise = 0;
+      opt.first = 0;
+      opt.last = '1;
+      return opt;
+    endfunction
+
+    // register map: reset values, access types, strobes, ordering and errors
+    task automatic reg_access();
+      word_t data;
+      word_t pattern;
+
+      foreach (regs[i]) env.expect_reg(regs[i].addr, regs[i].reset, '1, {regs[i].name, " reset"});
+
+      env.host.random_order = 1;
+      foreach (regs[i]) begin
+        reg_t r = regs[i];
+        pattern = word_t'(env.rng.next());
+        case (r.access)
+          ACC_RW: begin
+            env.host.wr(r.addr, pattern);
+            env.expect_reg(r.addr, pattern & r.mask, '1, {r.name, " written"});
+            env.host.wr(r.addr, ~pattern);
+            env.expect_reg(r.addr, ~pattern & r.mask, '1, {r.name, " inverted"});
+            env.host.wr(r.addr, r.reset);
+          end
+          ACC_RO, ACC_RAZ: begin
+            env.host.wr(r.addr, pattern);
+            env.expect_reg(r.addr, r.reset, '1, {r.name, " after a write"});
+          end
+          ACC_W1C: begin
+            env.host.wr(r.addr, '1);
+            env.expect_reg(r.addr, 0, '1, {r.name, " after clearing"});
+          end
+          ACC_W1A: begin
+            env.host.wr(r.addr, 0);
+            env.expect_reg(r.addr, 0, '1, {r.name, " after a zero write"});
+          end
+          default: ;
+        endcase
+      end
+
+      // byte strobes
+      begin
+        logic [1:0] resp;
+        env.host.wr(20'h00208, 32'h1122_3344);
+        env.host.write(20'h00208, 32'hAABB_CCDD, resp, 4'b0101);
+        if (resp != RESP_OKAY) fail("strobed write answered an error");
+        env.expect_reg(20'h00208, 32'h11BB_33DD, '1, "REC_DESKEW after a strobed write");
+        env.host.write(20'h00004, 32'h0000_0003, resp, 4'b0010);
+        env.expect_reg(REG_STATUS, 32'h0000_2000, '1, "STATUS after CTRL write without lane 0");
+        env.host.wr(20'h00208, 0);
+      end
+
+      // coefficient windows
+      for (int n = 0; n < 24; n++) begin
+        int unsigned filter = env.rng.below(16);
+        int unsigned tap = n < 4 ? 15 : env.rng.below(15);
+        addr_t a = REG_MIMO_COEF + addr_t'(4 * (16 * filter + tap));
+        pattern = word_t'(env.rng.next());
+        if (tap == 15) begin
+          env.host.wr(a, pattern, RESP_SLVERR);
+          env.host.rd(a, data, RESP_SLVERR);
+        end else begin
+          env.host.wr(a, pattern);
+          env.expect_reg(a, {{16{pattern[15]}}, pattern[15:0]}, '1, $sformatf(
+                         "MIMO_COEF f%0d t%0d", filter, tap));
+        end
+      end
+      for (int n = 0; n < 24; n++) begin
+        int unsigned filter = env.rng.below(4);
+        int unsigned tap = n < 4 ? 31 : env.rng.below(31);
+        addr_t a = REG_BFLY_COEF + addr_t'(4 * (32 * filter + tap));
+        pattern = word_t'(env.rng.next());
+        if (tap == 31) begin
+          env.host.wr(a, pattern, RESP_SLVERR);
+          env.host.rd(a, data, RESP_SLVERR);
+        end else begin
+          env.host.wr(a, pattern);
+          env.expect_reg(a, pattern, '1, $sformatf("BFLY_COEF f%0d t%0d", filter, tap));
+        end
+      end
+
+      // unmapped addresses, and a refused write changes nothing
+      foreach (unmapped[i]) begin
+        env.host.wr(unmapped[i], '1, RESP_SLVERR);
+        env.host.rd(unmapped[i], data, RESP_SLVERR);
+      end
+      env.host.wr(REG_MIMO_COEF + 20'h38, 32'h0000_1234);
+      env.host.wr(REG_MIMO_COEF + 20'h40, 32'h0000_4321);
+      env.host.wr(REG_MIMO_COEF + 20'h3C, '1, RESP_SLVERR);
+      env.expect_reg(REG_MIMO_COEF + 20'h38, 32'h0000_1234, '1,
+                     "MIMO_COEF f0 t14 after a refused write");
+      env.expect_reg(REG_MIMO_COEF + 20'h40, 32'h0000_4321, '1,
+                     "MIMO_COEF f1 t0 after a refused write");
+
+      // each write order, and reads overlapping writes
+      foreach (orders[i]) begin
+        env.host.random_order = 0;
+        env.host.order = orders[i];
+        for (int n = 0; n < 4; n++) begin
+          pattern = word_t'(env.rng.next());
+          env.host.max_skew = 1 + 3 * n;
+          env.host.wr(20'h00108, pattern);
+          env.expect_reg(20'h00108, pattern, '1, $sformatf("DESC_LENGTH order %0d", i));
+        end
+      end
+      env.host.random_order = 1;
+      env.host.wr(REG_REC_RATIO, 32'h1234_5678);
+      for (int n = 0; n < 32; n++) begin
+        word_t old_value;
+        word_t after = word_t'(env.rng.next());
+        env.host.rd(20'h00108, old_value);
+        fork
+          env.host.wr(20'h00108, after);
+          env.host.rd_expect(REG_REC_RATIO, 32'h1234_5678, '1, "REC_RATIO during a write");
+        join
+        fork
+          env.host.wr(REG_REC_RATIO, 32'h1234_5678);
+          begin
+            env.host.rd(20'h00108, data);
+            if (data !== after)
+              fail($sformatf("DESC_LENGTH read 0x%08h after writing 0x%08h", data, after));
+          end
+        join
+        fork
+          env.host.wr(20'h00110, word_t'(n));
+          begin
+            env.host.rd(20'h00110, data);
+            if (data !== word_t'(n) && data !== word_t'(n == 0 ? 0 : n - 1))
+              fail($sformatf("DESC_DST_SYM_HI read 0x%08h while writing %0d", data, n));
+          end
+        join
+      end
+      env.host.wr(REG_REC_RATIO, 32'h1000_0000);
+      env.host.wr(20'h00110, 0);
+      env.host.wr(20'h00108, 0);
+
+      // refused pushes and the interrupt line
+      env.host.wr(REG_INT_ENABLE, 32'h1 << IRQ_DESC_REJECT);
+      env.expect_irq(0, "before a refused push");
+      env.host.wr(REG_DESC_PUSH, 32'h1);
+      env.expect_reg(REG_PUSH_STATUS, 32'h0000_0002, '1, "PUSH_STATUS for length 0");
+      env.expect_reg(REG_INT_STATUS, 32'h1 << IRQ_DESC_REJECT, '1,
+                     "INT_STATUS after a refused push");
+      env.expect_irq(1, "after a refused push");
+      env.host.wr(20'h00100, 32'h0000_0020);
+      env.host.wr(20'h00108, 32'h0000_0006);
+      env.host.wr(20'h0011C, 32'h0000_0003);
+      env.host.wr(REG_REC_RATIO, 32'h0900_0000);
+      env.host.wr(REG_REC_FORMAT, 32'h0000_0350);
+      env.host.wr(20'h00208, 32'h0000_4100);
+      env.host.wr(REG_DESC_PUSH, 32'h1);
+      env.expect_reg(REG_PUSH_STATUS, 32'h0000_00FE, '1,
+                     "PUSH_STATUS with every field out of range");
+      env.expect_reg(REG_STATUS, 32'h0000_2000, '1, "STATUS after refused pushes");
+      env.host.wr(REG_INT_STATUS, 32'h1 << IRQ_DESC_REJECT);
+      env.expect_irq(0, "after clearing DESC_REJECT");
+      env.expect_reg(REG_INT_STATUS, 0, '1, "INT_STATUS after clearing");
+      foreach (staged[i]) env.host.wr(staged[i], 0);
+      env.host.wr(REG_REC_RATIO, 32'h1000_0000);
+      env.host.wr(REG_REC_FORMAT, 32'h0000_0080);
+
+      // refused and direct commits
+      env.host.wr(REG_INT_ENABLE, (32'h1 << IRQ_COMMIT_REJECT) | (32'h1 << IRQ_COMMIT_DONE));
+      foreach (bad_addr[i]) begin
+        addr_t a = bad_addr[i];
+        word_t keep;
+        env.host.rd(a, keep);
+        env.host.wr(a, bad_value[i]);
+        env.host.wr(REG_CTRL, 32'h1);
+        env.expect_reg(REG_COMMIT_STATUS, bad_cause[i], 32'h0000_7F00, $sformatf(
+                       "COMMIT_STATUS, case %0d", i));
+        env.expect_reg(REG_INT_STATUS, 32'h1 << IRQ_COMMIT_REJECT, '1,
+                       "INT_STATUS after a refused commit");
+        env.expect_irq(1, "after a refused commit");
+        env.host.wr(REG_INT_STATUS, 32'h1 << IRQ_COMMIT_REJECT);
+        env.expect_irq(0, "after clearing COMMIT_REJECT");
+        env.expect_reg(a + 20'h40, keep, '1, "pending copy after a refused commit");
+        env.expect_reg(a + 20'h80, keep, '1, "active copy after a refused commit");
+        env.host.wr(a, keep);
+      end
+      env.host.wr(20'h00308, 32'h0001_0905);
+      env.host.wr(20'h00314, 32'h0000_4103);
+      env.host.wr(REG_CTRL, 32'h1);
+      env.expect_reg(REG_STATUS, 32'h0000_2000, '1, "STATUS after a direct commit");
+      env.expect_reg(REG_COMMIT_STATUS, 32'h0000_4001, 32'h0000_7F01,
+                     "COMMIT_STATUS after a direct commit keeps the last causes");
+      env.expect_reg(REG_COMMIT_VIDX, 32'hFFFF_FFFF, '1, "COMMIT_VIDX after a direct commit");
+      env.expect_reg(REG_INT_STATUS, 32'h1 << IRQ_COMMIT_DONE, '1,
+                     "INT_STATUS after a direct commit");
+      env.expect_reg(20'h00348, 32'h0001_0905, '1, "pending BLK_FILTER");
+      env.expect_reg(20'h00388, 32'h0001_0905, '1, "active BLK_FILTER");
+      env.expect_reg(20'h00394, 32'h0000_4103, '1, "active BLK_BPS");
+      env.host.wr(REG_INT_STATUS, '1);
+      env.expect_irq(0, "after clearing COMMIT_DONE");
+      env.host.wr(REG_INT_ENABLE, 0);
+      env.finish();
+    endtask
+
+    // wait until results are leaving, so a reset lands in mid-traffic
+    task automatic wait_traffic(string what);
+      longint unsigned start = env.cycle;
+      longint unsigned base = env.mem != null ? longint'(env.mem.wr_beats) : longint'(env.snk.beats.size());
+      forever begin
+        longint unsigned now = env.mem != null ? longint'(env.mem.wr_beats) : longint'(env.snk.beats.size());
+        if (now > base + 2) break;
+        if (env.cycle - start > 400_000) begin
+          fail($sformatf("%s: no output seen before the reset", what));
+          break;
+        end
+        env.clocks(1);
+      end
+    endtask
+
+    // a read and a write presented in the first cycle after a reset ends
+    task automatic first_access(string what);
+      fork
+        env.host.rd_expect(REG_ID, 32'h564E_4551, '1, {"ID in the first cycle after ", what});
+        env.host.wr(REG_BLOCK_LOG2, 32'h3);
+      join
+      env.expect_reg(REG_BLOCK_LOG2, 32'h3, '1, {
+                     "BLOCK_LOG2 written in the first cycle after ", what});
+    endtask
+
+    // forget what the aborted traffic left behind
+    task automatic drop_traffic();
+      env.armed   = 0;
+      env.pending = 0;
+      env.expects.delete();
+      if (env.mem != null) begin
+        env.mem.written.delete();
+        env.mem.bytes_written = 0;
+      end
+    endtask
+
+    // an output packet open at a soft reset is closed by one abort beat
+    task automatic check_abort_beat();
+      sbeat_t b;
+      if (env.snk.beats.size() == env.sink_position) begin
+        fail("soft reset: no output beat seen from the aborted record");
+        return;
+      end
+      b = env.snk.beats[$];
+      if (!b.last || b.keep != 0 || b.user != 8'h0C)
+        fail($sformatf(
+             "soft reset: packet closed by TLAST %0b TKEEP 0x%016h TUSER 0x%02h",
+             b.last,
+             b.keep,
+             b.user
+             ));
+      env.sink_position = env.snk.beats.size();
+    endtask
+
+    // hardware reset or soft reset in mid-traffic, then the case checked from there
+    task automatic reset_test(bit soft_reset);
+      run_opts_t opt = options();
+      word_t value;
+      word_t count_before;
+      load_case();
+      enable_interrupts();
+      env.host.wr(REG_BLOCK_LOG2, 32'h0);
+      env.start_record(0, env.case_dir, opt);
+      wait_traffic(soft_reset ? "soft reset" : "hardware reset");
+
+      if (!soft_reset) begin
+        env.armed = 0;
+        @(posedge env.sys.clk_i);
+        env.sys.rst_ni <= 1'b0;
+        if (env.src != null) env.src.abandon();
+        env.clocks(10);
+        env.sys.rst_ni <= 1'b1;
+        first_access("hardware reset");
+        env.expect_reg(REG_STATUS, 32'h0000_2000, '1, "STATUS after hardware reset");
+        env.expect_reg(REG_REC_COUNT, 0, '1, "REC_COUNT after hardware reset");
+        env.expect_reg(REG_INT_STATUS, 0, '1, "INT_STATUS after hardware reset");
+        env.expect_reg(REG_INT_ENABLE, 0, '1, "INT_ENABLE after hardware reset");
+        env.expect_reg(REG_REC_RATIO, 32'h1000_0000, '1, "REC_RATIO after hardware reset");
+        for (int i = 0; i < BLK_WORDS; i++)
+        env.expect_reg(REG_BLK_ACTIVE + addr_t'(4 * i), BLK_RESET[i], '1, "active set after reset");
+        env.rec_count = 0;
+        if (env.snk != null) env.sink_position = env.snk.beats.size();
+      end else begin
+        env.rd(REG_REC_COUNT, count_before);
+        env.host.wr(REG_CTRL, 32'h2);
+        env.rd(REG_CTRL, value);
+        if (!value[1]) fail("CTRL.SOFT_RESET does not read 1 while the soft reset runs");
+        env.host.wr(REG_DESC_PUSH, 32'h1);
+        env.host.wr(REG_CTRL, 32'h1);
+        env.rd(REG_STATUS, value);
+        if (value[ST_SRST_BUSY]) begin
+          env.expect_reg(REG_PUSH_STATUS, 32'h1, 32'h1, "PUSH_STATUS.REJ_SRST");
+          env.expect_reg(REG_COMMIT_STATUS, 32'h0200, 32'h0200, "COMMIT_STATUS.REJ_SRST");
+        end else begin
+          fail("soft reset ended before the push and commit could be refused");
+        end
+        env.poll(REG_STATUS, 32'h1 << ST_SRST_BUSY, 0, "soft reset", 400_000, 0);
+        first_access("soft reset");
+        env.rd(REG_INT_STATUS, value);
+        if (!value[IRQ_SRST_DONE]) fail("INT_STATUS.SRST_DONE not set after the soft reset");
+        if (value[IRQ_REC_DONE]) fail("the aborted record reported REC_DONE");
+        if (!value[IRQ_DESC_REJECT] || !value[IRQ_COMMIT_REJECT])
+          fail($sformatf("INT_STATUS 0x%08h after refused push and commit", value));
+        env.expect_reg(REG_REC_COUNT, count_before, '1, "REC_COUNT after soft reset");
+        env.expect_reg(REG_STATUS, 32'h0000_2000, '1, "STATUS after soft reset");
+        env.expect_reg(REG_INT_ENABLE, IRQ_ALL, '1, "INT_ENABLE kept by soft reset");
+        env.expect_reg(REG_REC_RATIO, env.shadow[REG_REC_RATIO], '1,
+                       "REC_RATIO kept by soft reset");
+        env.host.wr(REG_INT_STATUS, '1);
+        env.rec_count = count_before;
+        if (env.snk != null) check_abort_beat();
+      end
+
+      drop_traffic();
+      enable_interrupts();
+      monitors_on = 1;
+      env.run_records(env.case_dir, opt);
+      env.finish();
+    endtask
+
+    // soft reset with a commit marker inside the datapath
+    task automatic commit_srst();
+      run_opts_t opt = options();
+      word_t active[BLK_WORDS];
+      word_t value;
+      load_case();
+      enable_interrupts();
+      env.start_record(0, env.case_dir, opt);
+      wait_traffic("commit in flight");
+      for (int i = 0; i < BLK_WORDS; i++) env.rd(REG_BLK_ACTIVE + addr_t'(4 * i), active[i]);
+
+      env.host.wr(REG_BLOCK_LOG2, 32'h0);
+      env.host.wr(20'h00308, 32'h0000_0905);
+      env.host.wr(20'h00314, 32'h0000_0901);
+      env.host.wr(REG_CTRL, 32'h1);
+      env.poll(REG_STATUS, 32'h1 << ST_COMMIT_LAUNCHED, 32'h1 << ST_COMMIT_LAUNCHED,
+               "commit launch", 100_000, 0);
+      env.host.wr(REG_CTRL, 32'h2);
+      env.poll(REG_STATUS, 32'h1 << ST_SRST_BUSY, 0, "soft reset", 400_000, 0);
+
+      env.rd(REG_INT_STATUS, value);
+      if (!value[IRQ_COMMIT_ABORT])
+        fail($sformatf("no COMMIT_ABORT (INT_STATUS 0x%08h): the marker was not in flight", value));
+      if (value[IRQ_COMMIT_DONE]) fail("COMMIT_DONE set for an aborted commit");
+      env.expect_reg(REG_STATUS, 32'h0000_2000, '1, "STATUS after the aborted commit");
+      for (int i = 0; i < BLK_WORDS; i++)
+        env.expect_reg(REG_BLK_ACTIVE + addr_t'(4 * i), active[i], '1,
+                       "active set after the abort");
+      env.expect_reg(20'h00348, 32'h0000_0905, '1, "pending BLK_FILTER keeps the aborted set");
+      env.expect_reg(20'h00354, 32'h0000_0901, '1, "pending BLK_BPS keeps the aborted set");
+      env.host.wr(REG_INT_STATUS, '1);
+      if (env.snk != null) check_abort_beat();
+
+      // the record runs on the active set read back, with no new commit
+      drop_traffic();
+      enable_interrupts();
+      monitors_on = 1;
+      opt.skip_commits = 1;
+      env.run_records(env.case_dir, opt);
+      for (int i = 0; i < BLK_WORDS; i++)
+        env.expect_reg(REG_BLK_ACTIVE + addr_t'(4 * i), active[i], '1,
+                       "active set after the record");
+      env.finish();
+    endtask
+
+    task automatic data_test(bit back_to_back, bit noise);
+      run_opts_t opt = options(back_to_back);
+      opt.host_noise = noise;
+      load_case();
+      enable_interrupts();
+      monitors_on = 1;
+      env.run_records(env.case_dir, opt);
+      if (back_to_back) check_queue_totals();
+      env.finish();
+    endtask
+
+    // back-to-back records: every byte written belongs to one record's regions
+    task automatic check_queue_totals();
+      longint unsigned total = 0;
+      if (env.mem == null) return;
+      foreach (env.expects[k]) total += 10 * env.expects[k].symbols;
+      if (env.mem.bytes_written != total)
+        fail($sformatf(
+             "%0d bytes written, %0d inside the records' regions", env.mem.bytes_written, total));
+    endtask
+
+    // one record twice under different bus timing, results identical
+    task automatic rerun();
+      run_opts_t opt = options();
+      load_case();
+      enable_interrupts();
+      monitors_on = 1;
+      if (env.records.size() != 2) fail("rerun: the case must hold two records");
+      opt.last = 0;
+      env.run_records(env.case_dir, opt);
+      if (env.mem != null) begin
+        env.mem.reseed(env.seed + 77);
+        env.mem.rd_lat_min   = 150;
+        env.mem.rd_lat_max   = 320;
+        env.mem.ar_stall_pct = 30;
+        env.mem.r_stall_pct  = 30;
+        env.mem.aw_stall_pct = 30;
+        env.mem.w_stall_pct  = 30;
+        env.mem.b_stall_pct  = 30;
+      end else begin
+        env.src.gap_pct   = 40;
+        env.snk.stall_pct = 40;
+      end
+      opt.first = 1;
+      opt.last  = 1;
+      env.run_records(env.case_dir, opt);
+      if (env.expects[0].digest != env.expects[1].digest || env.expects[0].symbols != env.expects[1].symbols)
+        fail("rerun: the two runs of the record differ");
+      env.finish();
+    endtask
+
+    // read errors: the record ends in error, the queue halts until the host clears it
+    task automatic read_error(logic [1:0] resp);
+      run_opts_t opt = options();
+      load_case();
+      enable_interrupts();
+      monitors_on = 1;
+      env.mem.rd_lat_min = 180;
+      env.mem.rd_lat_max = 240;
+      env.mem.r_stall_pct = 10;
+      for (int k = 0; k < env.records.size(); k++) begin
+        if (k == 0) begin
+          env.rd_err_beat[k] = resp == RESP_SLVERR ? 37 : 0;
+          env.rd_err_resp[k] = resp;
+        end else if (k == 2) begin
+          env.rd_err_beat[k] = 2;
+          env.rd_err_resp[k] = resp;
+        end
+      end
+      for (int unsigned k = 0; k < env.records.size(); k++) begin
+        env.start_record(k, env.case_dir, opt);
+        env.wait_done(k);
+        if (env.rd_err_beat.exists(k)) begin
+          word_t value;
+          env.expect_reg(REG_STATUS, 32'h1 << ST_HALTED, 32'h1 << ST_HALTED, "STATUS.HALTED");
+          if (env.mem.rd_outstanding() != 0 || env.mem.rd_err_at.size() != 0)
+            fail("read error: bursts or the injected beat still pending after the record");
+          if (k + 1 < env.records.size()) begin
+            env.start_record(k + 1, env.case_dir, opt);
+            env.clocks(600);
+            env.expect_reg(REG_STATUS, 32'h0000_0104, 32'h0000_0F05, "halted queue with one entry");
+            env.expect_reg(REG_REC_COUNT, env.rec_count, '1, "REC_COUNT while halted");
+            env.host.wr(REG_INT_STATUS, 32'h1 << IRQ_RD_ERR);
+            env.wait_done(k + 1);
+            k++;
+          end else begin
+            env.host.wr(REG_INT_STATUS, 32'h1 << IRQ_RD_ERR);
+          end
+          env.rd(REG_STATUS, value);
+          if (value[ST_HALTED]) fail("queue still halted after clearing RD_ERR");
+        end
+      end
+      env.finish();
+    endtask
+
+    // write error: the record completes with WR_ERR, the input stops early, the queue halts
+    task automatic write_error();
+      run_opts_t opt = options();
+      load_case();
+      enable_interrupts();
+      monitors_on = 1;
+      env.mem.wr_err_store = 1;
+      env.mem.b_lat_min = 20;
+      env.mem.b_lat_max = 60;
+      env.wr_err_beat[0] = 5;
+      env.start_record(0, env.case_dir, opt);
+      env.wait_done(0);
+      env.expect_reg(REG_STATUS, 32'h1 << ST_HALTED, 32'h1 << ST_HALTED,
+                     "STATUS.HALTED after a write error");
+      if (env.expects[0].input_bytes >= env.expects[0].length)
+        $display("record 0: the input had ended before the stop took effect");
+      env.start_record(1, env.case_dir, opt);
+      env.clocks(600);
+      env.expect_reg(REG_REC_COUNT, env.rec_count, '1, "REC_COUNT while halted");
+      env.host.wr(REG_INT_STATUS, 32'h1 << IRQ_WR_ERR);
+      env.wait_done(1);
+      env.finish();
+    endtask
+
+    // early and late TLAST, each followed by a good packet
+    task automatic stream_tlast();
+      run_opts_t opt = options();
+      load_case();
+      enable_interrupts();
+      monitors_on = 1;
+      if (env.records.size() < 5) fail("stream_tlast: the case must hold five records");
+      env.stream_bytes[1] = (env.records[1].length / 2) / 64 * 64 + 24;
+      env.stream_bytes[3] = env.records[3].length + 64 * 5 + 40;
+      env.run_records(env.case_dir, opt);
+      env.finish();
+    endtask
+
+    // one million symbols at the specified bus conditions
+    task automatic throughput();
+      run_opts_t opt = options();
+      longint unsigned start;
+      real rate;
+      load_case();
+      enable_interrupts();
+      env.mem.rd_lat_min  = 200;
+      env.mem.rd_lat_max  = 200;
+      env.mem.r_stall_pct = 10;
+      env.mem.w_stall_pct = 10;
+      env.start_record(0, env.case_dir, opt);
+      start = env.cycle;
+      env.wait_done(0);
+      rate = real'(env.expects[0].symbols) / real'(env.cycle - start);
+      $display(
+          "throughput: %0d symbols per polarization in %0d clocks, %0.3f symbols per clock per polarization (target 3.8)",
+          env.expects[0].symbols, env.cycle - start, rate);
+      if (rate < 3.8) fail($sformatf("throughput %0.3f below the target of 3.8", rate));
+      env.finish();
+    endtask
+
+  endclass
+
+endpackage
