@@ -31,6 +31,9 @@ lint-slang: $(addprefix lint-slang-,$(BUILDS))
 lint-slang-%:
 	slang --top $(TOP_$*) -f $(FLIST_$*)
 
+# model self-tests and unit testbenches run ahead of the top-level tests
+test: test-model test-units
+
 # reference model self-tests
 test-model:
 	$(PYTHON) -m unittest discover -s dv/model -p 'test_*.py'
