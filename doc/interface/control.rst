@@ -23,11 +23,13 @@ A record starts when all of the following hold in one cycle:
 
 In the next cycle ``rec_start_o`` is high for one cycle, the head entry is removed, and
 ``rec_desc_o`` and ``rec_cfg_o`` carry the record's descriptor and record-class settings. They
-hold these values until the next record starts. STATUS.RUNNING is set from that cycle through the
-cycle of ``snk_done_i``, the pulse with which the output side reports that the record's last
-result has been written (memory build) or sent (stream build). Records therefore never overlap. A
-record can start at the earliest two cycles after the push that queued it, and two cycles after
-the previous record's ``snk_done_i``.
+hold these values until the next record starts. The record completes in the first cycle in which
+the output side has reported ``snk_done_i`` (the record's last result has been written in the
+memory build or sent in the stream build) and ``src_idle_i`` is high (the source has no read
+outstanding, so bursts still arriving after a read error are drained first). STATUS.RUNNING is set
+from the start through that cycle. Records therefore never overlap. A record can start at the
+earliest two cycles after the push that queued it, and two cycles after the previous record
+completed.
 
 When a record completes, REC_STATUS takes the error flags seen during the record, REC_COUNT is
 incremented and, if the descriptor has IRQ_ON_DONE set, INT_STATUS.REC_DONE is set. A record that

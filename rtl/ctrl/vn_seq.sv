@@ -101,6 +101,8 @@ module vn_seq
   logic        [          31:0] rec_count_q;
   logic                         record_live;
   logic                         record_end;
+  logic                         out_done;
+  logic                         out_done_q;
   logic                         go;
 
   logic        [PUSH_REJ_W-1:0] push_rej;
@@ -197,7 +199,10 @@ module vn_seq
   assign go = !running_q && !queue_empty && !halt_i && !abort_o && !srst_i && !busy_q;
 
   assign record_live = running_q && !abort_o;
-  assign record_end = running_q && snk_done_i;
+  // a record ends once its output is complete and the source has drained every
+  // outstanding read, so bursts discarded after a read error never meet the next record
+  assign out_done    = snk_done_i || out_done_q;
+  assign record_end  = running_q && out_done && src_idle_i;
   assign rec_flags_now = rec_flags_q |
                          {src_len_err_i, snk_wr_err_i, src_rd_err_i} & {3{record_live}};
 
@@ -212,8 +217,10 @@ module vn_seq
       rec_status_q <= '0;
       rec_count_q  <= '0;
       push_rej_q   <= '0;
+      out_done_q   <= 1'b0;
     end else begin
       rec_start_q <= go;
+      out_done_q  <= running_q && out_done && !record_end && !clear && !go;
       if (push_reject) begin
         push_rej_q <= push_rej;
       end
