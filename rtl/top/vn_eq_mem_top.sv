@@ -88,6 +88,11 @@ module vn_eq_mem_top
   logic           snk_done;
   logic           snk_idle;
 
+  logic           rdma_stop;
+
+  // a soft reset ends the record's reads like a write error does
+  assign rdma_stop = src_stop || bus_abort;
+
   vn_rst_sync u_rst_sync (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
@@ -143,7 +148,7 @@ module vn_eq_mem_top
     .clear_i         (bus_clear),
     .start_i         (rec_start),
     .desc_i          (rec_desc),
-    .stop_i          (src_stop),
+    .stop_i          (rdma_stop),
     .m_axi_arvalid_o (m_axi_arvalid_o),
     .m_axi_arready_i (m_axi_arready_i),
     .m_axi_arid_o    (m_axi_arid_o),
