@@ -119,7 +119,7 @@ module vn_rdma
   assign reserved = ROOM_W'(pend_beats_q) + ROOM_W'(land_count) + ROOM_W'(burst_len);
 
   assign ar_accept = ar_valid_q && m_axi_arready_i;
-  assign ar_load = input_open_q && !stop_i && (req_left_q != '0) &&
+  assign ar_load = input_open_q && !stop_i && !take_err && (req_left_q != '0) &&
                    (!ar_valid_q || m_axi_arready_i) &&
                    (OUTST_COUNT_W'(len_count) + OUTST_COUNT_W'(ar_valid_q) <
                     OUTST_COUNT_W'(MAX_OUTSTANDING)) &&
@@ -198,9 +198,10 @@ module vn_rdma
 
   assign m_axi_rready_o = rready_q;
 
-  // the input ends at the first failed beat, at stop, or at the last beat
+  // the input ends at the first failed beat, at stop, or at the last beat; a beat
+  // already registered when stop rises arrived before it and is still delivered
   assign stop_now  = stop_i && input_open_q;
-  assign taking    = r_valid_q && input_open_q && !stop_i;
+  assign taking    = r_valid_q && input_open_q;
   assign take_data = taking && !r_err_q;
   assign take_err  = taking && r_err_q;
 
@@ -243,7 +244,7 @@ module vn_rdma
         last_nbytes_q   <= (desc_i.length[5:0] == '0) ? BEAT_BYTES_W'(BEAT_BYTES) :
                                                          BEAT_BYTES_W'(desc_i.length[5:0]);
       end else begin
-        if (stop_now || take_err) begin
+        if (take_err || (stop_now && !(take_data && rcv_one_q))) begin
           input_open_q    <= 1'b0;
           final_pending_q <= 1'b1;
           final_err_q     <= 1'b1;
@@ -331,7 +332,9 @@ module vn_rdma
   // beat accounting
   `VN_ASSERT(outstanding_bound, 32'(len_count) + 32'(ar_valid_q) <= MAX_OUTSTANDING)
   `VN_ASSERT(no_len_push_when_full, !(len_push && len_full))
-  `VN_ASSERT(landing_covers_reads, 32'(pend_beats_q) + 32'(land_count) <= LAND_DEPTH)
+  // once the input has ended, the final beat may sit beside beats still to be discarded
+  `VN_ASSERT(landing_covers_reads,
+             !input_open_q || 32'(pend_beats_q) + 32'(land_count) <= LAND_DEPTH)
   `VN_ASSERT(pending_covers_bursts, 32'(pend_beats_q) >= 32'(len_count) + 32'(ar_valid_q))
   `VN_ASSERT(data_never_dropped, !(take_data && land_full))
   `VN_ASSERT(received_le_requested, rcv_left_q >= req_left_q)
