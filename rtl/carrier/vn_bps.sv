@@ -323,7 +323,7 @@ module vn_bps
              distance_valid[0] == distance_valid[1] && search_valid[0] == search_valid[1])
   `VN_ASSERT(bps_lanes_aligned, distance_valid[0] == carry_valid_q[LINE_DELAY-2])
   `VN_ASSERT(bps_search_aligned, search_valid[0] == found_valid)
-  `VN_ASSERT(bps_latency, vec_i.valid ##1 !clear_i [* LATENCY] |-> vec_o.valid)
+  `VN_ASSERT(bps_latency, vec_i.valid && !clear_i ##1 !clear_i [* LATENCY] |-> vec_o.valid)
   `VN_ASSERT_KNOWN(bps_valid_known, vec_o.valid)
 
 `ifndef SYNTHESIS

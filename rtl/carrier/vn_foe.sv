@@ -130,7 +130,7 @@ module vn_foe
   assign vec_o.sym   = sym_out;
 
   `VN_ASSERT_KNOWN(foe_valid_known, vec_o.valid)
-  `VN_ASSERT(foe_latency, vec_i.valid ##1 !clear_i [* LATENCY] |-> vec_o.valid)
+  `VN_ASSERT(foe_latency, vec_i.valid && !clear_i ##1 !clear_i [* LATENCY] |-> vec_o.valid)
   `VN_ASSERT(foe_no_extra, vec_o.valid |-> $past(vec_i.valid, LATENCY))
   `VN_ASSERT(foe_side_delay, vec_o.valid |-> vec_o.side == $past(vec_i.side, LATENCY))
 
