@@ -151,6 +151,8 @@ package vn_tb_env_pkg;
     longint unsigned max_cycles = 20_000_000;
     int unsigned watchdog_limit = 50_000;
     bit armed = 0;
+    // queued records share the write counter, so only the queue total is checked
+    bit queued = 0;
     local longint unsigned progress_mark = 0;
     local longint unsigned progress_cycle = 0;
 
@@ -492,6 +494,7 @@ package vn_tb_env_pkg;
         if (!opt.back_to_back) wait_done(k);
       end
       if (opt.back_to_back) begin
+        queued = 1;
         if (opt.host_noise) begin
           noise_on = 1;
           fork
@@ -503,6 +506,7 @@ package vn_tb_env_pkg;
         end
         for (int unsigned k = opt.first; k <= last; k++) wait_done(k, k != last);
         if (noise_on) noise.kill();
+        queued = 0;
       end
     endtask
 
@@ -637,7 +641,7 @@ package vn_tb_env_pkg;
         if (sym.size() % 8 != 0 || dec.size() != 2 * symbols)
           fail($sformatf(
                "record %0d: %0d symbol bytes and %0d decision bytes", k, sym.size(), dec.size()));
-        if (!quiet && mem.bytes_written - expects[k].written_before != 10 * symbols)
+        if (!quiet && !queued && mem.bytes_written - expects[k].written_before != 10 * symbols)
           fail($sformatf(
                "record %0d: %0d bytes written, %0d inside its regions",
                k,

@@ -564,10 +564,21 @@ package vn_tb_tests_pkg;
       env.host.wr(REG_BLOCK_LOG2, 32'h0);
       env.host.wr(20'h00308, 32'h0000_0905);
       env.host.wr(20'h00314, 32'h0000_0901);
+
+      // starve the input so vectors trickle and the marker is still in the
+      // phase-search look-ahead when the soft reset arrives
+      if (env.mem != null) env.mem.r_stall_pct = 98;
+      if (env.src != null) begin
+        env.src.gap_pct = 98;
+        env.src.max_gap = 64;
+      end
+      env.clocks(3000);
       env.host.wr(REG_CTRL, 32'h1);
       env.poll(REG_STATUS, 32'h1 << ST_COMMIT_LAUNCHED, 32'h1 << ST_COMMIT_LAUNCHED,
                "commit launch", 100_000, 0);
       env.host.wr(REG_CTRL, 32'h2);
+      if (env.mem != null) env.mem.r_stall_pct = 0;
+      if (env.src != null) env.src.gap_pct = 0;
       env.poll(REG_STATUS, 32'h1 << ST_SRST_BUSY, 0, "soft reset", 400_000, 0);
 
       env.rd(REG_INT_STATUS, value);
