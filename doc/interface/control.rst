@@ -23,10 +23,11 @@ A record starts when all of the following hold in one cycle:
 
 In the next cycle ``rec_start_o`` is high for one cycle, the head entry is removed, and
 ``rec_desc_o`` and ``rec_cfg_o`` carry the record's descriptor and record-class settings. They
-hold these values until the next record starts. The record completes in the first cycle in which
-the output side has reported ``snk_done_i`` (the record's last result has been written in the
-memory build or sent in the stream build) and ``src_idle_i`` is high (the source has no read
-outstanding, so bursts still arriving after a read error are drained first). STATUS.RUNNING is set
+hold these values until the next record starts. The record completes in the cycle in which the
+output side reports ``snk_done_i`` (the record's last result has been written in the memory build
+or sent in the stream build). A record whose input was ended by a read error or by ``src_stop_o``
+completes only once ``snk_done_i`` has been seen and ``src_idle_i`` is high, so bursts still
+arriving after the error are drained before the next record can start. STATUS.RUNNING is set
 from the start through that cycle. Records therefore never overlap. A record can start at the
 earliest two cycles after the push that queued it, and two cycles after the previous record
 completed.

@@ -103,6 +103,7 @@ module vn_seq
   logic                         record_end;
   logic                         out_done;
   logic                         out_done_q;
+  logic                         need_drain;
   logic                         go;
 
   logic        [PUSH_REJ_W-1:0] push_rej;
@@ -199,10 +200,11 @@ module vn_seq
   assign go = !running_q && !queue_empty && !halt_i && !abort_o && !srst_i && !busy_q;
 
   assign record_live = running_q && !abort_o;
-  // a record ends once its output is complete and the source has drained every
-  // outstanding read, so bursts discarded after a read error never meet the next record
+  // a record whose input was cut short ends once its output is complete and the source
+  // has drained every outstanding read, so discarded bursts never meet the next record
   assign out_done    = snk_done_i || out_done_q;
-  assign record_end  = running_q && out_done && src_idle_i;
+  assign need_drain  = rec_flags_q[0] || src_rd_err_i || src_stop_q;
+  assign record_end  = running_q && out_done && (src_idle_i || !need_drain);
   assign rec_flags_now = rec_flags_q |
                          {src_len_err_i, snk_wr_err_i, src_rd_err_i} & {3{record_live}};
 
