@@ -209,6 +209,8 @@ package vn_tb_tests_pkg;
         "commit_srst": commit_srst();
         "queue8": data_test(1, 1);
         "taps_commit", "short_records", "mem_traffic", "stream_gaps": data_test(0, 0);
+        "ratios", "packing", "deskew", "equalizer", "phase_search", "prbs_sync", "cycle_slip":
+        data_test(0, 0);
         "rerun": rerun();
         "mem_slverr": read_error(RESP_SLVERR);
         "mem_decerr": read_error(RESP_DECERR);
@@ -514,6 +516,10 @@ package vn_tb_tests_pkg;
         if (env.snk != null) env.sink_position = env.snk.beats.size();
       end else begin
         env.rd(REG_REC_COUNT, count_before);
+
+        // hold the output so the stream build's abort, which waits for the offered
+        // beat, outlasts the refused push and commit below
+        if (env.snk != null) env.snk.stall_pct = 100;
         env.host.wr(REG_CTRL, 32'h2);
         env.rd(REG_CTRL, value);
         if (!value[1]) fail("CTRL.SOFT_RESET does not read 1 while the soft reset runs");
@@ -526,6 +532,7 @@ package vn_tb_tests_pkg;
         end else begin
           fail("soft reset ended before the push and commit could be refused");
         end
+        if (env.snk != null) env.snk.stall_pct = 0;
         env.poll(REG_STATUS, 32'h1 << ST_SRST_BUSY, 0, "soft reset", 400_000, 0);
         first_access("soft reset");
         env.rd(REG_INT_STATUS, value);
