@@ -1,0 +1,63 @@
+# synthesis of each unit and of the full-size builds at the ASAP7 slow corner
+BUILD ?= build
+PYTHON ?= python3
+SYNTH_DIR = $(BUILD)/syn
+SYNTH_SDC = syn/vn_eq.sdc
+SYNTH_THREADS ?= 4
+
+SYNTH_UNITS = vn_ctrl vn_ingest vn_resampler vn_mimo vn_butterfly vn_foe vn_bps \
+  vn_decide vn_outq vn_rdma vn_wdma vn_sin vn_sout
+SYNTH_TOPS = vn_eq_core vn_eq_mem_top vn_eq_stream_top
+
+# slow corner, regular threshold voltage, the platform's own dont-use list
+SYNTH_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYNTH_LIBS = $(addprefix $(SYNTH_LIB_DIR)/asap7sc7p5t_, \
+  SIMPLE_RVT_SS_nldm_211120.lib.gz AO_RVT_SS_nldm_211120.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
+  INVBUF_RVT_SS_nldm_220122.lib.gz SEQ_RVT_SS_nldm_220123.lib)
+SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+# The RAM wrappers stand for the PDK's macros, so they stay black boxes with the default
+# budget at their pins instead of turning into flops.
+SYNTH_BLACKBOXES = vn_ram_1rw vn_ram_1r1w
+
+# Each run reads the packages, its own top file and the RTL folders as libraries, so a
+# file list that lags behind a new submodule does not hold up timing.
+SYNTH_PKGS = rtl/pkg/vn_eq_pkg.sv $(filter-out rtl/pkg/vn_eq_pkg.sv,$(wildcard rtl/*/*_pkg.sv))
+SYNTH_LIB_DIRS = $(filter-out rtl/pkg/ rtl/include/,$(sort $(dir $(wildcard rtl/*/*.sv))))
+SYNTH_DEPS = $(wildcard rtl/*.f rtl/*/*.sv rtl/include/*.svh) $(SYNTH_SDC) tools/synth.tcl tools/synth.mk
+
+SYNTH_ARGS = -sdc $(SYNTH_SDC) -reset rst_ni -threads $(SYNTH_THREADS) \
+  $(addprefix -lib ,$(SYNTH_LIBS)) $(foreach cell,$(SYNTH_DONT_USE),-dont_use '$(cell)') \
+  $(addprefix -blackbox ,$(SYNTH_BLACKBOXES))
+
+.PHONY: synth synth-runs synth-clean
+
+# The summary is printed even when a run fails, which leaves no log for it.
+synth:
+	status=0; \
+	$(MAKE) -f $(firstword $(MAKEFILE_LIST)) -k --no-print-directory synth-runs || status=1; \
+	$(PYTHON) tools/synth_summary.py --out $(SYNTH_DIR)/summary.txt $(SYNTH_DIR) \
+	  $(SYNTH_UNITS) $(SYNTH_TOPS) || status=1; \
+	exit $$status
+
+synth-runs: $(foreach name,$(SYNTH_UNITS) $(SYNTH_TOPS),$(SYNTH_DIR)/$(name)/synth.log)
+
+$(foreach name,$(SYNTH_UNITS) $(SYNTH_TOPS),$(SYNTH_DIR)/$(name)/files.f): $(SYNTH_DEPS)
+	mkdir -p $(@D)
+	{ echo "+incdir+rtl/include"; \
+	  printf '%s\n' $(SYNTH_PKGS) $(foreach box,$(SYNTH_BLACKBOXES),$(wildcard rtl/*/$(box).sv)); \
+	  printf -- '-y %s\n' $(SYNTH_LIB_DIRS:/=); \
+	  ls rtl/*/$(notdir $(@D)).sv; } > $@.part
+	mv $@.part $@
+
+$(SYNTH_DIR)/%/synth.log: $(SYNTH_DIR)/%/files.f
+	rm -f $@
+	gatesyn tools/synth.tcl -top $* -f $< -out $(@D) $(SYNTH_ARGS) > $@.part 2>&1
+	mv $@.part $@
+
+# A build takes about 10 GB, so the three run one after another even under make -j.
+$(SYNTH_DIR)/vn_eq_mem_top/synth.log: | $(SYNTH_DIR)/vn_eq_core/synth.log
+$(SYNTH_DIR)/vn_eq_stream_top/synth.log: | $(SYNTH_DIR)/vn_eq_mem_top/synth.log
+
+synth-clean:
+	rm -rf $(SYNTH_DIR)
