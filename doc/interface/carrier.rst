@@ -198,8 +198,10 @@ Settings
 ~~~~~~~~
 
 Each vector takes a copy of the settings as it enters the unit: ``blk_pend_i`` when it carries
-``commit``, ``blk_act_i`` when it carries ``sor`` only, and otherwise the copy of the vector
-before it. The copy travels with the vector. Output vector n is computed with the copy of input
+``commit``, ``blk_act_i`` when it carries ``sor`` or ``leadin`` without ``commit``, and
+otherwise the copy of the vector before it. Lead-in slots arrive just ahead of a record's start at
+that record's issue rate, so they take the record's active set too, and the half-rate rule for 64
+test phases holds for them. The copy travels with the vector. Output vector n is computed with the copy of input
 vector n, so the vector that carries a mark at the output is the first one with the new settings.
 
 * The number of test phases is ``B = 8 * 2**bps_phases`` (8, 16, 32 or 64). Test phase b

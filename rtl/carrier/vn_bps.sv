@@ -48,13 +48,17 @@ module vn_bps
   localparam search_cfg_t CFG_RESET = '{phases: BPS_PHASES_8, half: 6'd4};
   localparam vn_side_t LEADIN_SIDE = '{leadin: 1'b1, default: '0};
 
-  // settings copy, taken as a vector enters
+  // settings copy, taken as a vector enters; lead-in slots run ahead of the record start,
+  // at the new record's issue rate, so they take the new record's set as well
   search_cfg_t cfg_q, cfg_d;
 
   always_comb begin
     cfg_d = cfg_q;
-    if (vec_i.side.commit) cfg_d = take_cfg(blk_pend_i.bps_phases, blk_pend_i.bps_window);
-    else if (vec_i.side.sor) cfg_d = take_cfg(blk_act_i.bps_phases, blk_act_i.bps_window);
+    if (vec_i.side.commit) begin
+      cfg_d = take_cfg(blk_pend_i.bps_phases, blk_pend_i.bps_window);
+    end else if (vec_i.side.sor || vec_i.side.leadin) begin
+      cfg_d = take_cfg(blk_act_i.bps_phases, blk_act_i.bps_window);
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
