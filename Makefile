@@ -50,4 +50,6 @@ mutants:
 
 include tools/flow.mk
 include dv/unit/bps/bps.mk
+include dv/formal/formal.mk
+include tools/synth.mk
 include dv/tb.mk

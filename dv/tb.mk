@@ -34,7 +34,14 @@ TB_TESTS_CI = \
   mem_decerr:mem:tb_read_errors:all \
   mem_bresp:mem:tb_write_error:all \
   stream_gaps:stream:tb_stream_traffic:all \
-  stream_tlast:stream:tb_stream_tlast:all
+  stream_tlast:stream:tb_stream_tlast:all \
+  ratios:mem:resample_ratios:all \
+  packing:mem:ingest_packing:all \
+  deskew:mem:ingest_deskew:all \
+  equalizer:mem:equalizer_taps:all \
+  phase_search:mem:phase_search:all \
+  prbs_sync:mem:prbs_sync:all \
+  cycle_slip:mem:cycle_slip:all
 TB_TESTS_LONG = throughput:mem:tb_throughput:none
 
 tb_field = $(word $(2),$(subst :, ,$(1)))
