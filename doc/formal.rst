@@ -268,7 +268,8 @@ them stay in the run.
    256) is stricter than the design needs. With 16 bursts of 16 beats outstanding and an empty
    buffer, a stop pushes the final beat, and the sum reaches 257 although every later beat is
    discarded. The cover point ``cover_final_on_full_reserve`` reaches this state in 20 clocks, so
-   the assertion will fire in simulation. The proof uses the bound 256 plus one final beat.
+   the assertion fired in simulation. It now applies the bound only while the input is open, and
+   the proof uses the bound 256 plus one final beat.
 
 Running
 -------

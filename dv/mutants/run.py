@@ -55,6 +55,19 @@ def main():
         return 1
 
     work = pathlib.Path(args.work)
+    work.mkdir(parents=True, exist_ok=True)
+
+    # every test must pass on the unchanged tree, or a kill would mean nothing
+    base = work / "baseline"
+    copy_tree(base)
+    for test in sorted({row["test"] for row in rows}):
+        run = subprocess.run(["make", "-C", str(base), test], capture_output=True, text=True,
+                             timeout=args.timeout)
+        (work / f"baseline-{test}.log").write_text(run.stdout + run.stderr)
+        if run.returncode != 0:
+            print(f"baseline\t{test} fails on the unchanged tree")
+            return 1
+
     results = []
     for row in rows:
         dest = work / row["id"]
@@ -62,13 +75,20 @@ def main():
         if not apply(dest, row):
             results.append((row["id"], "line-gone"))
             continue
-        build = subprocess.run(["make", "-C", str(dest), "lint-verilator"], capture_output=True)
-        if build.returncode != 0:
+        # a copy that elaborates with errors only (warnings allowed) counts as built
+        built = all(
+            subprocess.run(
+                ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+                 "--top-module", f"vn_eq_{build}_top", "-f", f"rtl/vn_eq_{build}.f"],
+                cwd=dest, capture_output=True).returncode == 0
+            for build in ("mem", "stream"))
+        if not built:
             results.append((row["id"], "no-build"))
             continue
         try:
             run = subprocess.run(["make", "-C", str(dest), row["test"]], capture_output=True,
-                                 timeout=args.timeout)
+                                 text=True, timeout=args.timeout)
+            (work / f"{row['id']}.log").write_text(run.stdout + run.stderr)
             results.append((row["id"], "killed" if run.returncode != 0 else "survived"))
         except subprocess.TimeoutExpired:
             results.append((row["id"], "timeout"))
