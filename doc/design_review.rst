@@ -1,0 +1,119 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it, working concrete
+cases through it. A second reading of the plan against the requirements added the cases from 9
+on. Each row gives the failing case, its severity, the fix taken into the design and the test or
+run that covers it. The tests are described in the verification plan. A top-level test runs under
+``make test-<name>-mem`` or ``make test-<name>-stream``, and the model measurements under
+``make test-model``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 12 26 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - Output credits came back as a fixed amount per popped vector while each vector retired
+       more input samples (8 at 2 samples per symbol against 7 returned). A credit leaked per
+       vector and ingest stopped for good after about 1,700 vectors.
+     - Hang, both builds
+     - The resampler returns r - S_min when it emits a vector that retired r samples, and the
+       pop returns S_min. An assertion in ingest checks the credit counters at every record start.
+     - throughput, mem_traffic, ratios (credit assertion at every record boundary)
+   * - 2
+     - Units with look-ahead held the last vectors of a record, so the end mark never reached the
+       output, or every record lost its tail and began with fill.
+     - Hang or data loss
+     - Sideband travels with its data, the resampler appends 11 flush vectors, lead-in and flush
+       slots are dropped before the output queue, and the last vector carries its valid sample
+       count.
+     - short_records (minimum and odd lengths at 1.25, 2 and 8 samples per symbol, symbol counts
+       and record separation)
+   * - 3
+     - A stream packet longer than its descriptor length shifted every later packet onto the next
+       descriptor.
+     - Silent misframing
+     - On reaching the length, stream input keeps TREADY high and discards beats through TLAST,
+       with a length-mismatch status.
+     - stream_tlast
+   * - 4
+     - A soft reset while a commit marker was between units lost the marker. Commit busy never
+       cleared, or the units ran a mix of old and new settings.
+     - Wrong configuration or lock-up
+     - Soft reset aborts the commit with a status bit and clears busy. Every record start loads the
+       complete active set.
+     - commit_srst
+   * - 5
+     - DC and gain loops in vector time saw a stall-dependent number of samples, so two runs of one
+       record with different stalls gave different outputs.
+     - Breaks bit-exactness
+     - DC and gain run in sample time, per issued group with a fixed delay, with record-class
+       settings.
+     - rerun (one record under two latency and stall seeds, compared with each other and the model)
+   * - 6
+     - The host rewrote record settings for a later record while an earlier one was queued, and the
+       earlier record started with a mix.
+     - Wrong results, no status
+     - Record-class settings are copied into the queue entry at push.
+     - queue8
+   * - 7
+     - One read-modify-write per clock on a one-port histogram macro could count at most a quarter
+       of the symbols.
+     - Feature cannot work
+     - Eight single-port copies per polarization, read on one clock and written on the next,
+       summed on readout, read by the host only while stopped.
+     - Not built yet (statistics unit)
+   * - 8
+     - With 64 sample credits and an 8-clock ingest loop the sustained rate was about 2.8 symbols
+       per clock per polarization, below the 3.8 target.
+     - Throughput target missed
+     - The resampler buffer holds 256 samples per tributary, above 8L + 32 for the counted loop.
+     - throughput
+   * - 9
+     - At 8 samples per symbol the cubic interpolator keeps every fourth sample with nothing
+       limiting the band before it, so receiver noise from four bands folds onto the signal and
+       the in-band SNR drops by up to 6 dB.
+     - Wrong measurement
+     - A linear-phase low-pass filter on every tributary ahead of the resampler, with its set
+       chosen by the oversampling ratio, its group delay removed and its flush group counted in
+       the credits.
+     - test_alias in the model tests (in-band SNR at 8 samples per symbol, with and without the
+       filter), ratios (bit-exact at 1.25 to 8 samples per symbol)
+   * - 10
+     - A read error after the last full vector, or on the first beat, left no data vector to carry
+       the end mark, so the record never completed.
+     - Hang
+     - The resampler holds each vector until the first sample of the next one is present or the
+       input has ended, so the end mark always lands on a data vector, and a record with no
+       samples gets one end vector with zero valid samples, which passes the output queue on a
+       reserved entry.
+     - mem_slverr, mem_decerr (errors on the first beat and mid-record), short_records
+   * - 11
+     - A soft reset in mid-packet let the rest of that packet run as the next record, so every
+       later packet was one descriptor late, and the output could drop TVALID before TREADY and
+       leave the aborted packet without TLAST.
+     - Silent misframing
+     - After a soft reset, stream input discards through TLAST if a packet was open. Stream
+       output holds an offered beat until accepted and closes an open packet with an error-marked
+       TLAST beat.
+     - soft_reset (stream build)
+   * - 12
+     - A timing detector summed over both polarizations ahead of the equalizer has no output when
+       the differential group delay is half a symbol, so the timing loop loses lock.
+     - Loss of timing lock
+     - The closed timing loop uses a Godard-type detector on the 2x2 matrix of self- and
+       cross-polarization timing tones and takes the error from the phase of its determinant.
+     - Not built yet (closed timing loop)
+   * - 13
+     - A COMMIT made with no record running never completed, and one pending at a record end put
+       its marker on a flush vector that could not reach the last unit.
+     - Lock-up or mixed settings
+     - Markers are placed only on data vectors. With no record running, or at a record end with
+       the marker not yet placed, the pending set becomes active directly and busy clears before
+       the next record starts.
+     - commit_srst, taps_commit
