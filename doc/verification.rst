@@ -163,6 +163,39 @@ Tests
      - An early TLAST and a late TLAST (five beats past the length), each followed by a good
        packet checked against its own descriptor, with LEN_ERR on the two framed records only.
      - Design review 3
+   * - ``ratios``
+     - memory
+     - Records at 1.25, 2, 3.3 and 8 samples per symbol, ratios next to both ends of the range so
+       the NCO wraps at both extremes, and short records, every unit output compared.
+     - Resampler, anti-alias filter
+   * - ``packing``
+     - memory
+     - 8- and 16-bit packing with 6 to 10 significant bits and partial last beats.
+     - Unpacking
+   * - ``deskew``
+     - memory
+     - Deskew at -64 and +64 and mixed values per tributary.
+     - Deskew
+   * - ``equalizer``
+     - memory
+     - Tap counts 1, 3, 15 and 31 with host coefficients, and tap counts and coefficients changed
+       by commits inside a record, every MIMO and butterfly output compared with the convolution
+       in the model.
+     - MIMO and butterfly, tap count changed mid-record
+   * - ``phase_search``
+     - memory
+     - 8, 16, 32 and 64 test phases at windows 9 to 65 under laser phase noise, frequency
+       derotation near both edges of its range, and phase-search settings changed by commits.
+     - Frequency derotation, phase search
+   * - ``prbs_sync``
+     - memory
+     - PRBS sync for every polynomial and format and each of the 16 hypotheses, with counters
+       compared with the model.
+     - Decision and BER
+   * - ``cycle_slip``
+     - memory
+     - Phase steps that force cycle slips, loss of lock and a PRBS resync.
+     - Cycle slip at a window edge
    * - ``throughput``
      - memory
      - One million symbols at 2 samples per symbol with 8-bit samples, 200 clocks of read latency
@@ -189,8 +222,8 @@ Running
 ``make test-verilator`` builds both tops under Verilator and runs every test, and ``make
 test-sim`` runs them under the simulator. ``make test-NAME-BUILD`` runs one test under Verilator
 (for example ``make test-soft_reset-stream``) and ``make test-sim-NAME-BUILD`` under the
-simulator. ``make throughput`` runs the throughput test, which is not part of the CI list because
-it takes several minutes. ``SEED`` sets the seed of the testbench and of the random initial state.
+simulator. ``make throughput`` runs the throughput test, which is kept out of ``make test-verilator`` because
+it takes several minutes; CI runs it as a target of its own. ``SEED`` sets the seed of the testbench and of the random initial state.
 Each run leaves its case, logs and results in ``build/tb/verilator/NAME-BUILD`` or
 ``build/tb/sim/NAME-BUILD``.
 
