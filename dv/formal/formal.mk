@@ -11,15 +11,20 @@ FORMAL_RUNS := \
 
 .PHONY: formal
 
-# tasks run in parallel, and only a PASS status file counts, so a failure, an error, an
+# proofs run in parallel and the tasks of one proof in turn, because the tasks of one proof
+# file share its status database; only a PASS status file counts, so a failure, an error, an
 # undecided induction or a missing status fails the target
+FORMAL_PROOFS := $(sort $(foreach run,$(FORMAL_RUNS),$(firstword $(subst :, ,$(run)))))
+
 formal:
 	@mkdir -p $(FORMAL_BUILD)
-	@for run in $(FORMAL_RUNS); do \
-	  proof=$${run%%:*}; task=$${run#*:}; \
-	  rm -rf $(FORMAL_BUILD)/$${proof}_$$task; \
-	  ( $(SBY) -f dv/formal/$$proof.sby --prefix $(FORMAL_BUILD)/$$proof $$task \
-	      > $(FORMAL_BUILD)/$${proof}_$$task.log 2>&1 || true ) & \
+	@for proof in $(FORMAL_PROOFS); do \
+	  ( for run in $(FORMAL_RUNS); do \
+	      [ "$${run%%:*}" = "$$proof" ] || continue; task=$${run#*:}; \
+	      rm -rf $(FORMAL_BUILD)/$${proof}_$$task; \
+	      $(SBY) -f dv/formal/$$proof.sby --prefix $(FORMAL_BUILD)/$$proof $$task \
+	        > $(FORMAL_BUILD)/$${proof}_$$task.log 2>&1 || true; \
+	    done ) & \
 	done; \
 	wait
 	@failed=0; \

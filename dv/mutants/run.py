@@ -27,11 +27,13 @@ def apply(dest, row):
     lines = path.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        # the line may have moved since the draw: take it only where its text is unique
-        matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(matches) != 1:
+        # the line may have moved since the draw: take the copy of its text nearest to where
+        # it was, within a few lines
+        matches = [i for i, text in enumerate(lines)
+                   if text.strip() == row["old"] and abs(i - index) <= 20]
+        if not matches:
             return False
-        index = matches[0]
+        index = min(matches, key=lambda i: abs(i - index))
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
@@ -43,10 +45,17 @@ def main():
     parser.add_argument("--units", help="file listing the units whose mutants run")
     parser.add_argument("--work", default=str(ROOT / "build" / "mutants"))
     parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--simulator", action="store_true",
+                        help="run top-level tests under the simulator instead of Verilator")
     args = parser.parse_args()
 
     with TABLE.open() as handle:
         rows = list(csv.DictReader(handle, delimiter="\t"))
+    if args.simulator:
+        # a top-level test target ends in its build; the simulator runs it as test-sim-NAME-BUILD
+        for row in rows:
+            if row["test"].endswith(("-mem", "-stream")):
+                row["test"] = "test-sim-" + row["test"][len("test-"):]
     if args.units:
         units = {u.strip() for u in open(args.units) if u.strip() and not u.startswith("#")}
         rows = [r for r in rows if r["unit"] in units]
