@@ -111,7 +111,7 @@ Build products go to `build/`. The tools and the commands for them are described
 | In-band SNR at 8 samples per symbol, 64-QAM, 24 dB channel SNR with white receiver noise | within 1 dB of 24 dB | 24.04 dB (X), 24.09 dB (Y); 18.03 dB with the anti-alias filter bypassed | `make test-model` |
 | Output SNR of the model and its double-precision twin, clean 16-QAM at 18 dB, center taps, loops open | | 14.99 dB and 15.01 dB (X) | `make test-model` |
 | Formal proofs (read DMA, resampler buffer, FIFO, commit) | all pass | 11 of 11 tasks pass | `make formal` |
-| Mutants of the units whose own tests pass (resampler, phase search) | every one killed | 6 of 6 killed | `make mutants` |
+| Mutants of the resampler and the phase search, against their own testbenches | every one killed | 6 of 6 killed | `make mutants` |
 
 The synthesis slack is the tool's estimate after placement-aware buffering. The same netlists
 timed with ideal clocks and no buffering show negative slack (down to -360 ps) on registers that
@@ -146,3 +146,12 @@ Each line is a feature not yet built, a target not yet measured or a weakness fo
 - With the same PRBS polynomial on X and Y the hypotheses with and without polarization swap
   both verify, and the checker reports the lower one.
 - The phase search keeps its window history in flops (about 92,000 bits) rather than a RAM.
+- Only the mutant rows of the resampler and the phase search run in CI. The other 24 rows were
+  run once under the simulator against the top-level tests named in the table: 14 were killed
+  (M20 only by an elaboration check, which is closer to a build failure than a kill), M06 was not
+  applied because its line had moved, and 9 survived: M07 (write DMA clear on start), M08 (RAM
+  wrapper assertion reset), M09 (butterfly coefficient shadow byte write), M11 (butterfly
+  readout window range), M12 (stream input stop), M18 (PRBS block error sum), M21 (PRBS triple
+  count), M22 (DC estimate reset value) and M27 (anti-alias first-group mark). Each survivor
+  still needs a test that kills it or a proof that it is equivalent, so these rows have not
+  joined CI.
