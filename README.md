@@ -152,6 +152,6 @@ Each line is a feature not yet built, a target not yet measured or a weakness fo
   applied because its line had moved, and 9 survived: M07 (write DMA clear on start), M08 (RAM
   wrapper assertion reset), M09 (butterfly coefficient shadow byte write), M11 (butterfly
   readout window range), M12 (stream input stop), M18 (PRBS block error sum), M21 (PRBS triple
-  count), M22 (negative saturation of the DC estimate) and M27 (ingest record-start flag reset value). Each survivor
-  still needs a test that kills it or a proof that it is equivalent, so these rows have not
-  joined CI.
+  count), M22 (negative saturation of the DC estimate) and M27 (ingest record-start flag reset
+  value). Each survivor still needs a test that kills it or a proof that it is equivalent, so
+  these rows have not joined CI.
