@@ -491,6 +491,7 @@ package vn_tb_tests_pkg;
       run_opts_t opt = options();
       word_t value;
       word_t count_before;
+      int unsigned sink_stall = 0;
       load_case();
       enable_interrupts();
       env.host.wr(REG_BLOCK_LOG2, 32'h0);
@@ -519,7 +520,10 @@ package vn_tb_tests_pkg;
 
         // hold the output so the stream build's abort, which waits for the offered
         // beat, outlasts the refused push and commit below
-        if (env.snk != null) env.snk.stall_pct = 100;
+        if (env.snk != null) begin
+          sink_stall = env.snk.stall_pct;
+          env.snk.stall_pct = 100;
+        end
         env.host.wr(REG_CTRL, 32'h2);
         env.rd(REG_CTRL, value);
         if (!value[1]) fail("CTRL.SOFT_RESET does not read 1 while the soft reset runs");
@@ -532,7 +536,7 @@ package vn_tb_tests_pkg;
         end else begin
           fail("soft reset ended before the push and commit could be refused");
         end
-        if (env.snk != null) env.snk.stall_pct = 0;
+        if (env.snk != null) env.snk.stall_pct = sink_stall;
         env.poll(REG_STATUS, 32'h1 << ST_SRST_BUSY, 0, "soft reset", 400_000, 0);
         first_access("soft reset");
         env.rd(REG_INT_STATUS, value);
@@ -562,6 +566,9 @@ package vn_tb_tests_pkg;
       run_opts_t opt = options();
       word_t active[BLK_WORDS];
       word_t value;
+      int unsigned read_stall = 0;
+      int unsigned source_gap = 0;
+      int unsigned source_max_gap = 0;
       load_case();
       enable_interrupts();
       env.start_record(0, env.case_dir, opt);
@@ -574,8 +581,13 @@ package vn_tb_tests_pkg;
 
       // starve the input so vectors trickle and the marker is still in the
       // phase-search look-ahead when the soft reset arrives
-      if (env.mem != null) env.mem.r_stall_pct = 98;
+      if (env.mem != null) begin
+        read_stall = env.mem.r_stall_pct;
+        env.mem.r_stall_pct = 98;
+      end
       if (env.src != null) begin
+        source_gap = env.src.gap_pct;
+        source_max_gap = env.src.max_gap;
         env.src.gap_pct = 98;
         env.src.max_gap = 64;
       end
@@ -584,8 +596,11 @@ package vn_tb_tests_pkg;
       env.poll(REG_STATUS, 32'h1 << ST_COMMIT_LAUNCHED, 32'h1 << ST_COMMIT_LAUNCHED,
                "commit launch", 100_000, 0);
       env.host.wr(REG_CTRL, 32'h2);
-      if (env.mem != null) env.mem.r_stall_pct = 0;
-      if (env.src != null) env.src.gap_pct = 0;
+      if (env.mem != null) env.mem.r_stall_pct = read_stall;
+      if (env.src != null) begin
+        env.src.gap_pct = source_gap;
+        env.src.max_gap = source_max_gap;
+      end
       env.poll(REG_STATUS, 32'h1 << ST_SRST_BUSY, 0, "soft reset", 400_000, 0);
 
       env.rd(REG_INT_STATUS, value);
