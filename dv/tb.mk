@@ -2,6 +2,7 @@
 include tools/sim.mk
 
 SEED ?= 1
+VL_JOBS ?= 0
 TB_OUT = $(BUILD)/tb
 TB_LIST = dv/tb/vn_tb.f
 TB_SOURCES = $(shell sed -n 's/^\(dv\/tb\/.*\.sv\)$$/\1/p' $(TB_LIST)) dv/tb/vn_tb_binds.svh
@@ -51,7 +52,7 @@ TB_IDS_CI = $(foreach t,$(TB_TESTS_CI),$(call tb_id,$(t)))
 
 # Verilator builds, one per top level, from random initial state
 TB_VL_FLAGS = --binary --timing --assert --timescale 1ns/1ps --x-assign unique --x-initial unique \
-  -O3 --threads 1 -j 0
+  -O3 --threads 1 -j $(VL_JOBS)
 TB_VL_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 $(TB_OUT)/verilator/%/stamp: $(TB_SOURCES) dv/tb/vn_tb_%_top.sv $(TB_RTL) $(TB_LIST)

@@ -56,6 +56,7 @@
 #define VN_EQ_BLK_ADAPT_UPD0   0x20u
 #define VN_EQ_BLK_ADAPT_UPD1   0x24u
 #define VN_EQ_BLK_STATS        0x28u
+#define VN_EQ_BLK_ADAPT_DET    0x2Cu
 
 /* estimates and loops */
 #define VN_EQ_DC_EST0        0x00400u
@@ -260,6 +261,7 @@
 #define VN_EQ_BLK_ADAPT_MU_CMA_SHIFT  0
 #define VN_EQ_BLK_ADAPT_MU_DD_SHIFT   8
 #define VN_EQ_BLK_ADAPT_MU_MIMO_SHIFT 16
+#define VN_EQ_BLK_ADAPT_MU_RDE_SHIFT  24
 #define VN_EQ_BLK_ADAPT_MU_MASK       0x1Fu
 
 /* BLK_ADAPT_UPD0 and BLK_ADAPT_UPD1 */
@@ -270,6 +272,11 @@
 /* BLK_STATS */
 #define VN_EQ_BLK_STATS_HIST_RUN (1u << 0)
 #define VN_EQ_BLK_STATS_SNAP_ARM (1u << 1)
+#define VN_EQ_BLK_STATS_SNAP_TRIG_SHIFT 4
+#define VN_EQ_BLK_STATS_SNAP_TRIG_MASK  0x3u
+
+/* BLK_ADAPT_DET */
+#define VN_EQ_BLK_ADAPT_DET_THRESH_MASK 0xFFFFu
 
 /* BER_STATUS */
 #define VN_EQ_BER_STATUS_LOCK      (1u << 0)

@@ -343,7 +343,7 @@ reset value of every copy is the one in the table.
    * - 0x1C
      - BLK_ADAPT_MU
      - 0x00000000
-     - Step-size shifts: bits 4:0 CMA, bits 12:8 DD, bits 20:16 MIMO.
+     - Step-size shifts: bits 4:0 CMA, bits 12:8 DD, bits 20:16 MIMO, bits 28:24 RDE.
    * - 0x20
      - BLK_ADAPT_UPD0
      - 0x00000000
@@ -355,10 +355,15 @@ reset value of every copy is the one in the table.
    * - 0x28
      - BLK_STATS
      - 0x00000000
-     - Bit 0 HIST_RUN, bit 1 SNAP_ARM.
+     - Bit 0 HIST_RUN, bit 1 SNAP_ARM, bits 5:4 SNAP_TRIG (0 record start, 1 cycle slip,
+       2 loss of lock, 3 host trigger).
+   * - 0x2C
+     - BLK_ADAPT_DET
+     - 0x00000000
+     - Bits 15:0 THRESH of the center-tap determinant monitor.
 
 A COMMIT is rejected when MIMO_TAPS is not odd in 1 to 15, BFLY_TAPS is not odd in 3 to 31,
-WINDOW is not odd in 9 to 65, MODE is above 4 or INTERVAL is zero. Offsets 0x2C to 0x3C of each
+WINDOW is not odd in 9 to 65, MODE is above 4 or INTERVAL is zero. Offsets 0x30 to 0x3C of each
 copy answer SLVERR.
 
 Estimates and loops

@@ -42,14 +42,17 @@ BLK_DEFAULTS = {
     "adapt_mu_cma_shift": 0,
     "adapt_mu_dd_shift": 0,
     "adapt_mu_mimo_shift": 0,
+    "adapt_mu_rde_shift": 0,
     "adapt_interval": 1,
     "adapt_guard_updates": 0,
     "adapt_cma_updates": 0,
     "adapt_rde_updates": 0,
     "adapt_mimo_frozen": 0,
     "adapt_guard_rearm": 0,
+    "adapt_det_thresh": 0,
     "stats_hist_run": 0,
     "stats_snap_arm": 0,
+    "stats_snap_trig": 0,
 }
 
 COEF_INIT = {"keep": 0, "center": 1, "host": 2}
@@ -142,10 +145,12 @@ def blk_words(cfg):
         (0x18, (cfg["adapt_mode"] & 7) | ((cfg["adapt_mimo_frozen"] & 1) << 4)
          | ((cfg["adapt_guard_rearm"] & 1) << 5) | ((cfg["adapt_interval"] & 0xFF) << 8)),
         (0x1C, (cfg["adapt_mu_cma_shift"] & 0x1F) | ((cfg["adapt_mu_dd_shift"] & 0x1F) << 8)
-         | ((cfg["adapt_mu_mimo_shift"] & 0x1F) << 16)),
+         | ((cfg["adapt_mu_mimo_shift"] & 0x1F) << 16) | ((cfg["adapt_mu_rde_shift"] & 0x1F) << 24)),
         (0x20, (cfg["adapt_guard_updates"] & 0xFFFF) | ((cfg["adapt_cma_updates"] & 0xFFFF) << 16)),
         (0x24, cfg["adapt_rde_updates"] & 0xFFFF),
-        (0x28, (cfg["stats_hist_run"] & 1) | ((cfg["stats_snap_arm"] & 1) << 1)),
+        (0x28, (cfg["stats_hist_run"] & 1) | ((cfg["stats_snap_arm"] & 1) << 1)
+         | ((cfg["stats_snap_trig"] & 3) << 4)),
+        (0x2C, cfg["adapt_det_thresh"] & 0xFFFF),
     ]
 
 

@@ -34,7 +34,7 @@ package vn_tb_env_pkg;
   localparam addr_t REG_MIMO_COEF = 20'h01000;
   localparam addr_t REG_BFLY_COEF = 20'h02000;
 
-  localparam int BLK_WORDS = 11;
+  localparam int BLK_WORDS = 12;
   localparam word_t BLK_RESET[BLK_WORDS] = '{
       32'h0,
       32'h0,
@@ -43,6 +43,7 @@ package vn_tb_env_pkg;
       32'h0,
       32'h0000_2102,
       32'h0000_0100,
+      32'h0,
       32'h0,
       32'h0,
       32'h0,
@@ -56,10 +57,11 @@ package vn_tb_env_pkg;
       32'hFFFF_FFFF,
       32'h0000_7F03,
       32'h0000_FF37,
-      32'h001F_1F1F,
+      32'h1F1F_1F1F,
       32'hFFFF_FFFF,
       32'h0000_FFFF,
-      32'h0000_0003
+      32'h0000_0033,
+      32'h0000_FFFF
   };
 
   // STATUS bits

@@ -84,7 +84,8 @@ package vn_tb_tests_pkg;
           "ADAPT_MU",
           "ADAPT_UPD0",
           "ADAPT_UPD1",
-          "STATS"
+          "STATS",
+          "ADAPT_DET"
       };
       string ber_names[11] = '{
           "BER_STATUS",
@@ -172,14 +173,14 @@ package vn_tb_tests_pkg;
           20'h00124,
           20'h001FC,
           20'h00224,
-          20'h0032C,
+          20'h00330,
           20'h0033C,
-          20'h0036C,
-          20'h003AC,
+          20'h00370,
+          20'h003B0,
           20'h003BC,
           20'h003C0,
           20'h0041C,
-          20'h0042C,
+          20'h00430,
           20'h00504,
           20'h00530,
           20'h00544,

@@ -344,6 +344,7 @@ module vn_regs
         value[BLK_ADAPT_MU_CMA_LSB+:5]  = cfg.adapt_mu_cma_shift;
         value[BLK_ADAPT_MU_DD_LSB+:5]   = cfg.adapt_mu_dd_shift;
         value[BLK_ADAPT_MU_MIMO_LSB+:5] = cfg.adapt_mu_mimo_shift;
+        value[BLK_ADAPT_MU_RDE_LSB+:5]  = cfg.adapt_mu_rde_shift;
       end
       4'(BLK_ADAPT_UPD0): begin
         value[BLK_ADAPT_UPD_GUARD_LSB+:16] = cfg.adapt_guard_updates;
@@ -353,7 +354,9 @@ module vn_regs
       4'(BLK_STATS): begin
         value[BLK_STATS_HIST_RUN] = cfg.stats_hist_run;
         value[BLK_STATS_SNAP_ARM] = cfg.stats_snap_arm;
+        value[BLK_STATS_SNAP_TRIG_LSB+:2] = cfg.stats_snap_trig;
       end
+      4'(BLK_ADAPT_DET):    value[BLK_ADAPT_DET_THRESH_LSB+:16] = cfg.adapt_det_thresh;
       default:              value = '0;
     endcase
     return value;
@@ -393,6 +396,7 @@ module vn_regs
         next.adapt_mu_cma_shift  = value[BLK_ADAPT_MU_CMA_LSB+:5];
         next.adapt_mu_dd_shift   = value[BLK_ADAPT_MU_DD_LSB+:5];
         next.adapt_mu_mimo_shift = value[BLK_ADAPT_MU_MIMO_LSB+:5];
+        next.adapt_mu_rde_shift  = value[BLK_ADAPT_MU_RDE_LSB+:5];
       end
       4'(BLK_ADAPT_UPD0): begin
         next.adapt_guard_updates = value[BLK_ADAPT_UPD_GUARD_LSB+:16];
@@ -402,7 +406,9 @@ module vn_regs
       4'(BLK_STATS): begin
         next.stats_hist_run = value[BLK_STATS_HIST_RUN];
         next.stats_snap_arm = value[BLK_STATS_SNAP_ARM];
+        next.stats_snap_trig = vn_snap_trig_e'(value[BLK_STATS_SNAP_TRIG_LSB+:2]);
       end
+      4'(BLK_ADAPT_DET):    next.adapt_det_thresh = value[BLK_ADAPT_DET_THRESH_LSB+:16];
       default:              next = cfg;
     endcase
     return next;

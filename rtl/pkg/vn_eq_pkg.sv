@@ -113,6 +113,13 @@ package vn_eq_pkg;
     BPS_PHASES_64 = 2'd3
   } vn_bps_phases_e;
 
+  typedef enum logic [1:0] {
+    SNAP_TRIG_SOR  = 2'd0,
+    SNAP_TRIG_SLIP = 2'd1,
+    SNAP_TRIG_LOSS = 2'd2,
+    SNAP_TRIG_HOST = 2'd3
+  } vn_snap_trig_e;
+
   // sample and symbol types
   typedef logic signed [SAMP_W-1:0] vn_samp_t;
   typedef logic signed [EQ_W-1:0] vn_eq_t;
@@ -138,6 +145,17 @@ package vn_eq_pkg;
   // butterfly filter index is 0 xx, 1 xy, 2 yx, 3 yy
   typedef vn_coef_t [MIMO_FILTERS-1:0][MIMO_TAPS_MAX-1:0] vn_mimo_coef_t;
   typedef vn_ccoef_t [BFLY_FILTERS-1:0][BFLY_TAPS_MAX-1:0] vn_bfly_coef_t;
+
+  // coefficient registers at adaptation precision, same indexing
+  typedef logic signed [COEF_ACC_W-1:0] vn_acc_t;
+
+  typedef struct packed {
+    vn_acc_t re;
+    vn_acc_t im;
+  } vn_cacc_t;
+
+  typedef vn_acc_t [MIMO_FILTERS-1:0][MIMO_TAPS_MAX-1:0] vn_mimo_acc_t;
+  typedef vn_cacc_t [BFLY_FILTERS-1:0][BFLY_TAPS_MAX-1:0] vn_bfly_acc_t;
 
   // vector sideband
   typedef struct packed {
@@ -269,14 +287,17 @@ package vn_eq_pkg;
     logic [4:0]                 adapt_mu_cma_shift;
     logic [4:0]                 adapt_mu_dd_shift;
     logic [4:0]                 adapt_mu_mimo_shift;
+    logic [4:0]                 adapt_mu_rde_shift;
     logic [7:0]                 adapt_interval;
     logic [15:0]                adapt_guard_updates;
     logic [15:0]                adapt_cma_updates;
     logic [15:0]                adapt_rde_updates;
     logic                       adapt_mimo_frozen;
     logic                       adapt_guard_rearm;
+    logic [15:0]                adapt_det_thresh;
     logic                       stats_hist_run;
     logic                       stats_snap_arm;
+    vn_snap_trig_e              stats_snap_trig;
   } vn_blk_cfg_t;
 
   // per-polarization decision and BER state
@@ -289,5 +310,70 @@ package vn_eq_pkg;
     logic [CNT_W-1:0]  lock_losses;
     logic [CNT_W-1:0]  slips;
   } vn_ber_stat_t;
+
+  // loop state read by the host
+  typedef struct packed {
+    logic [31:0] timing_step;
+    logic [31:0] timing_integ;
+    logic [31:0] foe_est;
+  } vn_loop_stat_t;
+
+  // adaptation state read by the host
+  typedef struct packed {
+    vn_adapt_mode_e mode;
+    logic           guard_active;
+    logic           singular;
+    logic           snap_valid;
+    logic [31:0]    updates;
+    logic [31:0]    det;
+    logic [31:0]    snap_vidx;
+  } vn_adapt_stat_t;
+
+  // statistics accumulators of one polarization
+  typedef struct packed {
+    logic [CNT_W-1:0] count;
+    logic [CNT_W-1:0] sig_pow;
+    logic [CNT_W-1:0] err_pow;
+  } vn_stats_pol_t;
+
+  typedef struct packed {
+    vn_stats_pol_t [NUM_POL-1:0] pol;
+    logic                        hist_counting;
+    logic                        snap_armed;
+    logic                        snap_capturing;
+    logic                        snap_full;
+    logic [31:0]                 snap_vidx;
+  } vn_stats_stat_t;
+
+  // datapath events for interrupt status bits 16 to 23, one-clock pulses
+  typedef struct packed {
+    logic               guard;
+    logic               snap_done;
+    logic [NUM_POL-1:0] slip;
+    logic [NUM_POL-1:0] loss;
+    logic [NUM_POL-1:0] lock;
+  } vn_dp_irq_t;
+
+  // host reads of unit storage through the readout windows
+  localparam int unsigned WIN_INDEX_W = 13;
+
+  typedef enum logic [1:0] {
+    WIN_MIMO_RD = 2'd0,
+    WIN_BFLY_RD = 2'd1,
+    WIN_SNAP    = 2'd2,
+    WIN_HIST    = 2'd3
+  } vn_win_e;
+
+  typedef struct packed {
+    logic                   valid;
+    vn_win_e                win;
+    logic [WIN_INDEX_W-1:0] index;
+  } vn_win_req_t;
+
+  typedef struct packed {
+    logic                   valid;
+    logic                   err;
+    logic [AXIL_DATA_W-1:0] data;
+  } vn_win_rsp_t;
 
 endpackage

@@ -46,7 +46,7 @@ package vn_eq_regs_pkg;
   localparam logic [REG_ADDR_W-1:0] BLK_SHADOW_BASE = 20'h00300;
   localparam logic [REG_ADDR_W-1:0] BLK_PEND_BASE = 20'h00340;
   localparam logic [REG_ADDR_W-1:0] BLK_ACT_BASE = 20'h00380;
-  localparam int unsigned BLK_WORDS = 11;
+  localparam int unsigned BLK_WORDS = 12;
 
   localparam int unsigned BLK_TIMING = 0;
   localparam int unsigned BLK_TIMING_CLAMP = 1;
@@ -59,6 +59,7 @@ package vn_eq_regs_pkg;
   localparam int unsigned BLK_ADAPT_UPD0 = 8;
   localparam int unsigned BLK_ADAPT_UPD1 = 9;
   localparam int unsigned BLK_STATS = 10;
+  localparam int unsigned BLK_ADAPT_DET = 11;
 
   // readback of estimates and loops
   localparam logic [REG_ADDR_W-1:0] REG_DC_EST0 = 20'h00400;
@@ -71,6 +72,7 @@ package vn_eq_regs_pkg;
   localparam logic [REG_ADDR_W-1:0] REG_ADAPT_STATUS = 20'h00420;
   localparam logic [REG_ADDR_W-1:0] REG_ADAPT_UPDATES = 20'h00424;
   localparam logic [REG_ADDR_W-1:0] REG_ADAPT_DET = 20'h00428;
+  localparam logic [REG_ADDR_W-1:0] REG_ADAPT_SNAP_VIDX = 20'h0042C;
 
   // decision and bit-error counters, one block per polarization
   localparam logic [REG_ADDR_W-1:0] BER_X_BASE = 20'h00500;
@@ -108,6 +110,9 @@ package vn_eq_regs_pkg;
   // CTRL
   localparam int unsigned CTRL_COMMIT = 0;
   localparam int unsigned CTRL_SOFT_RESET = 1;
+  localparam int unsigned CTRL_COEF_SNAP = 2;
+  localparam int unsigned CTRL_SNAP_TRIGGER = 3;
+  localparam int unsigned CTRL_STATS_CLEAR = 4;
 
   // STATUS
   localparam int unsigned STATUS_RUNNING = 0;
@@ -235,6 +240,7 @@ package vn_eq_regs_pkg;
   localparam int unsigned BLK_ADAPT_MU_CMA_LSB = 0;
   localparam int unsigned BLK_ADAPT_MU_DD_LSB = 8;
   localparam int unsigned BLK_ADAPT_MU_MIMO_LSB = 16;
+  localparam int unsigned BLK_ADAPT_MU_RDE_LSB = 24;
 
   // BLK_ADAPT_UPD0 and BLK_ADAPT_UPD1
   localparam int unsigned BLK_ADAPT_UPD_GUARD_LSB = 0;
@@ -244,6 +250,10 @@ package vn_eq_regs_pkg;
   // BLK_STATS
   localparam int unsigned BLK_STATS_HIST_RUN = 0;
   localparam int unsigned BLK_STATS_SNAP_ARM = 1;
+  localparam int unsigned BLK_STATS_SNAP_TRIG_LSB = 4;
+
+  // BLK_ADAPT_DET
+  localparam int unsigned BLK_ADAPT_DET_THRESH_LSB = 0;
 
   // block-class limits checked at commit
   localparam int unsigned MIMO_TAPS_LO = 1;
