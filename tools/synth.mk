@@ -5,8 +5,8 @@ SYNTH_DIR = $(BUILD)/syn
 SYNTH_SDC = syn/vn_eq.sdc
 SYNTH_THREADS ?= 4
 
-SYNTH_UNITS = vn_ctrl vn_ingest vn_resampler vn_mimo vn_butterfly vn_foe vn_bps \
-  vn_decide vn_outq vn_rdma vn_wdma vn_sin vn_sout
+SYNTH_UNITS = vn_ctrl vn_ingest vn_resampler vn_mimo vn_butterfly vn_adapt vn_foe vn_bps \
+  vn_decide vn_stats vn_outq vn_rdma vn_wdma vn_sin vn_sout
 SYNTH_TOPS = vn_eq_core vn_eq_mem_top vn_eq_stream_top
 
 # slow corner, regular threshold voltage, the platform's own dont-use list
@@ -16,9 +16,11 @@ SYNTH_LIBS = $(addprefix $(SYNTH_LIB_DIR)/asap7sc7p5t_, \
   INVBUF_RVT_SS_nldm_220122.lib.gz SEQ_RVT_SS_nldm_220123.lib)
 SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
-# The RAM wrappers stand for the PDK's macros, so they stay black boxes with the default
-# budget at their pins instead of turning into flops.
-SYNTH_BLACKBOXES = vn_ram_1rw vn_ram_1r1w
+# The RAM wrappers tile their arrays with these macros, which synthesis takes as Liberty
+# cells. Their simulation models under rtl/common/macros stay out of the file list.
+SYNTH_MACROS = fakeram7_64x28 fakeram7_128x64 fakeram7_256x256 fakeram7_2048x39 \
+  fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+SYNTH_MACRO_LIBS = $(addprefix $(SYNTH_LIB_DIR)/,$(addsuffix .lib,$(SYNTH_MACROS)))
 
 # Each run reads the packages, its own top file and the RTL folders as libraries, so a
 # file list that lags behind a new submodule does not hold up timing.
@@ -27,8 +29,8 @@ SYNTH_LIB_DIRS = $(filter-out rtl/pkg/ rtl/include/,$(sort $(dir $(wildcard rtl/
 SYNTH_DEPS = $(wildcard rtl/*.f rtl/*/*.sv rtl/include/*.svh) $(SYNTH_SDC) tools/synth.tcl tools/synth.mk
 
 SYNTH_ARGS = -sdc $(SYNTH_SDC) -reset rst_ni -threads $(SYNTH_THREADS) \
-  $(addprefix -lib ,$(SYNTH_LIBS)) $(foreach cell,$(SYNTH_DONT_USE),-dont_use '$(cell)') \
-  $(addprefix -blackbox ,$(SYNTH_BLACKBOXES))
+  $(addprefix -lib ,$(SYNTH_LIBS) $(SYNTH_MACRO_LIBS)) \
+  $(foreach cell,$(SYNTH_DONT_USE),-dont_use '$(cell)')
 
 .PHONY: synth synth-runs synth-clean
 
@@ -45,7 +47,7 @@ synth-runs: $(foreach name,$(SYNTH_UNITS) $(SYNTH_TOPS),$(SYNTH_DIR)/$(name)/syn
 $(foreach name,$(SYNTH_UNITS) $(SYNTH_TOPS),$(SYNTH_DIR)/$(name)/files.f): $(SYNTH_DEPS)
 	mkdir -p $(@D)
 	{ echo "+incdir+rtl/include"; \
-	  printf '%s\n' $(SYNTH_PKGS) $(foreach box,$(SYNTH_BLACKBOXES),$(wildcard rtl/*/$(box).sv)); \
+	  printf '%s\n' $(SYNTH_PKGS); \
 	  printf -- '-y %s\n' $(SYNTH_LIB_DIRS:/=); \
 	  ls rtl/*/$(notdir $(@D)).sv; } > $@.part
 	mv $@.part $@
