@@ -406,9 +406,8 @@ when no packet is open. The abort state lasts until ``clear_i`` or the next ``st
 Storage and FIFO wrappers
 -------------------------
 
-Every array over 4,096 bits sits behind a RAM wrapper, which maps to a PDK macro in layout and has
-a behavioral model for simulation. Neither RAM has a reset, and its contents are undefined until
-written.
+Every array over 4,096 bits sits behind a RAM wrapper, which builds it from ASAP7 macros (see RAM
+macros below). Neither RAM has a reset, and its contents are undefined until written.
 
 .. list-table::
    :header-rows: 1
@@ -439,3 +438,90 @@ written.
 
 Both FIFOs take ``push_i`` only while ``full_o`` is low and ``pop_i`` only while ``empty_o`` is
 low, and ``clear_i`` empties them in one clock, winning over a push or pop in the same clock.
+
+RAM macros
+~~~~~~~~~~
+
+Each wrapper picks one macro type at elaboration and tiles the array with it. ``vn_ram_1rw`` uses
+the single-port ``fakeram7`` macros (64x28, 128x64, 256x256, 2048x39) and ``vn_ram_1r1w`` the
+``fakeregfile`` macros (32x46, 64x64, 128x64), named by words and bits. The type with the least
+total Liberty area wins, with 100 um2 added per tile for its halo and pin access. Unused width is
+padded with zeros, the upper address bits select a depth bank, and the bank of the last read is
+registered to select the read data. The register-file write mask is tied high. Arrays of 4,096 bits
+or less stay flops.
+
+Register-file tiles are used even for the 16-word banks of the phase search window, because each
+bank in flops would take 17,408 flops.
+
+The simulation models of the macros are in ``rtl/common/macros`` and keep the names and pins of
+the platform's LEF views. A write leaves ``rd_out`` unchanged, and a register-file read of the
+word written at the same edge returns the old word. Synthesis reads the macros as Liberty cells
+and leaves the models out.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 22 10 10 8
+
+   * - Instance
+     - Words x bits
+     - Macro
+     - Tiles each
+     - Instances
+     - Build
+   * - ``vn_stats_hist`` copies
+     - 4096 x 32
+     - ``fakeram7_2048x39``
+     - 2
+     - 16
+     - both
+   * - ``vn_stats`` snapshot
+     - 1024 x 256
+     - ``fakeram7_256x256``
+     - 4
+     - 1
+     - both
+   * - ``vn_outq`` queue
+     - 128 x 674
+     - ``fakeram7_128x64``
+     - 11
+     - 1
+     - both
+   * - ``vn_rdma`` landing buffer
+     - 128 x 1042
+     - ``fakeram7_128x64``
+     - 17
+     - 1
+     - memory
+   * - ``vn_wdma`` region buffers
+     - 16 x 1038
+     - ``fakeram7_64x28``
+     - 38
+     - 2
+     - memory
+   * - ``vn_bps_window`` right end
+     - 16 x 1088
+     - ``fakeregfile_32x46``
+     - 24
+     - 8
+     - both
+   * - ``vn_bps_window`` left end
+     - 32 x 1088
+     - ``fakeregfile_32x46``
+     - 24
+     - 8
+     - both
+   * - ``vn_adapt_hist`` MIMO
+     - 128 x 720
+     - ``fakeregfile_128x64``
+     - 12
+     - 1
+     - both
+   * - ``vn_adapt_hist`` butterfly
+     - 64 x 1736
+     - ``fakeregfile_64x64``
+     - 28
+     - 1
+     - both
+
+The queue and buffer shapes are those of ``vn_fifo_sp``, which stores word pairs at twice the
+width and half the depth.

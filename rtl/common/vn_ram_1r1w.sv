@@ -13,23 +13,172 @@ module vn_ram_1r1w #(
     input  logic [        WIDTH-1:0] wdata_i
 );
 
-  logic [WIDTH-1:0] mem_q[DEPTH];
-  logic [WIDTH-1:0] rdata_q;
+  localparam int unsigned FLOPS = 0;
+  localparam int unsigned REGFILE_32X46 = 1;
+  localparam int unsigned REGFILE_64X64 = 2;
+  localparam int unsigned REGFILE_128X64 = 3;
+  localparam int unsigned KINDS = 4;
 
-  always_ff @(posedge clk_i) begin
-    if (we_i) begin
-      mem_q[waddr_i] <= wdata_i;
+  localparam int unsigned MAX_FLOP_BITS = 4096;
+  localparam int unsigned TILE_OVERHEAD = 100;
+
+  function automatic int unsigned tile_depth(int unsigned kind);
+    case (kind)
+      REGFILE_32X46: return 32;
+      REGFILE_64X64: return 64;
+      REGFILE_128X64: return 128;
+      default: return DEPTH;
+    endcase
+  endfunction
+
+  function automatic int unsigned tile_width(int unsigned kind);
+    case (kind)
+      REGFILE_32X46: return 46;
+      REGFILE_64X64: return 64;
+      REGFILE_128X64: return 64;
+      default: return WIDTH;
+    endcase
+  endfunction
+
+  // Liberty cell area in um2, rounded up
+  function automatic int unsigned tile_area(int unsigned kind);
+    case (kind)
+      REGFILE_32X46: return 83;
+      REGFILE_64X64: return 230;
+      REGFILE_128X64: return 276;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic int unsigned tile_count(int unsigned kind);
+    return ((DEPTH + tile_depth(kind) - 1) / tile_depth(kind)) *
+        ((WIDTH + tile_width(kind) - 1) / tile_width(kind));
+  endfunction
+
+  // arrays over 4,096 bits take the one macro type of least total area, counting 100 um2 a tile
+  // for halo and pin access, and the earlier type on a tie; smaller arrays stay flops
+  function automatic int unsigned pick_kind();
+    int unsigned best = FLOPS;
+    int unsigned best_cost = 0;
+    if (WIDTH * DEPTH <= MAX_FLOP_BITS) return FLOPS;
+    for (int unsigned kind = 1; kind < KINDS; kind++) begin
+      int unsigned cost = tile_count(kind) * (tile_area(kind) + TILE_OVERHEAD);
+      if (best == FLOPS || cost < best_cost) begin
+        best = kind;
+        best_cost = cost;
+      end
+    end
+    return best;
+  endfunction
+
+  localparam int unsigned KIND = pick_kind();
+
+  if (KIND == FLOPS) begin : g_flops
+    logic [WIDTH-1:0] mem_q[DEPTH];
+    logic [WIDTH-1:0] rdata_q;
+
+    always_ff @(posedge clk_i) begin
+      if (we_i) begin
+        mem_q[waddr_i] <= wdata_i;
+      end
+    end
+
+    // a read of the address written in the same clock returns the old word
+    always_ff @(posedge clk_i) begin
+      if (re_i) begin
+        rdata_q <= mem_q[raddr_i];
+      end
+    end
+
+    assign rdata_o = rdata_q;
+
+  end else begin : g_macros
+    localparam int unsigned TILE_DEPTH = tile_depth(KIND);
+    localparam int unsigned TILE_WIDTH = tile_width(KIND);
+    localparam int unsigned TILE_AW = $clog2(TILE_DEPTH);
+    localparam int unsigned BANKS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
+    localparam int unsigned COLUMNS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
+    localparam int unsigned PAD_W = COLUMNS * TILE_WIDTH;
+    localparam int unsigned BANK_W = BANKS > 1 ? $clog2(BANKS) : 1;
+
+    logic [TILE_AW-1:0] read_row;
+    logic [TILE_AW-1:0] write_row;
+    logic [ BANK_W-1:0] read_bank;
+    logic [ BANK_W-1:0] write_bank;
+    logic [  PAD_W-1:0] wdata_pad;
+    // the padding columns are written with zeros and never read
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [  PAD_W-1:0] bank_rdata [BANKS];
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign read_row   = TILE_AW'(raddr_i);
+    assign write_row  = TILE_AW'(waddr_i);
+    assign read_bank  = BANK_W'(32'(raddr_i) >> TILE_AW);
+    assign write_bank = BANK_W'(32'(waddr_i) >> TILE_AW);
+    assign wdata_pad  = PAD_W'(wdata_i);
+
+    if (BANKS == 1) begin : g_one_bank
+      assign rdata_o = bank_rdata[0][WIDTH-1:0];
+    end else begin : g_read_mux
+      logic [BANK_W-1:0] read_bank_q;
+
+      always_ff @(posedge clk_i) begin
+        if (re_i) begin
+          read_bank_q <= read_bank;
+        end
+      end
+
+      assign rdata_o = bank_rdata[read_bank_q][WIDTH-1:0];
+    end
+
+    for (genvar b = 0; b < BANKS; b++) begin : g_bank
+      logic read_select;
+      logic write_select;
+
+      assign read_select  = re_i && read_bank == BANK_W'(b);
+      assign write_select = we_i && write_bank == BANK_W'(b);
+
+      for (genvar c = 0; c < COLUMNS; c++) begin : g_column
+        if (KIND == REGFILE_32X46) begin : g_32x46
+          fakeregfile_32x46 u_macro (
+              .rdata_out(bank_rdata[b][c*TILE_WIDTH+:TILE_WIDTH]),
+              .wdata_in (wdata_pad[c*TILE_WIDTH+:TILE_WIDTH]),
+              .raddr_in (read_row),
+              .waddr_in (write_row),
+              .wmask_in ('1),
+              .wen_in   (write_select),
+              .ren_in   (read_select),
+              .wclk     (clk_i),
+              .rclk     (clk_i)
+          );
+        end else if (KIND == REGFILE_64X64) begin : g_64x64
+          fakeregfile_64x64 u_macro (
+              .rdata_out(bank_rdata[b][c*TILE_WIDTH+:TILE_WIDTH]),
+              .wdata_in (wdata_pad[c*TILE_WIDTH+:TILE_WIDTH]),
+              .raddr_in (read_row),
+              .waddr_in (write_row),
+              .wmask_in ('1),
+              .wen_in   (write_select),
+              .ren_in   (read_select),
+              .wclk     (clk_i),
+              .rclk     (clk_i)
+          );
+        end else begin : g_128x64
+          fakeregfile_128x64 u_macro (
+              .rdata_out(bank_rdata[b][c*TILE_WIDTH+:TILE_WIDTH]),
+              .wdata_in (wdata_pad[c*TILE_WIDTH+:TILE_WIDTH]),
+              .raddr_in (read_row),
+              .waddr_in (write_row),
+              .wmask_in ('1),
+              .wen_in   (write_select),
+              .ren_in   (read_select),
+              .wclk     (clk_i),
+              .rclk     (clk_i)
+          );
+        end
+      end
     end
   end
-
-  // a read of the address written in the same clock returns the old word
-  always_ff @(posedge clk_i) begin
-    if (re_i) begin
-      rdata_q <= mem_q[raddr_i];
-    end
-  end
-
-  assign rdata_o = rdata_q;
 
 `ifndef SYNTHESIS
   // the macro has no reset pin, so these checks run from time zero
