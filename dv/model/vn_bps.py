@@ -28,7 +28,7 @@ def modulation_code(value):
 def distances(re, im, modulation):
     mod = modulation_code(modulation)
     top = LEVELS[mod] - 1
-    out = np.zeros((64, len(re)), dtype=np.uint8)
+    out = np.zeros((64, len(re)), dtype=np.int64)
     for p in range(2):
         kc, ks = KC[mod][p], KS[mod][p]
         v_re = vn_fixed.round_shift_half_up(re * kc + im * ks, 16)
@@ -39,9 +39,9 @@ def distances(re, im, modulation):
             v_im[None, :] * LANE_COS[:, None] - v_re[None, :] * LANE_SIN[:, None], 10)
         i_re = np.clip(2 * (r_re >> 6) + 1, -top, top)
         i_im = np.clip(2 * (r_im >> 6) + 1, -top, top)
-        e_re = r_re - 32 * i_re
-        e_im = r_im - 32 * i_im
-        out[p::2] = np.minimum((e_re * e_re + e_im * e_im) >> 6, 15)
+        a = np.minimum(np.abs(r_re - 32 * i_re), 31)
+        b = np.minimum(np.abs(r_im - 32 * i_im), 31)
+        out[p::2] = a * a + b * b
     return out
 
 

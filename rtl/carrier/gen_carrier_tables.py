@@ -24,7 +24,9 @@ def tables():
     rot_sin = [rnd(16384 * math.sin(2 * math.pi * m / 256)) for m in range(64)]
     lane_cos = [rnd(1024 * math.cos(2 * math.pi * 2 * lane / 256)) for lane in range(32)]
     lane_sin = [rnd(1024 * math.sin(2 * math.pi * 2 * lane / 256)) for lane in range(32)]
-    scale = [1024, 2289, 4691]
+    # one row per modulation code; code 3 is unused and takes the QPSK row, so the table can be
+    # indexed by the code directly
+    scale = [1024, 2289, 4691, 1024]
     norm_cos = [[rnd(k * math.cos(p * math.pi / 128)) for p in range(2)] for k in scale]
     norm_sin = [[rnd(k * math.sin(p * math.pi / 128)) for p in range(2)] for k in scale]
     return {

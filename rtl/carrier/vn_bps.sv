@@ -23,7 +23,9 @@ module vn_bps
   localparam int unsigned LOOKAHEAD = 8;
   localparam int unsigned DIST_LATENCY = 9;
   localparam int unsigned LINE_DELAY = DIST_LATENCY + 1;
-  localparam int unsigned SEARCH_LATENCY = 4;
+  localparam int unsigned SEARCH_LATENCY = 5;
+  localparam int unsigned DIST_W = 11;
+  localparam int unsigned SUM_W = 17;
   localparam int unsigned ROT_LATENCY = 4;
   localparam int unsigned LATENCY = 1 + LINE_DELAY + 1 + SEARCH_LATENCY + 1 + ROT_LATENCY;
 
@@ -96,11 +98,13 @@ module vn_bps
   always_ff @(posedge clk_i) in_sym_q <= vec_i.sym;
 
   // test-phase distances per polarization
-  logic [NUM_POL-1:0]                                        distance_valid;
-  logic [NUM_POL-1:0][VEC_SYMBOLS-1:0][2*BPS_LANES-1:0][3:0] distance;
+  logic [NUM_POL-1:0]                                               distance_valid;
+  logic [NUM_POL-1:0][VEC_SYMBOLS-1:0][2*BPS_LANES-1:0][DIST_W-1:0] distance;
 
   for (genvar p = 0; p < NUM_POL; p++) begin : g_dist
-    vn_bps_dist u_dist (
+    vn_bps_dist #(
+        .DIST_W(DIST_W)
+    ) u_dist (
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
         .clear_i (clear_i),
@@ -138,32 +142,34 @@ module vn_bps
   end
 
   // look-ahead delay lines, cleared behind a record start
+  // The settings line is one vector shorter: the window takes the copy of output vector n in
+  // the clock that vector n + 8 is written, which is the next value of the last entry.
   logic write_valid, write_sor;
   vn_side_t    line_side_q[LOOKAHEAD+1];
-  search_cfg_t line_cfg_q [LOOKAHEAD+1];
+  search_cfg_t line_cfg_q [LOOKAHEAD];
   sym_block_t  line_sym_q [LOOKAHEAD+1];
+  search_cfg_t search_cfg;
 
   assign write_valid = carry_valid_q[LINE_DELAY-1];
   assign write_sor   = carry_side_q[LINE_DELAY-1].sor;
+  assign search_cfg  = write_sor ? carry_cfg_q[LINE_DELAY-1] : line_cfg_q[LOOKAHEAD-1];
 
   // slots that leave before any record start, or after a clear, are lead-in
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int v = 0; v <= LOOKAHEAD; v++) begin
-        line_side_q[v] <= LEADIN_SIDE;
-        line_cfg_q[v]  <= CFG_RESET;
-      end
+      for (int v = 0; v <= LOOKAHEAD; v++) line_side_q[v] <= LEADIN_SIDE;
+      for (int v = 0; v < LOOKAHEAD; v++) line_cfg_q[v] <= CFG_RESET;
     end else if (clear_i) begin
-      for (int v = 0; v <= LOOKAHEAD; v++) begin
-        line_side_q[v] <= LEADIN_SIDE;
-        line_cfg_q[v]  <= CFG_RESET;
-      end
+      for (int v = 0; v <= LOOKAHEAD; v++) line_side_q[v] <= LEADIN_SIDE;
+      for (int v = 0; v < LOOKAHEAD; v++) line_cfg_q[v] <= CFG_RESET;
     end else if (write_valid) begin
       line_side_q[0] <= carry_side_q[LINE_DELAY-1];
       line_cfg_q[0]  <= carry_cfg_q[LINE_DELAY-1];
       for (int v = 1; v <= LOOKAHEAD; v++) begin
         line_side_q[v] <= write_sor ? LEADIN_SIDE : line_side_q[v-1];
-        line_cfg_q[v]  <= write_sor ? carry_cfg_q[LINE_DELAY-1] : line_cfg_q[v-1];
+      end
+      for (int v = 1; v < LOOKAHEAD; v++) begin
+        line_cfg_q[v] <= write_sor ? carry_cfg_q[LINE_DELAY-1] : line_cfg_q[v-1];
       end
     end
   end
@@ -182,15 +188,18 @@ module vn_bps
   logic [NUM_POL-1:0][VEC_SYMBOLS-1:0][5:0] estimate;
 
   for (genvar p = 0; p < NUM_POL; p++) begin : g_window
-    vn_bps_window u_window (
+    vn_bps_window #(
+        .DIST_W(DIST_W),
+        .SUM_W (SUM_W)
+    ) u_window (
         .clk_i     (clk_i),
         .rst_ni    (rst_ni),
         .clear_i   (clear_i),
         .valid_i   (distance_valid[p]),
         .sor_i     (carry_side_q[LINE_DELAY-2].sor),
         .dist_i    (distance[p]),
-        .half_i    (line_cfg_q[LOOKAHEAD].half),
-        .phases_i  (line_cfg_q[LOOKAHEAD].phases),
+        .half_i    (search_cfg.half),
+        .phases_i  (search_cfg.phases),
         .valid_o   (search_valid[p]),
         .estimate_o(estimate[p])
     );

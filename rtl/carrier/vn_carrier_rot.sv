@@ -24,8 +24,6 @@ module vn_carrier_rot
   localparam logic signed [SUM_W-1:0] OUT_MIN = -SUM_W'(1 << (OUT_W - 1));
 
   logic signed [TURN_W-1:0] turn_re_d, turn_im_d;
-  logic signed [TURN_W-1:0] turn_re_q, turn_im_q;
-  logic signed [15:0] cos_q, sin_q;
   logic signed [PROD_W-1:0] re_cos_q, im_sin_q, im_cos_q, re_sin_q;
   logic signed [SUM_W-1:0] sum_re_q, sum_im_q;
   logic signed [SUM_W-1:0] round_re, round_im;
@@ -53,19 +51,28 @@ module vn_carrier_rot
     endcase
   end
 
+  // Each product has its own copy of both factors (re cos, im sin, im cos, re sin), so a factor
+  // bit drives one multiplier. The keep attribute stops synthesis from merging the copies.
+  (* keep *) logic signed [TURN_W-1:0] part_q[4];
+  (* keep *) logic signed [15:0] trig_q[4];
+
   always_ff @(posedge clk_i) begin
-    turn_re_q <= turn_re_d;
-    turn_im_q <= turn_im_d;
-    cos_q     <= signed'({1'b0, cos_i});
-    sin_q     <= signed'({1'b0, sin_i});
+    part_q[0] <= turn_re_d;
+    part_q[1] <= turn_im_d;
+    part_q[2] <= turn_im_d;
+    part_q[3] <= turn_re_d;
+    trig_q[0] <= signed'({1'b0, cos_i});
+    trig_q[1] <= signed'({1'b0, sin_i});
+    trig_q[2] <= signed'({1'b0, cos_i});
+    trig_q[3] <= signed'({1'b0, sin_i});
   end
 
   // products
   always_ff @(posedge clk_i) begin
-    re_cos_q <= PROD_W'(turn_re_q * cos_q);
-    im_sin_q <= PROD_W'(turn_im_q * sin_q);
-    im_cos_q <= PROD_W'(turn_im_q * cos_q);
-    re_sin_q <= PROD_W'(turn_re_q * sin_q);
+    re_cos_q <= PROD_W'(part_q[0] * trig_q[0]);
+    im_sin_q <= PROD_W'(part_q[1] * trig_q[1]);
+    im_cos_q <= PROD_W'(part_q[2] * trig_q[2]);
+    re_sin_q <= PROD_W'(part_q[3] * trig_q[3]);
   end
 
   always_ff @(posedge clk_i) begin

@@ -723,12 +723,18 @@ package vn_carrier_tab_pkg;
       11'd1023
   };
 
-  localparam logic [12:0] NORM_COS[3][2] = '{
+  localparam logic [12:0] NORM_COS[4][2] = '{
       '{13'd1024, 13'd1024},
       '{13'd2289, 13'd2288},
-      '{13'd4691, 13'd4690}
+      '{13'd4691, 13'd4690},
+      '{13'd1024, 13'd1024}
   };
 
-  localparam logic [12:0] NORM_SIN[3][2] = '{'{13'd0, 13'd25}, '{13'd0, 13'd56}, '{13'd0, 13'd115}};
+  localparam logic [12:0] NORM_SIN[4][2] = '{
+      '{13'd0, 13'd25},
+      '{13'd0, 13'd56},
+      '{13'd0, 13'd115},
+      '{13'd0, 13'd25}
+  };
 
 endpackage

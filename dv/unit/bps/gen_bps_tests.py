@@ -27,9 +27,10 @@ def trailer(vectors, rng, modulation, setting):
 
 
 def record(vectors, rng, modulation, length, setting, commits=(), nvalid=8, snr=18.0,
-           linewidth=1e-4, start_commit=None, err=0):
+           linewidth=1e-4, start_commit=None, err=0, offset=None):
     """Append one record. commits maps a vector index to the new (phases, window)."""
-    data = [bm.impaired(modulation, length * bm.SLOTS, rng, snr, linewidth, rng.uniform(0, 6.3))
+    data = [bm.impaired(modulation, length * bm.SLOTS, rng, snr, linewidth,
+                        rng.uniform(0, 6.3) if offset is None else offset)
             for _ in range(bm.POLS)]
     commits = dict(commits)
     pend = start_commit if start_commit is not None else setting
@@ -107,7 +108,17 @@ def main():
     record(vectors, rng, 1, 90, (16, 9), commits={40: (32, 65)}, snr=20.0)
     record(vectors, rng, 0, 1, (8, 21), nvalid=3)
     add_gaps(vectors, rng, 0.7)
-    write([(0, vectors)], outdir, "formats")
+
+    # after a clear, small constant phases and distances at their limit of 31 per part
+    rng = np.random.default_rng(53)
+    small = []
+    record(small, rng, 0, 60, (64, 33), snr=60.0, linewidth=0.0, offset=0.0524)
+    record(small, rng, 0, 60, (64, 65), snr=60.0, linewidth=0.0, offset=-0.0524)
+    record(small, rng, 1, 60, (32, 9), snr=30.0, linewidth=0.0, offset=0.0175)
+    record(small, rng, 2, 60, (64, 21), snr=8.0, linewidth=0.0)
+    record(small, rng, 0, 40, (16, 65), snr=2.0, linewidth=0.0)
+    add_gaps(small, rng, 0.9)
+    write([(0, vectors), (0, small)], outdir, "formats")
 
     # switches into and out of 64 test phases at half rate
     rng = np.random.default_rng(23)
@@ -116,7 +127,15 @@ def main():
     record(vectors, rng, 1, 60, (64, 9), start_commit=(64, 33), commits={32: (8, 65)},
            nvalid=2, snr=20.0)
     add_gaps(vectors, rng, 0.9)
-    write([(0, vectors)], outdir, "rates")
+
+    # after a clear, record starts with an odd half window
+    rng = np.random.default_rng(77)
+    odd = []
+    record(odd, rng, 1, 40, (32, 11), snr=16.0)
+    record(odd, rng, 2, 50, (64, 63), snr=22.0)
+    record(odd, rng, 0, 30, (16, 15), snr=10.0)
+    add_gaps(odd, rng, 0.8)
+    write([(0, vectors), (0, odd)], outdir, "rates")
 
     # strong phase noise for unwrap and slips
     rng = np.random.default_rng(37)
