@@ -52,10 +52,15 @@ Ports
      - in
      - 1
      - Synchronous clear. Drops every vector in flight and resets the NCO and the settings copy.
+   * - ``rec_cfg_i``
+     - in
+     - ``vn_rec_cfg_t``
+     - Record-class settings. Only ``modulation`` is used, and it must be stable for the record.
    * - ``blk_act_i``, ``blk_pend_i``
      - in
      - ``vn_blk_cfg_t``
-     - Active and pending block-class sets. Only ``foe_freq`` is used.
+     - Active and pending block-class sets. Only ``foe_freq``, ``foe_closed`` and
+       ``foe_gain_shift`` are used.
    * - ``vec_i``
      - in
      - ``vn_vec_ceq_t``
@@ -64,15 +69,25 @@ Ports
      - out
      - ``vn_vec_ceq_t``
      - Derotated vector, with the sideband of ``vec_i`` unchanged.
+   * - ``phase_o``
+     - out
+     - 4 x 16
+     - Derotation phase of each slot, ``floor(phi(n, s) / 2**16)`` (a full turn is 2**16),
+       common to both polarizations and aligned with ``vec_o``.
+   * - ``foe_est_o``
+     - out
+     - 32
+     - Frequency word f of the vector that entered last (FOE_EST).
 
 Operation
 ~~~~~~~~~
 
-The frequency word f is ``foe_freq`` read as a signed 32-bit number, in units of 2**-32 turn per
-symbol. The supported range is -2**29 to 2**29 (one eighth of the symbol rate). The unit loads f
-from ``blk_act_i`` when a vector with ``sor`` enters it, and from ``blk_pend_i`` when a vector with
+The frequency word f is a signed 32-bit number, in units of 2**-32 turn per symbol. The supported
+range is -2**29 to 2**29 (one eighth of the symbol rate). The unit loads f with ``foe_freq`` from
+``blk_act_i`` when a vector with ``sor`` enters it, and from ``blk_pend_i`` when a vector with
 ``commit`` enters it (the commit wins when both are set). The marked vector is the first one
-derotated with the new value.
+derotated with the new value. Between these loads f changes only by the corrections of the
+closed loop.
 
 The NCO phase ``theta`` (32 bits, a full turn is 2**32) is 0 for the vector that carries ``sor``.
 Every valid vector then adds ``4 * f``, using the f of that vector, modulo 2**32. Slot s (0 to 3)
@@ -118,38 +133,93 @@ phase. Lead-in and flush vectors are derotated like any other and advance the NC
 
 A value of f outside the supported range is applied as written, because the NCO works modulo a
 full turn. Note that f and ``f + 2**30`` differ by a quarter turn per symbol, which the phase
-search cannot tell apart. ``foe_closed`` and ``foe_gain_shift`` are not used in this build, and the
-unit runs open loop whatever their values.
+search cannot tell apart.
 
 Latency and reset
 ~~~~~~~~~~~~~~~~~
 
 Every input vector appears on ``vec_o`` exactly 7 clocks after it is on ``vec_i``. ``clear_i`` and
 ``rst_ni`` drop the vectors in flight (``vec_o.valid`` is low from the clock after ``clear_i``),
-set theta and f to 0, and the next record starts from its ``sor`` vector as usual.
+set theta, f and the settings copy to 0, drop every correction in flight, and the next record
+starts from its ``sor`` vector as usual.
 
 Closed loop
 ~~~~~~~~~~~
 
-The closed loop is planned as follows and is not built. An estimator is placed on the unit's own
-output and combines both polarizations.
+A differential fourth-power estimator works on the unit's own output and combines both
+polarizations. Its result corrects f in vector time.
 
-#. Every valid symbol slot of a data vector (neither lead-in nor flush) is classified by its
-   energy ``|y|**2``. The classifier keeps the rings whose points all lie on the diagonals, which
-   form QPSK constellations: every symbol for QPSK, the rings at ``2 A**2`` and ``18 A**2`` for
-   16-QAM, and the rings at ``2 A**2``, ``18 A**2`` and ``98 A**2`` for 64-QAM. The thresholds lie
-   halfway between neighbouring ring energies.
-#. For each polarization, each kept symbol that follows a kept symbol in the previous symbol time
-   gives ``v = (y(t) * conj(y(t-1)))**4``, scaled to 16 bits.
-#. The values of both polarizations and the four slots are summed per vector.
-#. The phase of the sum, divided by 4, is the residual frequency in turns per symbol. Its range is
-   plus or minus one eighth of a turn, which sets the supported range of f.
-#. The loop adds the residual, shifted right by ``foe_gain_shift``, to f.
+Vectors are counted as they enter the unit, every valid vector (lead-in, data and flush alike)
+taking the next index m. Each vector takes a copy of ``foe_closed`` and ``foe_gain_shift`` by the
+rule that loads f: ``blk_pend_i`` with ``commit``, ``blk_act_i`` with ``sor`` and without
+``commit``, and otherwise the copy of the vector before it. Vectors with ``sor`` or ``commit``
+are reload vectors.
 
-A correction derived from vector n applies from vector n + 24 on (D = 24 vectors). The estimator
-and its arctangent take fewer than 24 clocks, and its pipeline advances on valid vectors, so the
-output stays a function of the record and the settings alone. The closed loop needs no further
-ports. ``foe_freq`` remains the starting value at every record start and commit.
+#. Kept slots. A slot of output vector m is kept when the vector is a data vector (neither
+   ``leadin`` nor ``flush``), the slot is valid (``2s < nvalid``) and its energy
+   ``e = y.re**2 + y.im**2`` lies on a ring whose points all sit on the diagonals. Such rings
+   form QPSK constellations. The limits lie halfway between neighbouring ring energies, with the
+   level unit A of the modulation:
+
+   .. list-table::
+      :header-rows: 1
+      :widths: 20 40 40
+
+      * - Modulation
+        - Kept rings
+        - Kept when
+      * - QPSK
+        - every symbol
+        - always
+      * - 16-QAM
+        - ``2 A**2``, ``18 A**2``
+        - e < 5,034,336 or e >= 11,746,784
+      * - 64-QAM
+        - ``2 A**2``, ``18 A**2``, ``98 A**2``
+        - e < 1,198,854, or 2,797,326 <= e < 4,395,798, or e >= 17,183,574
+
+   The limits are ``6 A**2`` and ``14 A**2`` for 16-QAM and ``6 A**2``, ``14 A**2``,
+   ``22 A**2`` and ``86 A**2`` for 64-QAM. The ring at ``50 A**2`` of 64-QAM also holds points
+   off the diagonals and is not kept.
+#. Pairs. Within a polarization, symbol t of a record is slot s of vector m, and symbol t - 1 is
+   slot s - 1 of the same vector or, for s = 0, slot 3 of the vector before it. A kept symbol t
+   whose symbol t - 1 is also kept forms a pair. Slot 0 of a vector with ``sor`` forms no pair.
+#. Fourth power of each pair, with ``RU`` as in Notation, ``norm16`` as in the closed timing
+   loop (Resampler and timing, Closed timing loop) and complex squares
+   ``(a + ib)**2 = a**2 - b**2 + 2iab``:
+
+   * ``z1 = y(t) * conj(y(t-1))``, exact
+   * ``w1 = norm16(z1.re, z1.im)``
+   * ``w2 = RU(w1**2, 15)`` for each part
+   * ``w4 = RU(w2**2, 17)`` for each part
+
+   A slot that forms no pair gives ``w4 = 0``. The normalization of z1 gives every pair nearly
+   the same weight whatever its ring, so the inner rings of 16-QAM and 64-QAM count as much as
+   the outer ones. The parts of w2 and w4 fit 18 bits.
+#. Sum. ``S(m)`` is the sum of ``w4`` over both polarizations and the four slots, exact
+   (21 bits).
+#. Phase. ``theta(m) = atan(norm16(S(m).re, S(m).im))``, using the arctangent of the closed
+   timing loop. A full turn is 2**16, and a zero sum gives 0.
+#. Correction. ``delta(m) = floor(theta(m) * 2**14 / 2**g)`` with g the ``foe_gain_shift`` of the
+   copy of vector m, when vector m is a data vector and its copy has ``foe_closed`` set, and 0
+   otherwise. ``theta / 4`` is the residual frequency in turns per symbol, within plus or minus
+   one eighth of a turn, and ``theta * 2**14`` is that residual in units of f.
+
+A correction derived from vector m applies from vector m + 24 on (D = 24). For a vector m that
+is not a reload vector,
+
+``f(m) = (f(m-1) + delta(m-24)) mod 2**32``
+
+when vector m - 24 is neither before the latest reload vector nor before the first vector after
+reset or ``clear_i``, and ``f(m) = f(m-1)`` otherwise. A reload vector takes ``foe_freq`` as
+before, so ``foe_freq`` is the starting value at every record start and commit, and corrections
+from vectors before it are dropped. While ``foe_closed`` is clear every correction is 0 and the
+unit runs open loop. A correction takes 24 vectors to act, so ``foe_gain_shift`` must be 5 or more
+for a stable loop.
+
+The estimator follows the unit's output by 16 clocks and its result for vector m is ready in the
+clock in which vector m + 24 can first enter. Its pipeline advances with the vectors, so the
+output remains a function of the record and the settings alone.
 
 Blind phase search
 ------------------
@@ -235,10 +305,17 @@ Test index k = 2l + p (lane l = 0 to 31, pass p) rotates ``v(p)`` by the lane co
 
 Each part of r is sliced to the odd level ``i = min(max(2 * floor(r / 64) + 1, -(M-1)), M-1)``
 with M = 2, 4 or 8 levels per dimension for QPSK, 16-QAM and 64-QAM. A value on a threshold
-therefore goes to the level above it. With ``e = r - 32 * i`` for each part, the quantized squared
-distance is
+therefore goes to the level above it. With ``e = r - 32 * i`` for each part, the error parts are
+limited to ``a = min(|e.re|, 31)`` and ``b = min(|e.im|, 31)``, and the distance is their exact
+squared sum:
 
-``D(k, t) = min(floor((e.re**2 + e.im**2) / 64), 15)``
+``D(k, t) = a**2 + b**2``
+
+D runs from 0 to 1,922 and takes 11 bits, so it needs no clamp. Since v has the same scale for
+every modulation, one unit of D is 1/4096 of the squared distance between neighbouring
+constellation points, and the rounding of r is the only quantization. A coarser step would give
+an error of one unit in one part and in both parts the same distance, which lets neighbouring test
+phases tie on a clean signal.
 
 When a vector enters with B other than 64 the odd indices are not computed, and
 ``D(2l + 1, t) = D(2l, t)`` for its symbols. This matters only when B changes between 64 and
@@ -253,7 +330,7 @@ For symbol t the window sum of index k is
 
 where a symbol before the start of the record has distance 0. This is the same as treating the
 record as preceded by zero symbols, because a zero symbol has the same distance at every test
-phase. The sum is at most 975.
+phase. The sum is at most 65 * 1,922 = 124,930 and is held in 17 bits.
 
 The estimate ``q(t)`` is the index k, among the B indices of the settings, with the smallest
 ``Sum(k, t)``. Among equal sums the smallest k wins.
@@ -294,20 +371,49 @@ with ``Cd(m) = rnd(16384 * cos(2 * pi * m / 256))`` and ``Sd(m) = rnd(16384 * si
 
 Lead-in slots carry zero symbols, zero phase and no slip.
 
+Window history
+~~~~~~~~~~~~~~
+
+The unit keeps, per polarization and test index, the running sum of D from the record start
+modulo 2**17, and forms ``Sum(k, t)`` as the difference of two such prefixes. The prefixes of the
+last 18 vectors are held in RAMs (``vn_ram_1r1w``) with one bank per slot, so that the four
+positions of either window end fall in four different banks. Every output vector reads both ends
+in the same clock, so each end has its own copy of the banks. A left end before the record start
+reads as 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 15 40
+
+   * - RAM
+     - Words
+     - Bits
+     - Instances
+   * - Right window end
+     - 16
+     - 1,088
+     - 4 per polarization (one per slot)
+   * - Left window end
+     - 32
+     - 1,088
+     - 4 per polarization (one per slot)
+
 Look-ahead, latency and records
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The look-ahead is 8 vectors for every W. Output vector n is on ``vec_o`` exactly 21 clocks after
+The look-ahead is 8 vectors for every W. Output vector n is on ``vec_o`` exactly 22 clocks after
 input vector n + 8 is on ``vec_i``, with the sideband of input vector n. The latency is the same
 for every B.
 
-When a vector with ``sor`` enters, the distance history, the symbol delay line and the sideband
-delay line are cleared. The 8 outputs that leave as the ``sor`` vector and the 7 vectors after it
-enter are lead-in slots (``leadin`` set, every other sideband bit 0), and the ``sor`` vector leaves
-as the input vector 8 places behind it enters. The flush vectors after a record supply the
-look-ahead of its last vectors.
+When a vector with ``sor`` enters, the symbol delay line and the sideband delay line are cleared,
+and the window history restarts, so no window reaches a symbol of an earlier record. The 8
+outputs that leave as the ``sor`` vector and the 7 vectors after it enter are lead-in slots
+(``leadin`` set, every other sideband bit 0), and the ``sor`` vector leaves as the input vector 8
+places behind it enters. The flush vectors after a record supply the look-ahead of its last
+vectors.
 
 ``clear_i`` and ``rst_ni`` drop every vector in flight (``vec_o.valid`` is low from the clock after
-``clear_i``) and reset the settings copy and the unwrap state. The distance history and the delay
-lines are not reset, because the ``sor`` vector of the next record clears them before they can
-reach an output. A record must therefore start with its ``sor`` vector after a reset or clear.
+``clear_i``) and reset the settings copy and the unwrap state. The window history RAMs and the
+delay lines are not reset, because the ``sor`` vector of the next record clears or masks them
+before they can reach an output. A record must therefore start with its ``sor`` vector after a
+reset or clear.

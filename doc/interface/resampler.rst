@@ -9,8 +9,9 @@ vector per clock. The resampler is the first unit of the vector pipeline. It pla
 error, commit and flush marks that every later unit carries along, and it returns the sample and
 output credits that ingest issues against.
 
-The timing loop is open in this build. The step is ``rec_cfg_i.ratio`` for the whole record, and
-the timing fields of the block-class set are not used.
+A timing loop tracks the sample clock of the record. Its detector works on the resampler's own
+output, and its correction changes the step of later vectors in vector time (see Closed timing
+loop). With ``timing_closed`` cleared the step is the record's ratio for the whole record.
 
 Ports
 -----
@@ -48,7 +49,8 @@ Ports
    * - ``blk_act_i``, ``blk_pend_i``
      - in
      - ``vn_blk_cfg_t``
-     - Active and pending block-class sets. Only ``bps_phases`` is used (issue rate).
+     - Active and pending block-class sets. The timing fields and ``bps_phases`` (issue rate)
+       are used.
    * - ``block_log2_i``
      - in
      - 4
@@ -81,6 +83,14 @@ Ports
      - out
      - ``vn_vec_rs_t``
      - Output vector with sideband.
+   * - ``timing_step_o``
+     - out
+     - 32
+     - Step of the data vector issued last (TIMING_STEP).
+   * - ``timing_integ_o``
+     - out
+     - 32
+     - Integrator of the timing loop after its latest update, two's complement (TIMING_INTEG).
 
 Input groups
 ------------
@@ -101,25 +111,26 @@ the buffer one clock after it arrives.
 Sample positions
 ----------------
 
-The step is the record's ratio clamped to the supported range:
+The record's step is its ratio clamped to the supported range:
 
 ``step = min(max(rec_cfg_i.ratio, 0x0A00_0000), 0x4000_0000)``
 
 It is an unsigned number with 28 fraction bits, from 0.625 (1.25 samples per symbol) to 4.0 (8
-samples per symbol). Output sample j of the record (j = 0, 1, 2, ...) sits at input position
+samples per symbol). Data vector n uses its own step ``s_n``, which is ``step`` while the timing
+loop is open and is set by the loop otherwise. Output sample ``j = 8n + k`` (k = 0 to 7) sits at
+input position
 
-``p_j = j * step``
+``p_j = P_n + k * s_n``, with ``P_0 = 0`` and ``P_{n+1} = P_n + 8 * s_n``
 
-exactly, in units of 2**-28 samples. The start phase is zero, so output sample 0 sits on input
-sample 0. The NCO accumulates the step without rounding, so p_j never drifts from this product.
-Output sample j is valid when ``floor(p_j) < N``, so a record yields ``ceil(N / step)``
-valid output samples (``ceil(N * 2**28 / ratio)``).
+exactly, in units of 2**-28 samples. Output sample 0 sits on input sample 0, and the NCO
+accumulates without rounding. With the loop open this is ``p_j = j * step``, and a record yields
+``ceil(N / step)`` valid output samples (``ceil(N * 2**28 / ratio)``). Output sample j is valid
+when ``floor(p_j) < N``.
 
-In hardware the NCO keeps only the fraction ``p_j mod 1`` and the buffer read pointer keeps the
-integer part. Within a vector the 8 positions are formed from the fraction of the vector's first
-position plus the constants ``k * step`` (k = 1 to 8), computed at record start. The integer
-advance from one vector to the next, ``floor(p_{8n+8}) - floor(p_{8n})``, lies between 5 and 32,
-and the fraction wraps correctly at both ends of the range (at step 4.0 it is constant).
+In hardware the NCO keeps only the fraction ``P_n mod 1`` and the buffer read pointer keeps the
+integer part. The 8 positions of a vector are formed from that fraction plus ``k * s_n``. The
+integer advance from one vector to the next, ``floor(P_{n+1}) - floor(P_n)``, lies between 5 and
+32, and the fraction wraps correctly at both ends of the range (at step 4.0 it is constant).
 
 Interpolator
 ------------
@@ -180,15 +191,15 @@ last vector with at least one valid sample. An empty record (N = 0) has exactly 
 A vector can carry ``sor`` and ``eor`` together. ``leadin`` is never set by the resampler. F = 11
 is the look-ahead of the chain (MIMO 1, butterfly 2, phase search 8 vectors).
 
-The samples that data vector n retires are those with an index from ``floor(p_{8n})`` up to
-``floor(p_{8n+8}) - 1``. The last data vector retires every sample left, so the retired counts of
+The samples that data vector n retires are those with an index from ``floor(P_n)`` up to
+``floor(P_{n+1}) - 1``. The last data vector retires every sample left, so the retired counts of
 a record add up to N. The retired count of vector n is written r below.
 
 Issue rules
 -----------
 
 A data vector is issued only when the buffer holds every sample it reads and, unless the input
-has ended, also the first sample of the next vector (index ``floor(p_{8n+8})``). The end mark
+has ended, also the first sample of the next vector (index ``floor(P_{n+1})``). The end mark
 therefore always falls on a vector that is issued after the input has ended, and the empty-record
 vector is the only data vector with ``nvalid`` = 0. The flush vectors follow the last data
 vector directly.
@@ -201,9 +212,15 @@ than 16 new samples, so vectors follow the input rate.
 Credits
 -------
 
-``S_min`` is the smallest r that a data vector other than the last can have:
+``S_min`` is the smallest r that a data vector other than the last can have. It is fixed at
+record start from the record's step and, when ``blk_act_i.timing_closed`` is set in the clock of
+``rec_start_i``, from ``C0 = blk_act_i.timing_clamp``, otherwise ``C0 = 0``:
 
-``S_min = floor(8 * step)`` (5 at 1.25 samples per symbol, 8 at 2, 32 at 8)
+``S_min = floor(max(step - C0, 0x0A00_0000) / 2**25)``
+
+This is ``floor(8 * step)`` with the loop open (5 at 1.25 samples per symbol, 8 at 2, 32 at 8)
+and 7 at 2 samples per symbol with the loop closed and a clamp other than 0. The loop never takes
+a step below ``S_min * 2**25``, so ``r >= S_min`` holds whatever the loop does.
 
 ``s_min_valid_o`` is high from the clock after ``rec_start_i`` until the record's last flush
 vector has been issued, which is 11 clocks before that vector leaves on ``vec_o``. The value on
@@ -248,44 +265,173 @@ their contents do not.
 Start, end and reset
 --------------------
 
-``rec_start_i`` clears the buffer, the NCO and the vector index, and loads the step. The first
+``rec_start_i`` clears the buffer, the NCO, the vector index and the state of the timing loop,
+and loads the step and ``S_min``. The first
 vector can be issued in the third clock after ``rec_start_i``, so its credit pulse comes no
 earlier than the fourth. After the last flush vector has been issued the resampler waits for the
 next ``rec_start_i``. Groups that arrive outside a record or after the input has ended are not
 allowed.
 
 ``clear_i`` and ``rst_ni`` drop every vector in flight, the buffer contents, the pending sample
-credits and any commit request in progress. ``s_min_valid_o``, ``ocred_ret_valid_o``,
+credits, any commit request in progress and the state of the timing loop, and set
+``timing_step_o`` and ``timing_integ_o`` to 0. ``s_min_valid_o``, ``ocred_ret_valid_o``,
 ``samp_credit_ret_o``, ``commit_launch_o`` and ``vec_o.valid`` are low from the clock after
 ``clear_i``.
 
 Closed timing loop
 ------------------
 
-The closed loop is planned as follows and is not built.
+The loop consists of a Godard-type detector on the resampler output at 2 samples per symbol, a
+second-order loop filter and the NCO. The detector forms a 2x2 matrix of timing tones from both
+polarizations and takes the phase of its determinant. Polarization rotation multiplies the matrix
+by unitary matrices, which only turn the determinant by a common phase, and differential group
+delay shifts the tones of the two principal states in opposite directions, which cancel in the
+product. Neither can null the determinant, whereas the sum of the self-polarization tones
+vanishes at half a symbol of differential group delay.
 
-The detector is of the Godard type and works on the resampler output at 2 samples per symbol. Each
-polarization is taken as a complex signal (XI + jXQ, YI + jYQ). Two fixed band-edge filters per
-polarization select the spectrum around plus and minus half the symbol rate, and for every pair
-of polarizations p and q the detector accumulates over each vector the timing tone ``M_pq``, the
-sum of the upper band-edge output of p times the conjugate of the lower band-edge output of q.
-The four tones form a 2x2 matrix M. The timing error is the phase of ``det(M) = M_xx * M_yy -
-M_xy * M_yx`` divided by two. Polarization rotation multiplies M by unitary matrices, which only
-rotate the determinant by a common phase, and differential group delay shifts the phases of the
-two principal states in opposite directions, which cancel in the product. Neither can null the
-determinant, whereas the sum of the self-polarization tones vanishes at half a symbol of
-differential group delay.
+All arithmetic is on integers with exact intermediate results. ``floor`` of a division by a power
+of two is an arithmetic right shift.
 
-The loop filter is second order. The error is shifted by ``timing_kp_shift`` for the proportional
-path and by ``timing_ki_shift`` into an integrator, and their sum is clamped to plus or minus
-``timing_clamp`` (in units of 2**-28 samples) before it is added to the step. The step also stays
-within 0.625 to 4.0. With the loop closed ``S_min = floor(8 * (step - timing_clamp))``, using the
-clamp of the active set at record start, and the loop never takes the step below ``S_min / 8``.
+Loop settings
+~~~~~~~~~~~~~
 
-A correction derived from data vector n applies from the issue of vector n + 32 on. Vectors
-are issued at most one per clock, and the path from issue through the output pipeline, the
-detector and the loop filter is shorter than 32 clocks. The correction is therefore always ready
-in time, and the output remains a function of the record and the settings alone. Flush vectors and
-the invalid samples of the last vector are ignored by the detector. The timing fields are loaded
-from ``blk_act_i`` at the start of a record and from ``blk_pend_i`` at a commit vector, in the
-same way as in the other units.
+Every data vector takes a copy of the timing fields (``timing_closed``, ``timing_kp_shift``,
+``timing_ki_shift``, ``timing_clamp``): the vector with ``commit`` takes ``blk_pend_i``, the vector
+with ``sor`` and without ``commit`` takes ``blk_act_i``, and every other data vector takes the
+copy of the vector before it. The correction derived from vector n uses the copy of vector n.
+
+Detector
+~~~~~~~~
+
+The detector uses every data vector of a record except the last one (the vector with ``eor``).
+The last data vector and the flush vectors change no state of the loop, because a correction
+derived from them could only apply after the record has ended.
+
+#. Complex samples. For polarization p (0 X, 1 Y) and output sample j = 8n + s of data vector
+   n, ``x_p(j) = samp[2p][s] + i * samp[2p+1][s]``. Samples with j < 0 are 0, so the three
+   samples before the start of a record are 0.
+#. Band-edge filters. Two fixed 4-tap filters select the spectrum around plus and minus half the
+   symbol rate:
+
+   * ``U_p(j) = x_p(j) + i * x_p(j-1) - x_p(j-2) - i * x_p(j-3)``
+   * ``L_p(j) = x_p(j) - i * x_p(j-1) - x_p(j-2) + i * x_p(j-3)``
+
+   Each part of U and L lies within plus or minus 8192.
+#. Timing tones of vector n, for p, q in {X, Y}. The tone lies at the symbol rate, half the
+   output sample rate, so the products are demodulated by the sign ``(-1)**s``:
+
+   ``T_pq(n) = sum over s = 0 to 7 of (-1)**s * U_p(8n+s) * conj(L_q(8n+s))``
+
+   Each part lies within plus or minus 2**30.
+#. Smoothing. Each real and imaginary part of the four tones is averaged in vector time:
+
+   ``G_pq(n) = G_pq(n-1) - floor(G_pq(n-1) / 16) + T_pq(n)``
+
+   with ``G_pq = 0`` before vector 0 of the record. Each part fits 36 bits.
+#. Normalization to 16 bits. ``norm16`` applied to a set of integers shifts all of them by the
+   same amount, so that the largest two's complement width among them becomes 16. With b that
+   largest width (the width of v is ``bitlen(v)`` + 1 for v >= 0 and ``bitlen(-v - 1)`` + 1 for
+   v < 0), each value becomes ``floor(v / 2**(b - 16))`` when b > 16 and ``v * 2**(16 - b)``
+   otherwise. A set of zeros stays zero, and a set of 0 and -1 becomes 0 and -32768. ``Gn`` is
+   ``norm16`` of the eight parts of G.
+#. Determinant: ``Dt(n) = Gn_xx * Gn_yy - Gn_xy * Gn_yx``, each part within plus or minus 2**32.
+#. Phase: ``theta(n) = atan(norm16(Dt(n).re, Dt(n).im))``, with the arctangent below, a full turn
+   being 2**16.
+#. Error: ``E(n) = -theta(n) * 2**11``, minus half the phase of the determinant in units of
+   2**-28 turn. The phase of the determinant in turns is close to the timing offset in output
+   samples, and a positive error means that the samples are taken too early.
+
+Arctangent
+~~~~~~~~~~
+
+The arctangent is shared with the frequency estimator (``vn_atan``). It takes x and y from -2**15
+to 2**15 - 1 and returns a 16-bit two's complement phase ``atan(x, y)`` of the point x + iy,
+where a full turn is 2**16. It is a CORDIC in vectoring mode with a 20-bit angle z:
+
+#. When x = 0 and y = 0 the result is 0.
+#. When x < 0, x and y are replaced by their bitwise complements ``-x - 1`` and ``-y - 1`` and z
+   starts at ``2**19 + 8``. Otherwise z starts at 8. The complement moves the point by less than
+   one unit, and the 8 makes the final truncation a rounding.
+#. For i = 0 to 11 in turn: when y >= 0, ``x, y, z = x + floor(y / 2**i), y - floor(x / 2**i),
+   z + A(i)``, otherwise ``x, y, z = x - floor(y / 2**i), y + floor(x / 2**i), z - A(i)``, with z
+   kept modulo 2**20. Both updates use the x and y from before the step.
+#. The result is ``floor(z / 16)`` as a 16-bit two's complement number.
+
+``A(i) = rnd(2**20 * atan(2**-i) / (2 * pi))`` with ``rnd(v) = floor(v + 0.5)``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - i
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+     - 8
+     - 9
+     - 10
+     - 11
+   * - A(i)
+     - 131072
+     - 77376
+     - 40884
+     - 20753
+     - 10417
+     - 5213
+     - 2607
+     - 1304
+     - 652
+     - 326
+     - 163
+     - 81
+
+x and y stay within 18-bit two's complement throughout.
+
+Loop filter
+~~~~~~~~~~~
+
+With ``lim(v) = min(max(v, -C), C)``, where C is ``timing_clamp`` of the vector's copy, the
+integrator I and the correction c of data vector n are:
+
+* ``timing_closed`` set: ``I(n) = lim(I(n-1) + floor(E(n) / 2**ki))`` and ``c(n) = lim(floor(E(n)
+  / 2**kp) + I(n))``, with kp = ``timing_kp_shift`` and ki = ``timing_ki_shift``.
+* ``timing_closed`` clear: ``I(n) = 0`` and ``c(n) = 0``.
+
+``I(-1) = 0`` at record start.
+
+Step and NCO
+~~~~~~~~~~~~
+
+A correction derived from data vector n applies from the issue of vector n + 32 on (D = 32):
+
+* ``s_n = step`` for n = 0 to 31,
+* ``s_{n+32} = min(max(step + c(n), S_min * 2**25), 0x4000_0000)``.
+
+While the loop is open ``s_n = step``, and the resampler behaves exactly as without a loop. The
+lower limit keeps every retired count at or above ``S_min``. It is reached only after a commit
+that raises the clamp above the value ``S_min`` was taken from, or closes a loop that was open at
+record start (then ``S_min = floor(8 * step)`` and the step cannot fall below
+``S_min * 2**25``). ``S_min`` itself never changes within a record.
+
+The loop can follow a relative sample-clock offset of up to ``timing_clamp * 2**-28 / step``
+(244 ppm at 2 samples per symbol with the largest clamp). Because a correction takes 32 vectors
+to act, the proportional gain must stay well below 1/32 per vector, which at 2 samples per symbol
+means ``timing_kp_shift`` of 10 or more.
+
+A vector issued in clock t has its correction ready for the NCO in clock t + 31. That is the
+first clock in which vector n + 31 can be issued and the NCO prepares the positions of vector
+n + 32. The loop state therefore changes only in vector time, and the output remains a function
+of the record and the settings alone.
+
+Registers
+~~~~~~~~~
+
+``timing_step_o`` (TIMING_STEP) shows ``s_n`` of the data vector issued last, and ``step`` from
+the clock after ``rec_start_i`` until the first issue. ``timing_integ_o`` (TIMING_INTEG) shows
+``I(n)`` of the latest update, sign-extended to 32 bits. An update appears within 32 clocks of
+the issue of its vector. Both are 0 after reset or ``clear_i``, and ``timing_integ_o`` is 0 from the
+clock after ``rec_start_i``.

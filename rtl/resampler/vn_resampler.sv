@@ -11,7 +11,7 @@ module vn_resampler
     input logic clear_i,
 
     input logic                           rec_start_i,
-    // only the ratio and the phase-search size are used here
+    // only the ratio, the timing fields and the phase-search size are used here
     /* verilator lint_off UNUSEDSIGNAL */
     input vn_rec_cfg_t                    rec_cfg_i,
     input vn_blk_cfg_t                    blk_pend_i,
@@ -31,7 +31,10 @@ module vn_resampler
     output logic              commit_launch_o,
     output logic [VIDX_W-1:0] commit_vidx_o,
 
-    output vn_vec_rs_t vec_o
+    output vn_vec_rs_t vec_o,
+
+    output logic [RATIO_W-1:0] timing_step_o,
+    output logic [RATIO_W-1:0] timing_integ_o
 );
 
   localparam int unsigned FLUSH_VECTORS = 11;
@@ -81,29 +84,45 @@ module vn_resampler
   );
 
   // nco
-  logic                             nco_ready;
-  logic                             nco_advance;
-  logic [           5:0]            s_min;
-  logic [RATIO_FRAC-1:0]            phase;
-  logic [           5:0]            stride;
-  logic [           5:0]            need;
-  logic [ VEC_SAMPLES:1][POS_W-1:0] multiple;
+  logic                  nco_ready;
+  logic                  nco_advance;
+  logic [           5:0] s_min;
+  logic [   RATIO_W-1:0] step_rec;
+  logic [   RATIO_W+1:0] step7_rec;
+  logic [   RATIO_W-1:0] step_low;
+  logic [   RATIO_W-1:0] step;
+  logic [RATIO_FRAC-1:0] phase;
+  logic [           5:0] stride;
+  logic [           5:0] need;
+  logic [          15:0] start_clamp;
+  logic                  loop_push;
+  logic [   RATIO_W-1:0] loop_step;
+  logic [   RATIO_W+1:0] loop_step7;
+
+  assign start_clamp = blk_act_i.timing_closed ? blk_act_i.timing_clamp : '0;
 
   vn_rs_nco #(
       .POS_W(POS_W)
   ) u_nco (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .clear_i   (clear_i),
-      .start_i   (rec_start_i && !clear_i),
-      .ratio_i   (rec_cfg_i.ratio),
-      .advance_i (nco_advance),
-      .ready_o   (nco_ready),
-      .s_min_o   (s_min),
-      .phase_o   (phase),
-      .stride_o  (stride),
-      .need_o    (need),
-      .multiple_o(multiple)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (clear_i),
+      .start_i      (rec_start_i && !clear_i),
+      .ratio_i      (rec_cfg_i.ratio),
+      .start_clamp_i(start_clamp),
+      .advance_i    (nco_advance),
+      .loop_push_i  (loop_push),
+      .loop_step_i  (loop_step),
+      .loop_step7_i (loop_step7),
+      .ready_o      (nco_ready),
+      .s_min_o      (s_min),
+      .step_rec_o   (step_rec),
+      .step7_rec_o  (step7_rec),
+      .step_low_o   (step_low),
+      .step_o       (step),
+      .phase_o      (phase),
+      .stride_o     (stride),
+      .need_o       (need)
   );
 
   // issue
@@ -246,6 +265,7 @@ module vn_resampler
     vn_side_t              side;
     logic                  ended;
     logic [RATIO_FRAC-1:0] phase;
+    logic [RATIO_W-1:0]    step;
     logic [OCC_W-1:0]      occupancy;
     logic [5:0]            stride;
   } issue_t;
@@ -274,6 +294,7 @@ module vn_resampler
       issue_q.side.nvalid <= NVALID_W'(VEC_SAMPLES);
       issue_q.ended       <= in_ended;
       issue_q.phase       <= phase;
+      issue_q.step        <= step;
       issue_q.occupancy   <= occupancy;
       issue_q.stride      <= stride;
     end
@@ -303,16 +324,26 @@ module vn_resampler
     end
   end
 
+  logic [POS_W-1:0] issue_phase;
+  logic [POS_W-1:0] issue_step;
+
+  assign issue_phase = POS_W'(issue_q.phase);
+  assign issue_step  = POS_W'(issue_q.step);
+
   always_ff @(posedge clk_i) begin
     if (issue_valid_q) begin
       place_q.side      <= issue_q.side;
       place_q.ended     <= issue_q.ended;
       place_q.occupancy <= issue_q.occupancy;
       place_q.stride    <= issue_q.stride;
-      offset_q[0]       <= POS_W'(issue_q.phase);
-      for (int k = 1; k < VEC_SAMPLES; k++) begin
-        offset_q[k] <= POS_W'(issue_q.phase) + multiple[k];
-      end
+      offset_q[0]       <= issue_phase;
+      offset_q[1]       <= issue_phase + issue_step;
+      offset_q[2]       <= issue_phase + (issue_step << 1);
+      offset_q[3]       <= issue_phase + (issue_step << 1) + issue_step;
+      offset_q[4]       <= issue_phase + (issue_step << 2);
+      offset_q[5]       <= issue_phase + (issue_step << 2) + issue_step;
+      offset_q[6]       <= issue_phase + (issue_step << 2) + (issue_step << 1);
+      offset_q[7]       <= issue_phase + (issue_step << 3) - issue_step;
     end
   end
 
@@ -450,6 +481,61 @@ module vn_resampler
   assign vec_o.valid = side_valid_q[FARROW_STAGES-1];
   assign vec_o.side  = side_q[FARROW_STAGES-1];
   assign vec_o.samp  = farrow_samp;
+
+  // timing loop
+  logic                      ted_valid;
+  logic                      ted_sor;
+  logic                      ted_commit;
+  logic signed [RATIO_W-1:0] ted_error;
+
+  vn_ted u_ted (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .clear_i (restart),
+      .vec_i   (vec_o),
+      .valid_o (ted_valid),
+      .sor_o   (ted_sor),
+      .commit_o(ted_commit),
+      .error_o (ted_error)
+  );
+
+  vn_rs_loop u_loop (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .clear_i   (restart),
+      .blk_pend_i(blk_pend_i),
+      .blk_act_i (blk_act_i),
+      .step_rec_i(step_rec),
+      .step7_rec_i(step7_rec),
+      .step_low_i(step_low),
+      .valid_i   (ted_valid),
+      .sor_i     (ted_sor),
+      .commit_i  (ted_commit),
+      .error_i   (ted_error),
+      .push_o    (loop_push),
+      .step_o    (loop_step),
+      .step7_o   (loop_step7),
+      .integ_o   (timing_integ_o)
+  );
+
+  // step of the vector issued last
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      timing_step_o <= '0;
+    end else if (clear_i) begin
+      timing_step_o <= '0;
+    end else if (rec_start_i) begin
+      if (rec_cfg_i.ratio < RATIO_W'(32'h0A00_0000)) begin
+        timing_step_o <= RATIO_W'(32'h0A00_0000);
+      end else if (rec_cfg_i.ratio > RATIO_W'(32'h4000_0000)) begin
+        timing_step_o <= RATIO_W'(32'h4000_0000);
+      end else begin
+        timing_step_o <= rec_cfg_i.ratio;
+      end
+    end else if (issue_data) begin
+      timing_step_o <= step;
+    end
+  end
 
   // checks
   `VN_ASSERT(rs_start_idle, rec_start_i |-> state_q == REC_IDLE)

@@ -4,7 +4,8 @@ PYTHON ?= python3
 SEED ?= 1
 RANDOM_RECORDS ?= 24
 
-RTL := $(ROOT)/rtl/pkg/vn_eq_pkg.sv $(wildcard $(ROOT)/rtl/resampler/*.sv)
+RTL := $(ROOT)/rtl/pkg/vn_eq_pkg.sv $(ROOT)/rtl/common/vn_fifo_flop.sv $(ROOT)/rtl/common/vn_atan.sv \
+	$(wildcard $(ROOT)/rtl/resampler/*.sv)
 TB := $(ROOT)/dv/unit/resampler/tb_resampler.sv
 MODEL := $(ROOT)/dv/model/vn_resampler.py $(ROOT)/dv/unit/resampler/gen_cases.py
 

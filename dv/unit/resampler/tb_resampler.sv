@@ -30,6 +30,8 @@ module tb_resampler;
   logic                           commit_launch;
   logic        [      VIDX_W-1:0] commit_vidx;
   vn_vec_rs_t                     vec;
+  logic        [     RATIO_W-1:0] timing_step;
+  logic        [     RATIO_W-1:0] timing_integ;
 
   vn_resampler u_dut (
       .clk_i            (clk),
@@ -49,7 +51,9 @@ module tb_resampler;
       .commit_req_i     (commit_req),
       .commit_launch_o  (commit_launch),
       .commit_vidx_o    (commit_vidx),
-      .vec_o            (vec)
+      .vec_o            (vec),
+      .timing_step_o    (timing_step),
+      .timing_integ_o   (timing_integ)
   );
 
   // current record
@@ -62,6 +66,7 @@ module tb_resampler;
   int                data_vectors;
   int                total_vectors;
   int                expect_s_min;
+  logic [RATIO_W-1:0] expect_step;
   int                group_count;
   int                abort_kind;
   int                abort_at;
@@ -207,6 +212,10 @@ module tb_resampler;
       if (s_min_valid) begin
         void'(check(int'(s_min) == expect_s_min,
                     $sformatf("s_min %0d, expected %0d", s_min, expect_s_min)));
+        // the loop is open in every record here, so the step is the clamped ratio
+        void'(check(timing_step == expect_step,
+                    $sformatf("timing step %h, expected %h", timing_step, expect_step)));
+        void'(check(timing_integ == '0, $sformatf("timing integrator %h", timing_integ)));
       end
       prev_vec_valid  = vec.valid;
       prev_commit_req = commit_req;
@@ -244,6 +253,9 @@ module tb_resampler;
         abort_at
     );
     if (code != 12) $fatal(1, "bad record line");
+    if (ratio < 32'h0A00_0000) expect_step = 32'h0A00_0000;
+    else if (ratio > 32'h4000_0000) expect_step = 32'h4000_0000;
+    else expect_step = ratio;
     if (count > MAX_SAMPLES || group_count > MAX_GROUPS || total_vectors > MAX_VECTORS)
       $fatal(1, "record too large for the testbench");
     for (int t = 0; t < count; t++) begin
