@@ -8,9 +8,9 @@ coefficients are the measurement that the host reads out. The 2x2 complex butter
 symbol to 1. Both run at one vector per clock, and neither has a ready input.
 
 Both filters keep their coefficients in registers of ``COEF_ACC_W`` (32) bits, the precision at
-which the adaptation engine will accumulate updates. The multipliers see only the rounded upper
-``COEF_W`` (16) bits. In this build the coefficients change only when they are loaded at a record
-start or a commit.
+which the adaptation engine accumulates updates. The multipliers see only the rounded upper
+``COEF_W`` (16) bits. The coefficients are loaded at a record start or a commit and change in
+between only through the adaptation interface.
 
 Notation
 ~~~~~~~~
@@ -38,11 +38,13 @@ loaded as ``a = h * 2**16``, so the multiplier sees exactly ``h``.
 A tap ``k`` of a filter with ``T`` taps and center ``C`` is active when ``|k - C| <= floor(T / 2)``.
 The center is 7 for the MIMO and 15 for the butterfly, and ``T`` is the unit's own copy of
 ``mimo_taps`` or ``bfly_taps``. Every filter of a unit uses the same ``T``. The registers keep
-their values when a tap is inactive, so a larger tap count brings the old outer taps back.
+their values when a tap is inactive, so a larger tap count brings the old outer taps back. An
+inactive tap takes no increment.
 
-The registers are loaded only when a vector carrying ``side.sor`` or ``side.commit`` reaches the
-unit's output, at the same time as the unit's copy of the block-class set. That output vector is
-the first one computed with the new values.
+The registers are loaded when a vector carrying ``side.sor`` or ``side.commit`` reaches the unit's
+output, at the same time as the unit's copy of the block-class set. That output vector is the
+first one computed with the new values. Between loads the registers change only through the
+adaptation interface (below).
 
 .. list-table:: Coefficient and tap-count loads
    :header-rows: 1
@@ -219,8 +221,8 @@ Both units have the same ports. The data types differ.
 Adaptation interface
 ~~~~~~~~~~~~~~~~~~~~
 
-The adaptation engine is not built. The ports below are the plan for it and do not exist yet.
-They work in vector time like the loads above, so the model can replay an update from the vector
+The adaptation engine changes the coefficient registers through the ports below. Increments and
+writes work in vector time like the loads, so the model can replay every change from the vector
 index at which it took effect.
 
 .. list-table::
@@ -234,30 +236,39 @@ index at which it took effect.
    * - ``coef_inc_valid_i``
      - in
      - 1
-     - Update strobe, accepted only in a clock with a valid ``vec_i``.
+     - Increment strobe. It must be asserted only in a clock with a valid ``vec_i``.
    * - ``coef_inc_i``
      - in
-     - 32 bits per coefficient
-     - Increments, added with saturation to every coefficient register at once.
+     - ``vn_mimo_acc_t``, ``vn_bfly_acc_t``
+     - One increment for each coefficient register, read with the strobe.
    * - ``coef_wr_valid_i``
      - in
      - 1
-     - Direct write of the ``h_yx`` and ``h_yy`` registers (butterfly only), used by the
-       singularity guard. Accepted with a valid ``vec_i`` like an update.
+     - Direct write of ``h_yx`` and ``h_yy`` (butterfly only). It must be asserted only in a clock
+       with a valid ``vec_i``.
    * - ``coef_wr_i``
      - in
-     - 32 bits per coefficient
-     - Values for the direct write.
-   * - ``coef_snap_req_i``
-     - in
-     - 1
-     - Snapshot request, accepted with a valid ``vec_i``.
-   * - ``coef_snap_o``
+     - ``vn_bfly_acc_t``
+     - Values for the direct write (butterfly only). Filters 0 and 1 are ignored.
+   * - ``coef_o``
      - out
-     - 32 bits per coefficient
-     - Coefficient registers as they stood for the output vector of the request, held until the
-       next request.
+     - ``vn_mimo_acc_t``, ``vn_bfly_acc_t``
+     - The coefficient registers.
 
-An update accepted with input vector ``v`` takes effect on the output vector that leaves at that
-arrival (``v - a``), exactly as a commit on that vector would. An update that meets a ``sor`` or
-commit load in the same vector is applied after the load.
+An increment or write accepted with input vector ``v`` takes effect on the output vector that
+leaves at that arrival (``v - a``), as a commit on that vector would. For that output vector the
+unit applies, in this order:
+
+1. the ``sor`` or commit load of the table above,
+2. the direct write, which sets every tap of ``h_yx`` and ``h_yy`` to ``coef_wr_i``, active or not,
+3. the increments. The register ``a`` of an active tap becomes ``sat(a + d, 32)`` with its
+   increment ``d``.
+
+A tap is active under the tap count of that output vector, so a commit that changes the tap count
+on the same vector also decides which increments are dropped. In a vector with a direct write the
+increments of ``h_yx`` and ``h_yy`` are dropped, and those of ``h_xx`` and ``h_xy`` apply as usual.
+A strobe in a clock without a valid ``vec_i`` is ignored and reported by an assertion. A vector
+that ``clear_i`` drops takes its increments and write with it.
+
+``coef_o`` shows the registers after the latest accepted input vector from the second clock after
+the clock in which that vector was on ``vec_i``.

@@ -17,7 +17,15 @@ module vn_butterfly
     // verilator lint_on UNUSEDSIGNAL
     input  vn_bfly_coef_t host_coef_i,
     input  vn_vec_mimo_t  vec_i,
-    output vn_vec_ceq_t   vec_o
+    output vn_vec_ceq_t   vec_o,
+    input  logic          coef_inc_valid_i,
+    input  vn_bfly_acc_t  coef_inc_i,
+    input  logic          coef_wr_valid_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // only filters 2 and 3 are written
+    input  vn_bfly_acc_t  coef_wr_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output vn_bfly_acc_t  coef_o
 );
 
   localparam int unsigned TAPS = BFLY_TAPS_MAX;
@@ -39,13 +47,9 @@ module vn_butterfly
   localparam int unsigned LANES = NUM_POL * VEC_SYMBOLS * KINDS;
   localparam int unsigned ACC_SHIFT = COEF_ACC_W - COEF_W;
   localparam int unsigned OUT_SHIFT = COEF_FRAC;
+  localparam int unsigned WR_FIRST = 2;
+  localparam int unsigned WR_FILTERS = BFLY_FILTERS - WR_FIRST;
 
-  typedef logic signed [COEF_ACC_W-1:0] vn_acc_t;
-  typedef struct packed {
-    vn_acc_t re;
-    vn_acc_t im;
-  } vn_cacc_t;
-  typedef vn_cacc_t [BFLY_FILTERS-1:0][TAPS-1:0] vn_acc_set_t;
   typedef vn_eq_t [NUM_TRIB-1:0][WIN-1:0] vn_window_t;
   typedef logic signed [DSUM_W-1:0] vn_dsum_t;
   typedef logic signed [CSUM_W-1:0] vn_csum_t;
@@ -62,17 +66,21 @@ module vn_butterfly
   } vn_tag_t;
 
   localparam vn_acc_t AccOne = vn_acc_t'(1) <<< (COEF_FRAC + ACC_SHIFT);
+  localparam vn_acc_t AccMax = {1'b0, {(COEF_ACC_W - 1) {1'b1}}};
+  localparam vn_acc_t AccMin = {1'b1, {(COEF_ACC_W - 1) {1'b0}}};
 
-  function automatic vn_acc_set_t center_set();
-    vn_acc_set_t set;
+  function automatic vn_bfly_acc_t center_set();
+    vn_bfly_acc_t set;
     set = '0;
     set[0][BFLY_CENTER].re = AccOne;
     set[BFLY_FILTERS-1][BFLY_CENTER].re = AccOne;
     return set;
   endfunction
 
-  function automatic vn_acc_set_t host_set(vn_bfly_coef_t host);
-    vn_acc_set_t set;
+  localparam vn_bfly_acc_t CenterAcc = center_set();
+
+  function automatic vn_bfly_acc_t host_set(vn_bfly_coef_t host);
+    vn_bfly_acc_t set;
     for (int f = 0; f < BFLY_FILTERS; f++) begin
       for (int k = 0; k < TAPS; k++) begin
         set[f][k].re = {host[f][k].re, {ACC_SHIFT{1'b0}}};
@@ -86,6 +94,19 @@ module vn_butterfly
     int unsigned distance;
     distance = (k > BFLY_CENTER) ? k - BFLY_CENTER : BFLY_CENTER - k;
     return distance <= (32'(taps) >> 1);
+  endfunction
+
+  function automatic vn_acc_t add_sat(vn_acc_t value, vn_acc_t inc);
+    logic signed [COEF_ACC_W:0] sum;
+    sum = (COEF_ACC_W + 1)'(value) + (COEF_ACC_W + 1)'(inc);
+    if (sum[COEF_ACC_W] != sum[COEF_ACC_W-1]) begin
+      return sum[COEF_ACC_W] ? AccMin : AccMax;
+    end
+    return vn_acc_t'(sum);
+  endfunction
+
+  function automatic vn_cacc_t cadd_sat(vn_cacc_t value, vn_cacc_t inc);
+    return '{re: add_sat(value.re, inc.re), im: add_sat(value.im, inc.im)};
   endfunction
 
   function automatic vn_coef_t coef_round(vn_acc_t acc);
@@ -102,7 +123,7 @@ module vn_butterfly
     return vn_coef_t'(rounded);
   endfunction
 
-  function automatic vn_bfly_coef_t coef_set(vn_acc_set_t acc, logic [BFLY_TAPS_W-1:0] taps);
+  function automatic vn_bfly_coef_t coef_set(vn_bfly_acc_t acc, logic [BFLY_TAPS_W-1:0] taps);
     vn_bfly_coef_t set;
     for (int f = 0; f < BFLY_FILTERS; f++) begin
       for (int k = 0; k < TAPS; k++) begin
@@ -225,75 +246,110 @@ module vn_butterfly
       .side_o (side_out)
   );
 
+  // increments and writes, registered with their vector
+  logic                                    inc_valid_q;
+  logic                                    wr_valid_q;
+  vn_bfly_acc_t                            inc_q;
+  vn_cacc_t     [WR_FILTERS-1:0][TAPS-1:0] wr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inc_valid_q <= 1'b0;
+      wr_valid_q  <= 1'b0;
+    end else begin
+      inc_valid_q <= vec_i.valid && coef_inc_valid_i && !clear_i;
+      wr_valid_q  <= vec_i.valid && coef_wr_valid_i && !clear_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    inc_q <= coef_inc_i;
+    for (int f = 0; f < WR_FILTERS; f++) begin
+      wr_q[f] <= coef_wr_i[WR_FIRST+f];
+    end
+  end
+
   // coefficient and tap-count loads
-  logic                          load_sor;
-  logic                          load_commit;
-  vn_acc_set_t                   acc_q;
-  vn_acc_set_t                   acc_d;
-  logic        [BFLY_TAPS_W-1:0] taps_q;
-  logic        [BFLY_TAPS_W-1:0] taps_d;
-  logic                          load_q;
-  logic                          load2_q;
+  logic                           load_sor;
+  logic                           load_commit;
+  logic                           base_center;
+  logic                           base_host;
+  logic         [BFLY_TAPS_W-1:0] taps_q;
+  logic         [BFLY_TAPS_W-1:0] taps_d;
+  logic         [       TAPS-1:0] step;
+  vn_bfly_acc_t                   host_acc;
+  vn_bfly_acc_t                   acc_q;
+  vn_bfly_acc_t                   acc_d;
 
   assign load_sor    = in_valid_q && side_out.sor;
   assign load_commit = in_valid_q && side_out.commit;
+  assign host_acc    = host_set(host_coef_i);
 
   always_comb begin
-    acc_d  = acc_q;
-    taps_d = taps_q;
+    base_center = 1'b0;
+    base_host   = 1'b0;
+    taps_d      = taps_q;
     if (load_sor) begin
-      taps_d = blk_act_i.bfly_taps;
-      unique case (coef_init_i)
-        COEF_CENTER: acc_d = center_set();
-        COEF_HOST:   acc_d = host_set(host_coef_i);
-        default:     acc_d = acc_q;
-      endcase
+      taps_d      = blk_act_i.bfly_taps;
+      base_center = coef_init_i == COEF_CENTER;
+      base_host   = coef_init_i == COEF_HOST;
     end
     if (load_commit) begin
       taps_d = blk_pend_i.bfly_taps;
       if (blk_pend_i.coef_load) begin
-        acc_d = host_set(host_coef_i);
+        base_center = 1'b0;
+        base_host   = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < TAPS; k++) begin
+      step[k] = inc_valid_q && tap_active(k, taps_d);
+    end
+  end
+
+  // The increment is added to each of the three bases and the load picks one sum afterwards,
+  // so that the late load select does not precede the adders. A write replaces filters 2 and 3
+  // whole, over their increments.
+  always_comb begin
+    for (int f = 0; f < BFLY_FILTERS; f++) begin
+      for (int k = 0; k < TAPS; k++) begin
+        if (wr_valid_q && f >= WR_FIRST) begin
+          acc_d[f][k] = wr_q[f-WR_FIRST][k];
+        end else if (base_host) begin
+          acc_d[f][k] = step[k] ? cadd_sat(host_acc[f][k], inc_q[f][k]) : host_acc[f][k];
+        end else if (base_center) begin
+          acc_d[f][k] = step[k] ? cadd_sat(CenterAcc[f][k], inc_q[f][k]) : CenterAcc[f][k];
+        end else begin
+          acc_d[f][k] = step[k] ? cadd_sat(acc_q[f][k], inc_q[f][k]) : acc_q[f][k];
+        end
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      acc_q   <= center_set();
-      taps_q  <= BFLY_TAPS_W'(BFLY_TAPS_MAX);
-      load_q  <= 1'b0;
-      load2_q <= 1'b0;
+      acc_q  <= CenterAcc;
+      taps_q <= BFLY_TAPS_W'(BFLY_TAPS_MAX);
     end else if (clear_i) begin
-      acc_q   <= center_set();
-      taps_q  <= BFLY_TAPS_W'(BFLY_TAPS_MAX);
-      load_q  <= 1'b1;
-      load2_q <= 1'b0;
+      acc_q  <= CenterAcc;
+      taps_q <= BFLY_TAPS_W'(BFLY_TAPS_MAX);
     end else begin
-      acc_q   <= acc_d;
-      taps_q  <= taps_d;
-      load_q  <= load_sor || load_commit;
-      load2_q <= load_q;
+      acc_q  <= acc_d;
+      taps_q <= taps_d;
     end
   end
 
-  // rounded coefficients and their pre-sums, registered only after a load
+  assign coef_o = acc_q;
+
+  // rounded coefficients and their pre-sums
   vn_bfly_coef_t coef_q;
   vn_cpre_set_t  cpre_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      coef_q <= coef_set(center_set(), BFLY_TAPS_W'(BFLY_TAPS_MAX));
-    end else if (load_q) begin
-      coef_q <= coef_set(acc_q, taps_q);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cpre_q <= presum_set(coef_set(center_set(), BFLY_TAPS_W'(BFLY_TAPS_MAX)));
-    end else if (load2_q) begin
-      cpre_q <= presum_set(coef_q);
-    end
+  always_ff @(posedge clk_i) begin
+    coef_q <= coef_set(acc_q, taps_q);
+    cpre_q <= presum_set(coef_q);
   end
 
   // window pipeline with the data pre-sums, aligned with the coefficient pipeline
@@ -447,8 +503,11 @@ module vn_butterfly
   `VN_ASSERT_KNOWN(side_known_a, vec_o.valid ? vec_o.side : '0)
   `VN_ASSERT(leadin_zero_a, vec_o.valid && vec_o.side.leadin |-> vec_o.sym == '0)
   `VN_ASSERT(load_on_data_a, load_sor || load_commit |-> !side_out.leadin && !side_out.flush)
-  `VN_ASSERT(presum_follows_a, load2_q |=> cpre_q[0][BFLY_CENTER].re == coef_q[0][BFLY_CENTER].re)
+  `VN_ASSERT(inc_with_vector_a, coef_inc_valid_i |-> vec_i.valid)
+  `VN_ASSERT(wr_with_vector_a, coef_wr_valid_i |-> vec_i.valid)
   `VN_COVER(commit_load_c, load_commit && blk_pend_i.coef_load)
+  `VN_COVER(inc_on_load_c, inc_valid_q && (load_sor || load_commit))
+  `VN_COVER(wr_with_inc_c, wr_valid_q && inc_valid_q)
   `VN_COVER(sor_commit_c, load_sor && load_commit)
 
 endmodule

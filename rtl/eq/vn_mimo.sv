@@ -17,7 +17,10 @@ module vn_mimo
     // verilator lint_on UNUSEDSIGNAL
     input  vn_mimo_coef_t host_coef_i,
     input  vn_vec_rs_t    vec_i,
-    output vn_vec_mimo_t  vec_o
+    output vn_vec_mimo_t  vec_o,
+    input  logic          coef_inc_valid_i,
+    input  vn_mimo_acc_t  coef_inc_i,
+    output vn_mimo_acc_t  coef_o
 );
 
   localparam int unsigned TAPS = MIMO_TAPS_MAX;
@@ -30,9 +33,9 @@ module vn_mimo
   localparam int unsigned LANES = NUM_TRIB * VEC_SAMPLES;
   localparam int unsigned ACC_SHIFT = COEF_ACC_W - COEF_W;
   localparam int unsigned OUT_SHIFT = COEF_FRAC - 1;
+  localparam int unsigned COPIES = 2;
+  localparam int unsigned COPY_OUTS = NUM_TRIB / COPIES;
 
-  typedef logic signed [COEF_ACC_W-1:0] vn_acc_t;
-  typedef vn_acc_t [MIMO_FILTERS-1:0][TAPS-1:0] vn_acc_set_t;
   typedef vn_samp_t [NUM_TRIB-1:0][WIN-1:0] vn_window_t;
   typedef struct packed {
     logic     valid;
@@ -40,9 +43,11 @@ module vn_mimo
   } vn_tag_t;
 
   localparam vn_acc_t AccOne = vn_acc_t'(1) <<< (COEF_FRAC + ACC_SHIFT);
+  localparam vn_acc_t AccMax = {1'b0, {(COEF_ACC_W - 1) {1'b1}}};
+  localparam vn_acc_t AccMin = {1'b1, {(COEF_ACC_W - 1) {1'b0}}};
 
-  function automatic vn_acc_set_t center_set();
-    vn_acc_set_t set;
+  function automatic vn_mimo_acc_t center_set();
+    vn_mimo_acc_t set;
     set = '0;
     for (int t = 0; t < NUM_TRIB; t++) begin
       set[t*NUM_TRIB+t][MIMO_CENTER] = AccOne;
@@ -50,8 +55,10 @@ module vn_mimo
     return set;
   endfunction
 
-  function automatic vn_acc_set_t host_set(vn_mimo_coef_t host);
-    vn_acc_set_t set;
+  localparam vn_mimo_acc_t CenterAcc = center_set();
+
+  function automatic vn_mimo_acc_t host_set(vn_mimo_coef_t host);
+    vn_mimo_acc_t set;
     for (int f = 0; f < MIMO_FILTERS; f++) begin
       for (int k = 0; k < TAPS; k++) begin
         set[f][k] = {host[f][k], {ACC_SHIFT{1'b0}}};
@@ -64,6 +71,15 @@ module vn_mimo
     int unsigned distance;
     distance = (k > MIMO_CENTER) ? k - MIMO_CENTER : MIMO_CENTER - k;
     return distance <= (32'(taps) >> 1);
+  endfunction
+
+  function automatic vn_acc_t add_sat(vn_acc_t value, vn_acc_t inc);
+    logic signed [COEF_ACC_W:0] sum;
+    sum = (COEF_ACC_W + 1)'(value) + (COEF_ACC_W + 1)'(inc);
+    if (sum[COEF_ACC_W] != sum[COEF_ACC_W-1]) begin
+      return sum[COEF_ACC_W] ? AccMin : AccMax;
+    end
+    return vn_acc_t'(sum);
   endfunction
 
   function automatic vn_coef_t coef_round(vn_acc_t acc);
@@ -79,7 +95,7 @@ module vn_mimo
     return vn_coef_t'(rounded);
   endfunction
 
-  function automatic vn_mimo_coef_t coef_set(vn_acc_set_t acc, logic [MIMO_TAPS_W-1:0] taps);
+  function automatic vn_mimo_coef_t coef_set(vn_mimo_acc_t acc, logic [MIMO_TAPS_W-1:0] taps);
     vn_mimo_coef_t set;
     for (int f = 0; f < MIMO_FILTERS; f++) begin
       for (int k = 0; k < TAPS; k++) begin
@@ -182,74 +198,115 @@ module vn_mimo
       .side_o (side_out)
   );
 
+  // increments, registered with their vector
+  logic         inc_valid_q;
+  vn_mimo_acc_t inc_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inc_valid_q <= 1'b0;
+    end else begin
+      inc_valid_q <= vec_i.valid && coef_inc_valid_i && !clear_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    inc_q <= coef_inc_i;
+  end
+
   // coefficient and tap-count loads
-  logic                          load_sor;
-  logic                          load_commit;
-  vn_acc_set_t                   acc_q;
-  vn_acc_set_t                   acc_d;
-  logic        [MIMO_TAPS_W-1:0] taps_q;
-  logic        [MIMO_TAPS_W-1:0] taps_d;
-  logic                          load_q;
+  logic                           load_sor;
+  logic                           load_commit;
+  logic                           base_center;
+  logic                           base_host;
+  logic         [MIMO_TAPS_W-1:0] taps_q;
+  logic         [MIMO_TAPS_W-1:0] taps_d;
+  logic         [       TAPS-1:0] step;
+  vn_mimo_acc_t                   host_acc;
+  vn_mimo_acc_t                   acc_q;
+  vn_mimo_acc_t                   acc_d;
 
   assign load_sor    = in_valid_q && side_out.sor;
   assign load_commit = in_valid_q && side_out.commit;
+  assign host_acc    = host_set(host_coef_i);
 
   always_comb begin
-    acc_d  = acc_q;
-    taps_d = taps_q;
+    base_center = 1'b0;
+    base_host   = 1'b0;
+    taps_d      = taps_q;
     if (load_sor) begin
-      taps_d = blk_act_i.mimo_taps;
-      unique case (coef_init_i)
-        COEF_CENTER: acc_d = center_set();
-        COEF_HOST:   acc_d = host_set(host_coef_i);
-        default:     acc_d = acc_q;
-      endcase
+      taps_d      = blk_act_i.mimo_taps;
+      base_center = coef_init_i == COEF_CENTER;
+      base_host   = coef_init_i == COEF_HOST;
     end
     if (load_commit) begin
       taps_d = blk_pend_i.mimo_taps;
       if (blk_pend_i.coef_load) begin
-        acc_d = host_set(host_coef_i);
+        base_center = 1'b0;
+        base_host   = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < TAPS; k++) begin
+      step[k] = inc_valid_q && tap_active(k, taps_d);
+    end
+  end
+
+  // The increment is added to each of the three bases and the load picks one sum afterwards,
+  // so that the late load select does not precede the adders.
+  always_comb begin
+    for (int f = 0; f < MIMO_FILTERS; f++) begin
+      for (int k = 0; k < TAPS; k++) begin
+        if (base_host) begin
+          acc_d[f][k] = step[k] ? add_sat(host_acc[f][k], inc_q[f][k]) : host_acc[f][k];
+        end else if (base_center) begin
+          acc_d[f][k] = step[k] ? add_sat(CenterAcc[f][k], inc_q[f][k]) : CenterAcc[f][k];
+        end else begin
+          acc_d[f][k] = step[k] ? add_sat(acc_q[f][k], inc_q[f][k]) : acc_q[f][k];
+        end
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      acc_q  <= center_set();
+      acc_q  <= CenterAcc;
       taps_q <= MIMO_TAPS_W'(MIMO_TAPS_MAX);
-      load_q <= 1'b0;
     end else if (clear_i) begin
-      acc_q  <= center_set();
+      acc_q  <= CenterAcc;
       taps_q <= MIMO_TAPS_W'(MIMO_TAPS_MAX);
-      load_q <= 1'b1;
     end else begin
       acc_q  <= acc_d;
       taps_q <= taps_d;
-      load_q <= load_sor || load_commit;
     end
   end
 
-  // rounded coefficients, updated only after a load
+  assign coef_o = acc_q;
+
+  // rounded coefficients
   vn_mimo_coef_t coef_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      coef_q <= coef_set(center_set(), MIMO_TAPS_W'(MIMO_TAPS_MAX));
-    end else if (load_q) begin
-      coef_q <= coef_set(acc_q, taps_q);
-    end
+  always_ff @(posedge clk_i) begin
+    coef_q <= coef_set(acc_q, taps_q);
   end
 
   // window pipeline, aligned with the coefficient pipeline
-  vn_window_t window2_q;
-  vn_window_t window3_q;
-  vn_tag_t    tag2_q;
-  vn_tag_t    tag3_q;
-  vn_tag_t    tag4_q;
+  vn_window_t              window2_q;
+  vn_tag_t                 tag2_q;
+  vn_tag_t                 tag3_q;
+  vn_tag_t                 tag4_q;
+
+  // Each copy of the window feeds the multipliers of two outputs, 16 per sample. The keep
+  // attribute stops synthesis from merging the copies again.
+  (* keep *)vn_window_t [COPIES-1:0] window3_q;
 
   always_ff @(posedge clk_i) begin
     window2_q <= window;
-    window3_q <= window2_q;
+    for (int c = 0; c < COPIES; c++) begin
+      window3_q[c] <= window2_q;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -277,7 +334,7 @@ module vn_mimo
         for (int i = 0; i < NUM_TRIB; i++) begin
           for (int k = 0; k < TAPS; k++) begin
             prod_q[o*VEC_SAMPLES+s][i*TAPS+k] <=
-                mul(coef_q[o*NUM_TRIB+i][k], window3_q[i][s-k+TAPS-1]);
+                mul(coef_q[o*NUM_TRIB+i][k], window3_q[o/COPY_OUTS][i][s-k+TAPS-1]);
           end
         end
       end
@@ -338,7 +395,9 @@ module vn_mimo
   `VN_ASSERT_KNOWN(side_known_a, vec_o.valid ? vec_o.side : '0)
   `VN_ASSERT(leadin_zero_a, vec_o.valid && vec_o.side.leadin |-> vec_o.samp == '0)
   `VN_ASSERT(load_on_data_a, load_sor || load_commit |-> !side_out.leadin && !side_out.flush)
+  `VN_ASSERT(inc_with_vector_a, coef_inc_valid_i |-> vec_i.valid)
   `VN_COVER(commit_load_c, load_commit && blk_pend_i.coef_load)
+  `VN_COVER(inc_on_load_c, inc_valid_q && (load_sor || load_commit))
   `VN_COVER(sor_commit_c, load_sor && load_commit)
 
 endmodule

@@ -1,0 +1,478 @@
+Adaptation
+----------
+
+The adaptation engine (``vn_adapt``) adapts the coefficient registers of the butterfly and of the
+MIMO filter from one symbol per polarization of every data vector. It forms an error for that
+symbol after the phase search, multiplies it with the filter inputs that produced the symbol, sums
+the products over an interval of K vectors and adds the scaled sums to the 32-bit coefficient
+registers a fixed number of vectors later. The butterfly adapts from the error itself. The MIMO
+filter adapts from the error mapped back through the butterfly center taps onto the four real
+tributaries, unless it is frozen. Errors follow the constant modulus algorithm (CMA), the
+radius-directed algorithm (RDE, 16- and 64-QAM) or decision-directed LMS (DD), chosen by the host or
+by update counts. A singularity guard keeps the Y filters a mirror of the X filters for the first
+updates of a record, and a determinant monitor on the center taps reports a collapse of both
+outputs onto one polarization. The host can take a snapshot of every coefficient register and read
+it while the record runs.
+
+Everything happens in vector time. Which vectors contribute, when an interval ends and at which
+vector the increments take effect depend only on the record and the settings, so the reference
+model can replay every update.
+
+Notation
+~~~~~~~~
+
+``rnd(S, s)`` and ``sat(v, w)`` are those of the equalizer section (rounding to nearest with ties
+away from zero, two's complement saturation), and ``rnd(S, 0) = S``. Every sum and product below is
+exact. Complex values are written ``a.re + j a.im``, and ``conj`` negates the imaginary part.
+
+Vector indices count the vectors of a record from the one with ``side.sor`` (index 0). Flush
+vectors continue the count, and lead-in slots have no index. The index of a vector is the same at
+the output of every unit. A data vector is a vector with an index that is not a flush vector.
+
+Symbols used
+~~~~~~~~~~~~
+
+Data vector v contributes slot ``s = v mod 4`` of each polarization, which is butterfly output
+sample ``n = 8 v + 2 s``. Slot s of the last data vector contributes only when ``2 s < nvalid``.
+Flush vectors, lead-in slots and the remaining slots contribute nothing. A vector that does not
+contribute still counts towards the interval.
+
+For data vector v and polarization p the engine uses the following values.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Symbol
+     - Source
+   * - ``y``
+     - Butterfly output, slot s of vector v (``vn_vec_ceq_t``, 14-bit parts).
+   * - ``z``
+     - Phase-search output, slot s of vector v (``vn_vec_bps_t.sym``, 16-bit parts).
+   * - ``Pb``
+     - Phase-search phase of that slot (``vn_vec_bps_t.phase``, a full turn is 2**16).
+   * - ``Pf``
+     - Frequency-unit phase of that slot (``phase_o`` of ``vn_foe``, the upper 16 bits of the NCO
+       phase ``phi(v, s)``, common to both polarizations).
+
+Errors
+~~~~~~
+
+The error ``e`` of a polarization has 16-bit real and imaginary parts. It is zero in mode frozen
+and for a symbol that does not contribute. The modulation is ``rec_cfg_i.modulation``, and A is
+the level unit of the carrier section (2048 QPSK, 916 16-QAM, 447 64-QAM).
+
+**CMA and radius-directed.** With ``q = y.re**2 + y.im**2`` and a target energy R,
+
+* ``g = sat(rnd(R - q, 9), 16)``
+* ``e.re = rnd(y.re * g, 14)``, ``e.im = rnd(y.im * g, 14)``
+
+so that ``e = y (R - |y|**2) / 2**23``. The parts need no saturation. CMA uses the constant R2 of
+the modulation. The radius-directed error uses the energy of the nearest ring, which is the ring
+whose index equals the number of thresholds that q reaches or exceeds. For QPSK the single ring is
+R2, so the radius-directed error equals the CMA error.
+
+.. list-table:: Target energies
+   :header-rows: 1
+   :widths: 14 26 30 30
+
+   * - Modulation
+     - CMA R2
+     - Ring energies (ring 0 first)
+     - Thresholds
+   * - QPSK
+     - 8,388,608 (2 A**2)
+     - 8,388,608
+     - none
+   * - 16-QAM
+     - 11,075,539 (13.2 A**2, rounded)
+     - 1,678,112, 8,390,560, 15,103,008 (2, 10 and 18 A**2)
+     - 5,034,336, 11,746,784 (6 and 14 A**2)
+   * - 64-QAM
+     - 11,588,922 (58 A**2)
+     - 399,618, 1,998,090, 3,596,562, 5,195,034, 6,793,506, 9,990,450, 11,588,922,
+       14,785,866, 19,581,282 (2, 10, 18, 26, 34, 50, 58, 74 and 98 A**2)
+     - 1,198,854, 2,797,326, 4,395,798, 5,994,270, 8,391,978, 10,789,686, 13,187,394,
+       17,183,574 (6, 14, 22, 30, 42, 54, 66 and 86 A**2)
+
+**Decision-directed.** Each part of z is sliced to the odd level
+``i = min(max(2 * floor(z / (2 A)) + 1, -(M-1)), M-1)`` with M = 2, 4 or 8 levels per dimension,
+so a value on a threshold goes to the level above it, and the decision is ``d = A i``. The
+difference ``w = d - z`` is turned back into the butterfly output frame by the total phase that
+the carrier recovery removed from the symbol:
+
+* ``P = (Pf + Pb) mod 2**16``
+* ``k = floor((P + 32) / 64) mod 1024``, ``Q = floor(k / 256)``, ``m = k mod 256``
+
+The difference is first turned by Q quarter turns counter-clockwise, exactly:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Q
+     - ``u.re``
+     - ``u.im``
+   * - 0
+     - ``w.re``
+     - ``w.im``
+   * - 1
+     - ``-w.im``
+     - ``w.re``
+   * - 2
+     - ``-w.re``
+     - ``-w.im``
+   * - 3
+     - ``w.im``
+     - ``-w.re``
+
+and then by the frequency unit's table ``C(m)``, ``S(m)`` (``FOE_COS`` and ``FOE_SIN`` of
+``vn_carrier_tab_pkg``):
+
+* ``e.re = sat(rnd(u.re * C(m) - u.im * S(m), 14), 16)``
+* ``e.im = sat(rnd(u.im * C(m) + u.re * S(m), 14), 16)``
+
+so that ``e = (d - z) exp(j 2 pi P / 2**16)`` to within the table resolution.
+
+Gradients
+~~~~~~~~~
+
+For the butterfly, ``X[m]`` and ``Y[m]`` are its complex input samples (the MIMO output, as in the
+equalizer section, zero before the record). The gradient of an interval is summed over its data
+vectors v, with ``n = 8 v + 2 s`` and tap k from 0 to 30:
+
+* ``G_xx[k] = sum of e_X conj(X[n - k + 15])``, ``G_xy[k] = sum of e_X conj(Y[n - k + 15])``
+* ``G_yx[k] = sum of e_Y conj(X[n - k + 15])``, ``G_yy[k] = sum of e_Y conj(Y[n - k + 15])``
+
+where ``e_X`` and ``e_Y`` are the errors of the X and Y polarization of vector v.
+
+For the MIMO filter the error of vector v is mapped through the conjugate transpose of the
+butterfly center taps ``c_xx``, ``c_xy``, ``c_yx`` and ``c_yy`` (tap 15, the 16-bit multiplier
+values ``sat(rnd(a, 16), 16)`` of the capture described below):
+
+* ``F_X = conj(c_xx) e_X + conj(c_yx) e_Y``
+* ``F_Y = conj(c_xy) e_X + conj(c_yy) e_Y``
+* ``r_0 = sat(rnd(F_X.re, 14), 16)``, ``r_1 = sat(rnd(F_X.im, 14), 16)``,
+  ``r_2 = sat(rnd(F_Y.re, 14), 16)``, ``r_3 = sat(rnd(F_Y.im, 14), 16)``
+
+With ``x_i[m]`` the MIMO input of tributary i (12 bits, zero before the record), the gradient of
+filter ``4 o + i`` and tap k (0 to 14) is
+
+``G[4o + i][k] = sum of r_o x_i[n - k + 7]``
+
+because MIMO output sample n is the butterfly input sample at the center tap of symbol n.
+
+The center taps for vector v are the butterfly coefficient registers as they stood for butterfly
+output vector ``64 floor(v / 64)``, so they change every 64 vectors whatever the interval.
+
+At the end of an interval that makes an update, every coefficient register gets the increment
+
+``inc = sat(rnd(G, sh), 32)``
+
+for the real and imaginary parts alike, with the step shift ``sh`` of the table. The shift is read
+from the settings of the interval's last vector. Each register then becomes ``sat(a + inc, 32)``
+(this happens in the filter, see the equalizer section).
+
+.. list-table:: Step shifts
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Filter
+     - Mode in use at the last vector
+     - Shift
+   * - Butterfly
+     - CMA
+     - ``adapt_mu_cma_shift``
+   * - Butterfly
+     - Radius-directed
+     - ``adapt_mu_rde_shift``
+   * - Butterfly
+     - Decision-directed
+     - ``adapt_mu_dd_shift``
+   * - MIMO
+     - any
+     - ``adapt_mu_mimo_shift``
+
+The filters drop the increments of taps that are inactive at the vector where they take effect,
+so a tap count changed by commit applies to increments from the same vector as to the filter
+output. When ``adapt_mimo_frozen`` is set at the interval's last vector, the MIMO filter gets no
+increment from that update.
+
+Intervals and updates
+~~~~~~~~~~~~~~~~~~~~~
+
+An interval ends at data vector v when the number of data vectors since the previous interval end
+(or since the record start), v included, reaches ``K = max(adapt_interval, 88)`` with the
+``adapt_interval`` of vector v. The interval end makes an update when the mode in use at v is not
+frozen. Otherwise its sums are discarded and nothing else happens. Sums of an interval that the
+record ends before completing are discarded too.
+
+The increments of an update whose interval ends at vector m take effect on MIMO output vector
+``m + D`` and butterfly output vector ``m + D``, with **D = 96**. The filters accept them with MIMO
+input vector ``m + 97`` and butterfly input vector ``m + 98``. A filter that receives no vector
+with that index before the next record starts drops the increments. For a record of N data vectors
+the MIMO input sees indices up to N + 10 and the butterfly input up to N + 9, so an update at
+m = N - 88 still reaches the MIMO filter but not the butterfly.
+
+D covers the latency from a butterfly input vector to the update that its error feeds. The count
+below is in clocks from butterfly input vector ``m + 10``, the last one that the error of vector m
+needs (2 vectors of butterfly look-ahead and 8 of phase-search look-ahead), with vectors arriving
+one per clock, which is the worst case.
+
+.. list-table:: Delay count
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Step
+     - Clocks
+   * - Butterfly, frequency unit and phase search
+     - 39 (10 + 7 + 22)
+   * - Error forming
+     - 8
+   * - Gradient summing, scaling and increment registers
+     - at most 24
+   * - Update strobe register
+     - 1
+   * - Needed
+     - 72
+   * - MIMO input vector ``m + 97`` (butterfly input vector ``m + 96`` less 8 clocks)
+     - at least 78
+   * - Butterfly input vector ``m + 98``
+     - at least 88
+
+The increments of one update are held in the gradient engine until both filters have taken them,
+so the next interval must not end before butterfly input vector ``m + 98`` has been accepted. This
+sets the minimum interval of 88 vectors (D - 8), and smaller values of ``adapt_interval`` are
+applied as 88.
+
+Modes
+~~~~~
+
+The engine keeps a copy of the adaptation settings that it loads from ``blk_act_i`` when a vector
+carrying ``sor`` leaves the phase search and from ``blk_pend_i`` when a vector carrying ``commit``
+leaves it (the commit wins when both are set). That vector is the first one to use the new values.
+The mode in use for data vector v follows ``adapt_mode``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - ``adapt_mode``
+     - Mode in use
+   * - 0
+     - Frozen. No error, no update.
+   * - 1
+     - CMA.
+   * - 2
+     - Radius-directed.
+   * - 3
+     - Decision-directed.
+   * - 4
+     - Automatic. CMA while ``U < adapt_cma_updates``. Then radius-directed while
+       ``U < adapt_cma_updates + adapt_rde_updates`` for 16- and 64-QAM. Then decision-directed.
+       QPSK goes from CMA to decision-directed.
+
+U is the number of updates of the record before vector v, so an automatic change takes place at
+the first vector after an update. A commit changes the mode from its own vector on. An interval
+whose vectors ran in different modes sums their errors alike and takes the shift of its last
+vector.
+
+Singularity guard and determinant monitor
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The guard counter is loaded with ``adapt_guard_updates`` at the record's first data vector. An
+update made while the counter is not zero is guarded, and it decrements the counter. While the
+counter is not zero the guard is active.
+
+A guarded update writes filters 2 and 3 of the butterfly at the vector where its increments take
+effect (butterfly output vector ``w = m + D``), from the X filters as they stood for butterfly
+output vector ``w - 8``:
+
+* ``h_yy(k).re = h_xx(30 - k).re``, ``h_yy(k).im = sat(-h_xx(30 - k).im, 32)``
+* ``h_yx(k).re = sat(-h_xy(30 - k).re, 32)``, ``h_yx(k).im = h_xy(30 - k).im``
+
+for every tap k from 0 to 30, whatever the tap count. The write replaces the increments of
+filters 2 and 3, and filters 0 and 1 take their increments as usual. The X filters are taken 8
+vectors early to give the engine time to read them. Note that a host load of the X filters by a
+commit in those 8 vectors is therefore not mirrored until the next guarded update.
+
+The monitor forms, at every update, the determinant of the center taps that the interval's last
+vector m uses for the MIMO mapping (the capture at butterfly output vector ``64 floor(m / 64)``):
+
+* ``det = c_xx c_yy - c_xy c_yx`` (exact complex value, 1.0 is 2**28)
+* ``t.re = sat(rnd(det.re, 14), 16)``, ``t.im = sat(rnd(det.im, 14), 16)``
+* ``mag = min(|t.re| + |t.im|, 65535)``, 1.0 is 16384
+
+``mag`` is ADAPT_DET from that update on. At an update that is not guarded, the monitor fires when
+``mag < adapt_det_thresh``. A firing sets SINGULAR, pulses the guard interrupt event (INT_STATUS
+bit 23) and, when ``adapt_guard_rearm`` is set, loads the guard counter with
+``adapt_guard_updates`` again, so the following updates are guarded. An unguarded update that
+does not fire clears SINGULAR. A threshold of 0 never fires.
+
+Coefficient snapshot and readout
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Writing 1 to CTRL.COEF_SNAP requests a snapshot. The request clears SNAP_VALID. The MIMO copy is
+taken at the first data vector with an index r of at least 1 that the MIMO accepts after the
+request, and it holds the MIMO registers as they stood for MIMO output vector ``r - 1``. The
+butterfly copy is taken when butterfly input vector ``r + 1`` is accepted and holds the butterfly
+registers for butterfly output vector ``r - 1``. SNAP_VALID is set and ADAPT_SNAP_VIDX reads
+``r - 1`` once both copies are taken. A request that sees no further data vector of its record
+waits for the next record. A request while one is pending has no further effect.
+
+The copy holds the upper 16 bits of every register, ``floor(a / 2**16)``, whether the tap is active
+or not. A register loaded from a host coefficient h therefore reads back as h. The host reads the
+copy through the MIMO_COEF_RD and BFLY_COEF_RD windows with the layouts of MIMO_COEF and BFLY_COEF
+(MIMO values sign-extended to 32 bits, butterfly real part in bits 15:0 and imaginary part in bits
+31:16). The engine answers a window read two clocks after the request. It answers SLVERR while
+SNAP_VALID is 0 (before the first snapshot and while a request is pending) and for a word with
+t = 15 (MIMO) or t = 31 (butterfly).
+
+The first stage converges to the inverse of the tributary skew and of the gain and phase imbalance
+only up to a common delay, gain and rotation that the butterfly can take over, so the taps show
+these impairments relative to each other. No accuracy is specified for skew or imbalance figures
+derived from the readout, and none has been measured. The readout itself is specified exactly
+above and is what tests compare with the reference model.
+
+Host view
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Register
+     - Field
+     - Value
+   * - ADAPT_STATUS
+     - bits 2:0 MODE
+     - Mode in use at the last data vector whose error was formed (0 to 3, never 4).
+   * - ADAPT_STATUS
+     - bit 4 GUARD
+     - Guard counter not zero.
+   * - ADAPT_STATUS
+     - bit 5 SINGULAR
+     - Result of the last monitor decision.
+   * - ADAPT_STATUS
+     - bit 6 SNAP_VALID
+     - A completed snapshot is readable.
+   * - ADAPT_UPDATES
+     - bits 31:0
+     - U, the number of updates since the record start.
+   * - ADAPT_DET
+     - bits 15:0
+     - ``mag`` of the last update.
+   * - ADAPT_SNAP_VIDX
+     - bits 31:0
+     - Vector index of the snapshot.
+
+MODE, GUARD, SINGULAR, ADAPT_UPDATES, ADAPT_DET and the guard event change in the clock after the
+vector that changes them leaves the phase search. SNAP_VALID and ADAPT_SNAP_VIDX change in the
+clock after the butterfly copy is taken.
+
+Record start and reset
+~~~~~~~~~~~~~~~~~~~~~~
+
+The first data vector of a record clears U, the interval count, SINGULAR and ADAPT_DET, loads the
+guard counter and starts new sums. Updates still pending from the previous record are dropped. The
+coefficient registers themselves follow ``coef_init`` of the record in the filters, so
+``COEF_KEEP`` carries the adapted coefficients into the next record and adaptation continues
+from them.
+
+``rst_ni`` and ``clear_i`` drop every error, sum and update in flight and a pending snapshot
+request, and clear MODE, GUARD, SINGULAR, U and ADAPT_DET. ``rst_ni`` also clears SNAP_VALID and
+ADAPT_SNAP_VIDX. ``clear_i`` keeps a completed snapshot, which the host can still read. The next
+record must start with its ``sor`` vector, as for the other units.
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 20 52
+
+   * - Port
+     - Dir
+     - Type
+     - Function
+   * - ``clk_i``
+     - in
+     - 1
+     - Clock.
+   * - ``rst_ni``
+     - in
+     - 1
+     - Asynchronous active-low reset.
+   * - ``clear_i``
+     - in
+     - 1
+     - Synchronous clear (soft reset).
+   * - ``rec_cfg_i``
+     - in
+     - ``vn_rec_cfg_t``
+     - Record-class settings. Only ``modulation`` is used.
+   * - ``blk_act_i``, ``blk_pend_i``
+     - in
+     - ``vn_blk_cfg_t``
+     - Active and pending block-class sets. The ``adapt_*`` fields are used.
+   * - ``rs_vec_i``
+     - in
+     - ``vn_vec_rs_t``
+     - MIMO input vector.
+   * - ``mimo_vec_i``
+     - in
+     - ``vn_vec_mimo_t``
+     - Butterfly input vector.
+   * - ``bfly_vec_i``
+     - in
+     - ``vn_vec_ceq_t``
+     - Butterfly output vector.
+   * - ``foe_vec_i``, ``foe_phase_i``
+     - in
+     - ``vn_vec_ceq_t``, 4 x 16
+     - Frequency-unit output vector and its slot phases.
+   * - ``bps_vec_i``
+     - in
+     - ``vn_vec_bps_t``
+     - Phase-search output vector.
+   * - ``mimo_coef_i``, ``bfly_coef_i``
+     - in
+     - ``vn_mimo_acc_t``, ``vn_bfly_acc_t``
+     - Live coefficient registers (``coef_o`` of the filters).
+   * - ``mimo_inc_valid_o``, ``mimo_inc_o``
+     - out
+     - 1, ``vn_mimo_acc_t``
+     - Increments for the MIMO filter, valid with MIMO input vector ``m + 97``.
+   * - ``bfly_inc_valid_o``, ``bfly_inc_o``
+     - out
+     - 1, ``vn_bfly_acc_t``
+     - Increments for the butterfly, valid with butterfly input vector ``m + 98``.
+   * - ``bfly_wr_valid_o``, ``bfly_wr_o``
+     - out
+     - 1, ``vn_bfly_acc_t``
+     - Guard write of filters 2 and 3, valid with the increments of a guarded update.
+   * - ``coef_snap_req_i``
+     - in
+     - 1
+     - Snapshot request (CTRL.COEF_SNAP), one clock.
+   * - ``win_req_i``
+     - in
+     - ``vn_win_req_t``
+     - Window read request. Only ``WIN_MIMO_RD`` and ``WIN_BFLY_RD`` are answered.
+   * - ``win_rsp_o``
+     - out
+     - ``vn_win_rsp_t``
+     - Answer, valid for one clock, two clocks after the request. Zero otherwise.
+   * - ``stat_o``
+     - out
+     - ``vn_adapt_stat_t``
+     - Host view.
+   * - ``guard_o``
+     - out
+     - 1
+     - Monitor firing, one clock (guard interrupt event).
+
+The error of data vector v is formed 8 clocks after v leaves the phase search. The filters'
+``coef_o`` must show the registers after the loads, increments and writes accepted with an input
+vector from the second clock after that vector's clock on, since the engine reads the center taps,
+the X filters and the snapshot at that clock.

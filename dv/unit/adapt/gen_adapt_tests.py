@@ -1,0 +1,266 @@
+#!/usr/bin/env python3
+"""Write stimulus and expected files for the adaptation engine testbench.
+
+Usage: gen_adapt_tests.py OUTDIR
+"""
+
+import pathlib
+import sys
+
+import numpy as np
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
+
+import vn_adapt  # noqa: E402
+import vn_case  # noqa: E402
+import vn_model  # noqa: E402
+
+SETTINGS = ("mimo_taps", "bfly_taps", "coef_load", "foe_freq", "bps_phases", "bps_window", "adapt_mode",
+            "adapt_mu_cma_shift", "adapt_mu_dd_shift", "adapt_mu_mimo_shift", "adapt_mu_rde_shift",
+            "adapt_interval", "adapt_guard_updates", "adapt_cma_updates", "adapt_rde_updates",
+            "adapt_mimo_frozen", "adapt_guard_rearm", "adapt_det_thresh")
+IDLE_BETWEEN = 120
+SNAP_SETTLE = 12
+
+
+def pack(values, width):
+    # element 0 in the least significant bits, as in a packed array
+    total = 0
+    for index, value in enumerate(np.asarray(values).reshape(-1)):
+        total |= (int(value) & ((1 << width) - 1)) << (width * index)
+    return total
+
+
+def complex_words(values):
+    # a complex register packs the real part above the imaginary part
+    values = np.asarray(values).reshape(-1, 2)
+    return np.stack([values[:, 1], values[:, 0]], axis=1)
+
+
+def hex_of(value, bits):
+    return f"{value:0{bits // 4}x}"
+
+
+def mimo_hex(values):
+    return hex_of(pack(values, 32), 16 * 15 * 32)
+
+
+def bfly_hex(values):
+    full = np.zeros((4, 31, 2), dtype=np.int64)
+    values = np.asarray(values)
+    full[4 - values.shape[0]:] = values.reshape(-1, 31, 2)
+    return hex_of(pack(complex_words(full), 32), 4 * 31 * 64)
+
+
+def host_line(host):
+    mimo = hex_of(pack(host["mimo"], 16), 16 * 15 * 16)
+    bfly = hex_of(pack(complex_words(host["bfly"]), 16), 4 * 31 * 32)
+    return f"h {mimo} {bfly}"
+
+
+def settings_line(act, pend, modulation, coef_init):
+    words = [str(int(act[name])) for name in SETTINGS] + [str(int(pend[name])) for name in SETTINGS]
+    return f"s {' '.join(words)} {modulation} {coef_init}"
+
+
+class Writer:
+    def __init__(self, rng):
+        self.stim = []
+        self.exp = []
+        self.rng = rng
+        self.model = vn_model.Model()
+        self.record = 0
+
+    def vector_line(self, rs, position, gap):
+        side = rs.side
+        fields = [int(side[name][position]) for name in ("sor", "eor", "commit", "err", "flush", "leadin", "nvalid")]
+        samples = rs.data["samp"][position].reshape(-1)
+        return f"v {gap} {' '.join(map(str, fields))} {' '.join(map(str, samples.tolist()))}"
+
+    def events(self, result, mimo_last=None, bfly_last=None):
+        for vidx, kind, value in result.events["mimo"]:
+            if mimo_last is None or vidx + 1 <= mimo_last:
+                self.exp.append(f"mimo {self.record} {vidx} {mimo_hex(value)}")
+        writes = {vidx for vidx, kind, _ in result.events["bfly"] if kind == "wr"}
+        for vidx, kind, value in result.events["bfly"]:
+            if bfly_last is not None and vidx + 2 > bfly_last:
+                continue
+            if kind == "inc":
+                self.exp.append(f"bfly {self.record} {vidx} {int(vidx in writes)} {bfly_hex(value)}")
+            else:
+                self.exp.append(f"wr {self.record} {vidx} {bfly_hex(value)}")
+
+    def stat(self, status=None, pulses=0):
+        status = dict(status or self.model.adapt.status())
+        status["snap_valid"] = self.model.adapt.snap_valid
+        status["snap_vidx"] = self.model.adapt.snap_vidx
+        self.stim.append("stat")
+        self.exp.append("stat {mode} {guard} {singular} {snap_valid} {updates} {det} {snap_vidx} ".format(**status)
+                        + str(pulses))
+
+    def run(self, case, snap_at=None, reads=(), stop=None, busy=0.7):
+        # every record of the case in order. In the last record a snapshot can be requested before
+        # data vector snap_at, window reads placed after given vectors, and the feed stopped after
+        # vector stop. A read right after the request finds it pending, and the copy is complete
+        # SNAP_SETTLE vectors later.
+        entries = vn_case.plan(case)
+        result = None
+        for number, entry in enumerate(entries):
+            data, _ = vn_case.record_bytes(entry)
+            commits = entry["commits"]
+            commit_vidx = [int(commit.get("vidx", 0)) for commit in case["records"][number].get("commits", [])]
+            result = self.model.run(vn_case.model_record(entry, data, commit_vidx, False))
+            rs = result.streams["rs"]
+            pend = commits[0]["blk"] if commits else entry["blk"]
+            self.stim.append(host_line(commits[0]["host_coef"] if commits else entry["host_coef"]))
+            self.stim.append(settings_line(entry["blk"], pend, entry["rec_cfg"]["modulation"], entry["coef_init"]))
+            final = number == len(entries) - 1
+            last = stop if final and stop is not None else len(rs) - 1
+            for position in range(last + 1):
+                if final and position == snap_at:
+                    self.stim.append("snap")
+                    self.model.adapt.snap_valid = 0
+                    self.reads([(0, 16 + 3)])
+                if final and snap_at is not None and position == snap_at + SNAP_SETTLE:
+                    self.model.adapt.snap_valid = 1
+                    self.model.adapt.snap_vidx = snap_at - 1
+                    self.copy = vn_adapt.snapshot(result.coef_log, snap_at - 1)
+                gap = 0 if self.rng.random() < busy else int(self.rng.integers(1, 4))
+                self.stim.append(self.vector_line(rs, position, gap))
+                for after, words in reads:
+                    if final and position == after:
+                        self.reads(words)
+            if final and stop is not None:
+                self.events(result, mimo_last=last, bfly_last=last - 1)
+                return result
+            self.events(result)
+            self.stim.append(f"idle {IDLE_BETWEEN}")
+            self.stat(None, result.adapt["guard_events"])
+            self.record += 1
+        return result
+
+    def reads(self, words):
+        for window, index in words:
+            self.stim.append(f"read {window} {index}")
+            if not self.model.adapt.snap_valid:
+                self.exp.append("rsp 1 00000000")
+                continue
+            if window == 0:
+                f, t = divmod(index, 16)
+                if t == 15:
+                    self.exp.append("rsp 1 00000000")
+                else:
+                    self.exp.append(f"rsp 0 {int(self.copy['mimo'][f, t]) & 0xFFFFFFFF:08x}")
+            else:
+                f, t = divmod(index, 32)
+                if t == 31:
+                    self.exp.append("rsp 1 00000000")
+                else:
+                    re, im = (int(v) & 0xFFFF for v in self.copy["bfly"][f, t])
+                    self.exp.append(f"rsp 0 {re | (im << 16):08x}")
+
+    def reset(self, kind, wait=12):
+        self.stim.append(f"{kind} {wait}")
+        if kind == "reset":
+            self.model = vn_model.Model()
+        else:
+            self.model.clear()
+        self.record += 1
+
+    def write(self, outdir, name):
+        (outdir / f"{name}.stim").write_text("\n".join(self.stim) + "\n")
+        (outdir / f"{name}.exp").write_text("\n".join(self.exp) + "\n")
+        print(f"{name}: {sum(1 for line in self.stim if line.startswith('v '))} vectors, "
+              f"{sum(1 for line in self.exp if line[:4] in ('mimo', 'bfly'))} increments, "
+              f"{sum(1 for line in self.exp if line.startswith('wr'))} writes")
+
+
+QPSK = {"modulation": "qpsk", "symbols": 3000, "snr_db": 20, "pol_theta": 0.6, "pol_phi": 0.9, "dgd": 0.3,
+        "iq_gain_db": [0.8, 0.3], "iq_phase_deg": [6, -4], "skew": [0, 0.1, 0, -0.05]}
+CMA = {"adapt_mode": 1, "adapt_mu_cma_shift": 3, "adapt_mu_mimo_shift": 8, "adapt_interval": 88}
+
+
+def modes(outdir):
+    w = Writer(np.random.default_rng(1))
+    case = {"seed": 41, "records": [
+        {"channel": QPSK, "blk": CMA},
+        {"channel": dict(QPSK, symbols=2400), "coef_init": "keep",
+         "blk": dict(CMA, adapt_mode=3, adapt_mu_dd_shift=4, adapt_interval=100, mimo_taps=9, bfly_taps=21)},
+        {"channel": dict(QPSK, modulation="qam16", symbols=3200, snr_db=26),
+         "blk": dict(CMA, adapt_mode=4, adapt_cma_updates=3, adapt_rde_updates=2, adapt_mu_rde_shift=4,
+                     adapt_mu_dd_shift=4, adapt_interval=95, adapt_mimo_frozen=1)},
+        {"channel": dict(QPSK, modulation="qam64", symbols=2800, snr_db=30, freq_offset=0.0004),
+         "blk": dict(CMA, adapt_mode=2, adapt_mu_rde_shift=4, adapt_interval=255, bfly_taps=15, mimo_taps=5,
+                     foe_freq=int(0.0004 * 2**32))},
+    ]}
+    w.run(case)
+    w.write(outdir, "modes")
+
+
+def commit(outdir):
+    w = Writer(np.random.default_rng(2))
+    case = {"seed": 42, "records": [
+        {"channel": dict(QPSK, symbols=3600), "blk": dict(CMA, bfly_taps=31, mimo_taps=15),
+         "commits": [{"blk": dict(CMA, adapt_mode=3, adapt_mu_dd_shift=4, bfly_taps=11, mimo_taps=7,
+                                  adapt_interval=120), "vidx": 448, "block_log2": 6}]},
+        {"channel": dict(QPSK, symbols=2400), "coef_init": "keep", "blk": dict(CMA, adapt_mode=0),
+         "commits": [{"blk": dict(CMA, adapt_mode=1, adapt_interval=90), "vidx": 192, "block_log2": 6}]},
+    ]}
+    w.run(case)
+    w.write(outdir, "commit")
+
+
+def guard(outdir):
+    w = Writer(np.random.default_rng(3))
+    bfly = [[[0, 0]] * 31 for _ in range(4)]
+    bfly[0][15] = [16384, 0]
+    bfly[2][15] = [16384, 0]
+    host = {"mimo": "identity", "bfly": bfly}
+    base = dict(CMA, adapt_det_thresh=4000, adapt_mimo_frozen=1)
+    case = {"seed": 43, "defaults": {"channel": dict(QPSK, symbols=3000), "coef_init": "host", "host_coef": host},
+            "records": [{"blk": base},
+                        {"blk": dict(base, adapt_guard_rearm=1, adapt_guard_updates=2, adapt_det_thresh=14500)},
+                        {"blk": dict(base, adapt_guard_updates=5)}]}
+    w.run(case)
+    w.write(outdir, "guard")
+
+
+def snapshot(outdir):
+    w = Writer(np.random.default_rng(4))
+    w.reads([(0, 0), (1, 31), (0, 7 * 16 + 3)])
+    case = {"seed": 44, "records": [{"channel": dict(QPSK, symbols=3000), "blk": CMA}]}
+    snap_at = 333
+    reads = [(snap_at + 20, [(0, 5 * 16 + 7)]),
+             (snap_at + 40, [(0, index) for index in range(256)] + [(1, index) for index in range(128)])]
+    w.run(case, snap_at=snap_at, reads=reads)
+    w.write(outdir, "snapshot")
+
+
+def resets(outdir):
+    # the second interval ends at vector 175: the clear after vector 187 finds its sums in flight,
+    # and the reset after vector 235 finds its increments waiting for vector 272
+    w = Writer(np.random.default_rng(5))
+    case = {"seed": 45, "records": [{"channel": dict(QPSK, symbols=3000), "blk": CMA}]}
+    w.run(case, snap_at=100, stop=187)
+    w.reset("clear")
+    w.reads([(1, 15)])
+    w.stim.append("idle 4")
+    w.stat()
+    w.run(case, stop=235)
+    w.reset("reset")
+    w.reads([(0, 7)])
+    w.stim.append("idle 4")
+    w.stat()
+    w.run({"seed": 46, "records": [{"channel": dict(QPSK, symbols=2000), "blk": CMA}]})
+    w.write(outdir, "resets")
+
+
+def main():
+    outdir = pathlib.Path(sys.argv[1])
+    outdir.mkdir(parents=True, exist_ok=True)
+    for make in (modes, commit, guard, snapshot, resets):
+        make(outdir)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,490 @@
+module tb_adapt;
+  import vn_eq_pkg::*;
+
+  localparam int unsigned SETTINGS_N = 18;
+  localparam int unsigned SIDE_N = 7;
+  localparam int unsigned SAMP_N = NUM_TRIB * VEC_SAMPLES;
+  localparam int unsigned DRAIN = 300;
+  localparam int unsigned RSP_DELAY = 2;
+
+  logic           clk_i = 1'b0;
+  logic           rst_ni = 1'b0;
+  logic           clear_i = 1'b0;
+  vn_rec_cfg_t    rec_cfg;
+  vn_blk_cfg_t    blk_act;
+  vn_blk_cfg_t    blk_pend;
+  vn_coef_init_e  coef_init;
+  vn_mimo_coef_t  mimo_host;
+  vn_bfly_coef_t  bfly_host;
+  vn_vec_rs_t     rs_vec;
+  vn_vec_mimo_t   mimo_vec;
+  vn_vec_ceq_t    bfly_vec;
+  vn_vec_ceq_t    foe_vec;
+  vn_vec_bps_t    bps_vec;
+  logic [VEC_SYMBOLS-1:0][PHASE_W-1:0] foe_phase;
+  logic [31:0]    foe_est;
+  vn_mimo_acc_t   mimo_coef;
+  vn_bfly_acc_t   bfly_coef;
+  logic           mimo_inc_valid;
+  vn_mimo_acc_t   mimo_inc;
+  logic           bfly_inc_valid;
+  vn_bfly_acc_t   bfly_inc;
+  logic           bfly_wr_valid;
+  vn_bfly_acc_t   bfly_wr;
+  logic           snap_req;
+  vn_win_req_t    win_req;
+  vn_win_rsp_t    win_rsp;
+  vn_adapt_stat_t stat;
+  logic           guard;
+
+  always #1 clk_i = ~clk_i;
+
+  // the units around the engine, wired as in the core
+  vn_mimo u_mimo (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clear_i         (clear_i),
+      .coef_init_i     (coef_init),
+      .blk_act_i       (blk_act),
+      .blk_pend_i      (blk_pend),
+      .host_coef_i     (mimo_host),
+      .vec_i           (rs_vec),
+      .vec_o           (mimo_vec),
+      .coef_inc_valid_i(mimo_inc_valid),
+      .coef_inc_i      (mimo_inc),
+      .coef_o          (mimo_coef)
+  );
+
+  vn_butterfly u_bfly (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clear_i         (clear_i),
+      .coef_init_i     (coef_init),
+      .blk_act_i       (blk_act),
+      .blk_pend_i      (blk_pend),
+      .host_coef_i     (bfly_host),
+      .vec_i           (mimo_vec),
+      .vec_o           (bfly_vec),
+      .coef_inc_valid_i(bfly_inc_valid),
+      .coef_inc_i      (bfly_inc),
+      .coef_wr_valid_i (bfly_wr_valid),
+      .coef_wr_i       (bfly_wr),
+      .coef_o          (bfly_coef)
+  );
+
+  vn_foe u_foe (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .clear_i   (clear_i),
+      .rec_cfg_i (rec_cfg),
+      .blk_act_i (blk_act),
+      .blk_pend_i(blk_pend),
+      .vec_i     (bfly_vec),
+      .vec_o     (foe_vec),
+      .phase_o   (foe_phase),
+      .foe_est_o (foe_est)
+  );
+
+  vn_bps u_bps (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .clear_i   (clear_i),
+      .rec_cfg_i (rec_cfg),
+      .blk_act_i (blk_act),
+      .blk_pend_i(blk_pend),
+      .vec_i     (foe_vec),
+      .vec_o     (bps_vec)
+  );
+
+  vn_adapt dut (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clear_i         (clear_i),
+      .rec_cfg_i       (rec_cfg),
+      .blk_act_i       (blk_act),
+      .blk_pend_i      (blk_pend),
+      .rs_vec_i        (rs_vec),
+      .mimo_vec_i      (mimo_vec),
+      .bfly_vec_i      (bfly_vec),
+      .foe_vec_i       (foe_vec),
+      .foe_phase_i     (foe_phase),
+      .bps_vec_i       (bps_vec),
+      .mimo_coef_i     (mimo_coef),
+      .bfly_coef_i     (bfly_coef),
+      .mimo_inc_valid_o(mimo_inc_valid),
+      .mimo_inc_o      (mimo_inc),
+      .bfly_inc_valid_o(bfly_inc_valid),
+      .bfly_inc_o      (bfly_inc),
+      .bfly_wr_valid_o (bfly_wr_valid),
+      .bfly_wr_o       (bfly_wr),
+      .coef_snap_req_i (snap_req),
+      .win_req_i       (win_req),
+      .win_rsp_o       (win_rsp),
+      .stat_o          (stat),
+      .guard_o         (guard)
+  );
+
+  string stim_name, exp_name;
+  int stim_fd, exp_fd;
+  int errors = 0, sent = 0, checked = 0, reads = 0, stats = 0, pulses = 0;
+  bit stim_done = 1'b0;
+
+  string mimo_q[$], bfly_q[$], wr_q[$], stat_q[$], rsp_q[$];
+  int rsp_due[$];
+  int clock = 0;
+  bit trace = 1'b0;
+  initial trace = $test$plusargs("trace");
+
+  function automatic void error(string text);
+    if (errors < 30) $display("error: %s", text);
+    errors++;
+  endfunction
+
+  function automatic vn_blk_cfg_t settings(int values[SETTINGS_N]);
+    vn_blk_cfg_t blk;
+    blk = '0;
+    blk.mimo_taps           = MIMO_TAPS_W'(values[0]);
+    blk.bfly_taps           = BFLY_TAPS_W'(values[1]);
+    blk.coef_load           = values[2][0];
+    blk.foe_freq            = FREQ_W'(values[3]);
+    blk.bps_phases          = vn_bps_phases_e'(values[4]);
+    blk.bps_window          = BPS_WIN_W'(values[5]);
+    blk.adapt_mode          = vn_adapt_mode_e'(values[6]);
+    blk.adapt_mu_cma_shift  = 5'(values[7]);
+    blk.adapt_mu_dd_shift   = 5'(values[8]);
+    blk.adapt_mu_mimo_shift = 5'(values[9]);
+    blk.adapt_mu_rde_shift  = 5'(values[10]);
+    blk.adapt_interval      = 8'(values[11]);
+    blk.adapt_guard_updates = 16'(values[12]);
+    blk.adapt_cma_updates   = 16'(values[13]);
+    blk.adapt_rde_updates   = 16'(values[14]);
+    blk.adapt_mimo_frozen   = values[15][0];
+    blk.adapt_guard_rearm   = values[16][0];
+    blk.adapt_det_thresh    = 16'(values[17]);
+    return blk;
+  endfunction
+
+  task automatic idle(int clocks);
+    repeat (clocks) begin
+      rs_vec   <= '0;
+      snap_req <= 1'b0;
+      win_req  <= '0;
+      @(posedge clk_i);
+    end
+  endtask
+
+  // stimulus, one command a line
+  initial begin
+    string line, word;
+    if (!$value$plusargs("stim=%s", stim_name)) $fatal(1, "no +stim file given");
+    if (!$value$plusargs("exp=%s", exp_name)) $fatal(1, "no +exp file given");
+    stim_fd = $fopen(stim_name, "r");
+    exp_fd  = $fopen(exp_name, "r");
+    if (stim_fd == 0 || exp_fd == 0) $fatal(1, "cannot open %s or %s", stim_name, exp_name);
+    while ($fgets(line, exp_fd) != 0) begin
+      if ($sscanf(line, "%s", word) != 1) continue;
+      case (word)
+        "mimo": mimo_q.push_back(line);
+        "bfly": bfly_q.push_back(line);
+        "wr": wr_q.push_back(line);
+        "stat": stat_q.push_back(line);
+        "rsp": rsp_q.push_back(line);
+        default: $fatal(1, "unknown expected line '%s'", line);
+      endcase
+    end
+
+    rec_cfg   = '0;
+    blk_act   = '0;
+    blk_pend  = '0;
+    coef_init = COEF_CENTER;
+    mimo_host = '0;
+    bfly_host = '0;
+    rs_vec    = '0;
+    snap_req  = 1'b0;
+    win_req   = '0;
+    repeat (10) @(posedge clk_i);
+    rst_ni <= 1'b1;
+    repeat (2) @(posedge clk_i);
+
+    while ($fgets(line, stim_fd) != 0) begin
+      if ($sscanf(line, "%s", word) != 1) continue;
+      // every struct is driven whole: a vector or a read holds for one clock unless another of
+      // its kind follows. Verilator was seen to lose a member assignment that followed a clear of
+      // the whole struct in the same time step.
+      if (word != "read") win_req <= '0;
+      if (word != "v") rs_vec <= '0;
+      if (word == "v") begin
+        int gap, fields[SIDE_N], samples[SAMP_N], count, offset;
+        vn_vec_rs_t vector;
+        string rest;
+        count = $sscanf(line, "v %d %d %d %d %d %d %d %d %s", gap, fields[0], fields[1], fields[2],
+                        fields[3], fields[4], fields[5], fields[6], rest);
+        if (count != 9) $fatal(1, "short vector line after %0d vectors", sent);
+        // the samples follow the sideband
+        offset = 0;
+        for (int skip = 0; skip < 9; skip++) begin
+          while (offset < line.len() && line[offset] != " ") offset++;
+          while (offset < line.len() && line[offset] == " ") offset++;
+        end
+        rest = line.substr(offset, line.len() - 1);
+        for (int i = 0; i < SAMP_N; i++) begin
+          if ($sscanf(rest, "%d", samples[i]) != 1) $fatal(1, "short vector line after %0d vectors", sent);
+          offset = 0;
+          while (offset < rest.len() && rest[offset] == " ") offset++;
+          while (offset < rest.len() && rest[offset] != " ") offset++;
+          rest = rest.substr(offset, rest.len() - 1);
+        end
+        idle(gap);
+        vector = '0;
+        vector.valid       = 1'b1;
+        vector.side.sor    = fields[0][0];
+        vector.side.eor    = fields[1][0];
+        vector.side.commit = fields[2][0];
+        vector.side.err    = fields[3][0];
+        vector.side.flush  = fields[4][0];
+        vector.side.leadin = fields[5][0];
+        vector.side.nvalid = NVALID_W'(fields[6]);
+        for (int t = 0; t < NUM_TRIB; t++)
+          for (int s = 0; s < VEC_SAMPLES; s++) vector.samp[t][s] = SAMP_W'(samples[t*VEC_SAMPLES+s]);
+        rs_vec <= vector;
+        sent++;
+        @(posedge clk_i);
+      end else if (word == "s") begin
+        int act[SETTINGS_N], pend[SETTINGS_N], modulation, init, count, offset;
+        string rest;
+        rest = line.substr(2, line.len() - 1);
+        count = 0;
+        for (int i = 0; i < 2 * SETTINGS_N + 2; i++) begin
+          int value;
+          count += $sscanf(rest, "%d", value);
+          if (i < SETTINGS_N) act[i] = value;
+          else if (i < 2 * SETTINGS_N) pend[i-SETTINGS_N] = value;
+          else if (i == 2 * SETTINGS_N) modulation = value;
+          else init = value;
+          offset = 0;
+          while (offset < rest.len() && rest[offset] == " ") offset++;
+          while (offset < rest.len() && rest[offset] != " ") offset++;
+          rest = rest.substr(offset, rest.len() - 1);
+        end
+        if (count != 2 * SETTINGS_N + 2) $fatal(1, "short settings line");
+        blk_act            <= settings(act);
+        blk_pend           <= settings(pend);
+        rec_cfg.modulation <= vn_mod_e'(modulation);
+        coef_init          <= vn_coef_init_e'(init);
+      end else if (word == "h") begin
+        vn_mimo_coef_t mimo;
+        vn_bfly_coef_t bfly;
+        if ($sscanf(line, "h %h %h", mimo, bfly) != 2) $fatal(1, "short host line");
+        mimo_host <= mimo;
+        bfly_host <= bfly;
+      end else if (word == "snap") begin
+        snap_req <= 1'b1;
+        @(posedge clk_i);
+        snap_req <= 1'b0;
+      end else if (word == "read") begin
+        int window, index;
+        vn_win_req_t request;
+        if ($sscanf(line, "read %d %d", window, index) != 2) $fatal(1, "short read line");
+        request.valid = 1'b1;
+        request.win   = vn_win_e'(window);
+        request.index = WIN_INDEX_W'(index);
+        win_req <= request;
+        reads++;
+        @(posedge clk_i);
+      end else if (word == "clear" || word == "reset") begin
+        int wait_clocks;
+        if ($sscanf(line, "%s %d", word, wait_clocks) != 2) $fatal(1, "short reset line");
+        idle(wait_clocks);
+        if (word == "clear") begin
+          clear_i <= 1'b1;
+          @(posedge clk_i);
+          clear_i <= 1'b0;
+        end else begin
+          rst_ni <= 1'b0;
+          repeat (2) @(posedge clk_i);
+          rst_ni <= 1'b1;
+        end
+      end else if (word == "idle") begin
+        int clocks;
+        if ($sscanf(line, "idle %d", clocks) != 1) $fatal(1, "short idle line");
+        idle(clocks);
+      end else if (word == "stat") begin
+        check_stat();
+      end else begin
+        $fatal(1, "unknown command '%s'", line);
+      end
+    end
+    idle(DRAIN);
+    stim_done = 1'b1;
+  end
+
+  task automatic check_stat();
+    int mode, active, singular, snap_valid, pulses_expected;
+    longint updates, det, snap_vidx;
+    string line;
+    if (stat_q.size() == 0) begin
+      error("status check without an expected line");
+      return;
+    end
+    line = stat_q.pop_front();
+    void'($sscanf(line, "stat %d %d %d %d %d %d %d %d", mode, active, singular, snap_valid, updates,
+                  det, snap_vidx, pulses_expected));
+    if (int'(stat.mode) != mode || int'(stat.guard_active) != active || int'(stat.singular) != singular
+        || int'(stat.snap_valid) != snap_valid || longint'(stat.updates) != updates
+        || longint'(stat.det) != det || longint'(stat.snap_vidx) != snap_vidx)
+      error($sformatf("status %0d: mode %0d guard %0d singular %0d snap %0d updates %0d det %0d vidx %0d, expected %s",
+                      stats, stat.mode, stat.guard_active, stat.singular, stat.snap_valid, stat.updates,
+                      stat.det, stat.snap_vidx, line));
+    if (pulses != pulses_expected)
+      error($sformatf("status %0d: %0d guard pulses, expected %0d", stats, pulses, pulses_expected));
+    pulses = 0;
+    stats++;
+  endtask
+
+  // vector indices at the two filter inputs, counted from each record's sor vector
+  int rec_m = -1, idx_m = 0, rec_b = -1, idx_b = 0;
+
+  function automatic void first_mimo_difference(vn_mimo_acc_t seen, vn_mimo_acc_t want);
+    for (int f = 0; f < MIMO_FILTERS; f++)
+      for (int t = 0; t < MIMO_TAPS_MAX; t++)
+        if (seen[f][t] !== want[f][t]) begin
+          $display("       first difference filter %0d tap %0d: %0d, expected %0d", f, t, seen[f][t],
+                   want[f][t]);
+          return;
+        end
+  endfunction
+
+  function automatic void first_bfly_difference(vn_bfly_acc_t seen, vn_bfly_acc_t want, int first);
+    for (int f = first; f < BFLY_FILTERS; f++)
+      for (int t = 0; t < BFLY_TAPS_MAX; t++)
+        if (seen[f][t] !== want[f][t]) begin
+          $display("       first difference filter %0d tap %0d: (%0d, %0d), expected (%0d, %0d)", f, t,
+                   seen[f][t].re, seen[f][t].im, want[f][t].re, want[f][t].im);
+          return;
+        end
+  endfunction
+
+  function automatic void advance(input logic sor, input logic leadin, ref int rec, ref int idx);
+    if (sor) begin
+      rec++;
+      idx = 0;
+    end else if (!leadin) begin
+      idx++;
+    end
+  endfunction
+
+  always @(posedge clk_i) begin
+    clock++;
+    if (!rst_ni) begin
+      rsp_due.delete();
+    end else begin
+      if (rs_vec.valid) advance(rs_vec.side.sor, rs_vec.side.leadin, rec_m, idx_m);
+      if (mimo_vec.valid) advance(mimo_vec.side.sor, mimo_vec.side.leadin, rec_b, idx_b);
+      if (guard) pulses++;
+      if (trace && (mimo_inc_valid || bfly_inc_valid || bfly_wr_valid || guard))
+        $display("clock %0d: MIMO input %0d.%0d strobe %0d, butterfly input %0d.%0d strobe %0d write %0d, guard %0d",
+                 clock, rec_m, idx_m, mimo_inc_valid, rec_b, idx_b, bfly_inc_valid, bfly_wr_valid, guard);
+
+      if ($isunknown({mimo_inc_valid, bfly_inc_valid, bfly_wr_valid, guard, win_rsp.valid}))
+        error("unknown strobe");
+
+      if (mimo_inc_valid) begin
+        int rec, vidx;
+        vn_mimo_acc_t want;
+        if (!rs_vec.valid) error("MIMO increments without an input vector");
+        if (mimo_q.size() == 0) begin
+          error($sformatf("unexpected MIMO increments at record %0d vector %0d", rec_m, idx_m - 1));
+        end else begin
+          void'($sscanf(mimo_q.pop_front(), "mimo %d %d %h", rec, vidx, want));
+          if (rec != rec_m || vidx != idx_m - 1 || mimo_inc !== want)
+          begin
+            error($sformatf("MIMO increments at record %0d vector %0d%s, expected record %0d vector %0d",
+                            rec_m, idx_m - 1, mimo_inc !== want ? " with other values" : "", rec, vidx));
+            if (errors <= 30) first_mimo_difference(mimo_inc, want);
+          end
+        end
+        checked++;
+      end
+
+      if (bfly_inc_valid) begin
+        int rec, vidx, masked;
+        vn_bfly_acc_t want;
+        if (!mimo_vec.valid) error("butterfly increments without an input vector");
+        if (bfly_q.size() == 0) begin
+          error($sformatf("unexpected butterfly increments at record %0d vector %0d", rec_b, idx_b - 2));
+        end else begin
+          void'($sscanf(bfly_q.pop_front(), "bfly %d %d %d %h", rec, vidx, masked, want));
+          // a guard write replaces the increments of filters 2 and 3
+          if (rec != rec_b || vidx != idx_b - 2 || bfly_inc[1:0] !== want[1:0]
+              || (masked == 0 && bfly_inc[3:2] !== want[3:2]))
+          begin
+            error($sformatf("butterfly increments at record %0d vector %0d%s, expected record %0d vector %0d",
+                            rec_b, idx_b - 2, bfly_inc !== want ? " with other values" : "", rec, vidx));
+            if (errors <= 30) first_bfly_difference(bfly_inc, want, 0);
+          end
+        end
+        checked++;
+      end
+
+      if (bfly_wr_valid) begin
+        int rec, vidx;
+        vn_bfly_acc_t want;
+        if (!mimo_vec.valid) error("guard write without an input vector");
+        if (wr_q.size() == 0) begin
+          error($sformatf("unexpected guard write at record %0d vector %0d", rec_b, idx_b - 2));
+        end else begin
+          void'($sscanf(wr_q.pop_front(), "wr %d %d %h", rec, vidx, want));
+          if (rec != rec_b || vidx != idx_b - 2 || bfly_wr[3:2] !== want[3:2])
+          begin
+            error($sformatf("guard write at record %0d vector %0d%s, expected record %0d vector %0d",
+                            rec_b, idx_b - 2, bfly_wr[3:2] !== want[3:2] ? " with other values" : "",
+                            rec, vidx));
+            if (errors <= 30) first_bfly_difference(bfly_wr, want, 2);
+          end
+        end
+        checked++;
+      end
+
+      // window answers exactly two clocks after the request
+      if (win_req.valid) rsp_due.push_back(clock + RSP_DELAY);
+      if (trace && (win_req.valid || win_rsp.valid))
+        $display("clock %0d: request %0d window %0d index %0d, answer %0d err %0d data %08h", clock,
+                 win_req.valid, win_req.win, win_req.index, win_rsp.valid, win_rsp.err, win_rsp.data);
+      if (rsp_due.size() != 0 && rsp_due[0] == clock) begin
+        int err;
+        logic [31:0] data;
+        void'(rsp_due.pop_front());
+        void'($sscanf(rsp_q.pop_front(), "rsp %d %h", err, data));
+        if (!win_rsp.valid) error($sformatf("no window answer at clock %0d", clock));
+        else if (int'(win_rsp.err) != err || (err == 0 && win_rsp.data !== data))
+          error($sformatf("window answer err %0d data %08h, expected err %0d data %08h", win_rsp.err,
+                          win_rsp.data, err, data));
+      end else if (win_rsp.valid) begin
+        error($sformatf("window answer without a request at clock %0d", clock));
+      end
+    end
+  end
+
+  initial begin
+    wait (stim_done);
+    if (mimo_q.size() + bfly_q.size() + wr_q.size() + stat_q.size() + rsp_q.size() != 0)
+      error($sformatf("expected events left: %0d MIMO, %0d butterfly, %0d writes, %0d status, %0d answers",
+                      mimo_q.size(), bfly_q.size(), wr_q.size(), stat_q.size(), rsp_q.size()));
+    if (checked == 0) error("no update was checked");
+    $display("%s: %0d vectors, %0d updates, %0d reads, %0d status checks, %0d mismatches", stim_name,
+             sent, checked, reads, stats, errors);
+    if (errors == 0) begin
+      $display("1 passed, 0 failed");
+      $finish;
+    end else begin
+      $display("0 passed, 1 failed");
+      $fatal(1, "%0d mismatches", errors);
+    end
+  end
+
+  initial begin
+    #4000000;
+    $fatal(1, "watchdog expired");
+  end
+
+endmodule
