@@ -106,4 +106,8 @@ low while ``rst_ni`` is asserted and until its synchronized deassertion.
 
 .. include:: interface/carrier.rst
 
+.. include:: interface/adapt.rst
+
 .. include:: interface/decide.rst
+
+.. include:: interface/stats.rst

@@ -69,6 +69,7 @@
 #define VN_EQ_ADAPT_STATUS   0x00420u
 #define VN_EQ_ADAPT_UPDATES  0x00424u
 #define VN_EQ_ADAPT_DET      0x00428u
+#define VN_EQ_ADAPT_SNAP_VIDX 0x0042Cu
 
 /* bit-error counters, pol is 0 for X and 1 for Y; read LO before HI */
 #define VN_EQ_BER_BASE(pol)   (0x00500u + 0x40u * (pol))
@@ -93,6 +94,7 @@
 #define VN_EQ_STATS_ERR_POW_LO 0x10u
 #define VN_EQ_STATS_ERR_POW_HI 0x14u
 #define VN_EQ_STATS_STATUS     0x00680u
+#define VN_EQ_STATS_SNAP_VIDX  0x00684u
 
 /* windows */
 #define VN_EQ_MIMO_COEF(out, in, tap) \
@@ -112,6 +114,9 @@
 /* CTRL */
 #define VN_EQ_CTRL_COMMIT     (1u << 0)
 #define VN_EQ_CTRL_SOFT_RESET (1u << 1)
+#define VN_EQ_CTRL_COEF_SNAP  (1u << 2)
+#define VN_EQ_CTRL_SNAP_TRIGGER (1u << 3)
+#define VN_EQ_CTRL_STATS_CLEAR (1u << 4)
 
 /* STATUS */
 #define VN_EQ_STATUS_RUNNING          (1u << 0)
@@ -274,9 +279,27 @@
 #define VN_EQ_BLK_STATS_SNAP_ARM (1u << 1)
 #define VN_EQ_BLK_STATS_SNAP_TRIG_SHIFT 4
 #define VN_EQ_BLK_STATS_SNAP_TRIG_MASK  0x3u
+#define VN_EQ_SNAP_TRIG_SOR  0u
+#define VN_EQ_SNAP_TRIG_SLIP 1u
+#define VN_EQ_SNAP_TRIG_LOSS 2u
+#define VN_EQ_SNAP_TRIG_HOST 3u
 
 /* BLK_ADAPT_DET */
 #define VN_EQ_BLK_ADAPT_DET_THRESH_MASK 0xFFFFu
+
+/* ADAPT_STATUS */
+#define VN_EQ_ADAPT_STATUS_MODE_SHIFT   0
+#define VN_EQ_ADAPT_STATUS_MODE_MASK    (0x7u << 0)
+#define VN_EQ_ADAPT_STATUS_GUARD_ACTIVE (1u << 4)
+#define VN_EQ_ADAPT_STATUS_SINGULAR     (1u << 5)
+#define VN_EQ_ADAPT_STATUS_SNAP_VALID   (1u << 6)
+
+/* STATS_STATUS */
+#define VN_EQ_STATS_STATUS_COUNTING  (1u << 0)
+#define VN_EQ_STATS_STATUS_ARMED     (1u << 1)
+#define VN_EQ_STATS_STATUS_CAPTURING (1u << 2)
+#define VN_EQ_STATS_STATUS_FULL      (1u << 3)
+#define VN_EQ_STATS_STATUS_CLEARING  (1u << 4)
 
 /* BER_STATUS */
 #define VN_EQ_BER_STATUS_LOCK      (1u << 0)

@@ -167,9 +167,10 @@ A write is performed in the cycle after both its address and its data have been 
 once the previous write response has been accepted, and BVALID rises in the following cycle. One
 write is handled at a time, so AWREADY and WREADY are low from the cycle after an acceptance
 through the cycle in which the write is performed. A read samples the
-registers two cycles after its address is accepted, and RVALID rises in the cycle after that. One
-read is in flight at a time, and ARREADY stays low until its data has been accepted. Reads and
-writes run independently.
+registers two cycles after its address is accepted, and RVALID rises in the cycle after that. A
+read of a readout window is sent to its unit in that cycle instead, and RVALID rises in the cycle
+after the answer, at most 17 cycles later. One read is in flight at a time, and ARREADY stays low
+until its data has been accepted. Reads and writes run independently.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
@@ -269,3 +270,20 @@ The controller meets the rest of the block on these signals. Pulses are one cycl
    * - ``commit_exit_i``
      - in
      - Pulse when the marked vector leaves the last unit.
+   * - ``coef_snap_req_o``, ``snap_trigger_o``, ``stats_clear_o``
+     - out
+     - Pulses of CTRL.COEF_SNAP, CTRL.SNAP_TRIGGER and CTRL.STATS_CLEAR, in the cycle the write is
+       performed.
+   * - ``win_req_o``
+     - out
+     - Read of a readout window, a one-cycle request with the window and the word index in it.
+   * - ``adapt_win_rsp_i``, ``stats_win_rsp_i``
+     - in
+     - Answers to ``win_req_o``, one cycle each, 1 to 16 cycles after the request, from the unit
+       that owns the window. ``err`` gives SLVERR. A unit drives zero when it does not answer.
+   * - ``loop_stat_i``, ``adapt_stat_i``, ``stats_stat_i``, ``stats_clearing_i``
+     - in
+     - Readback of the loops, the adaptation engine and the statistics unit.
+   * - ``dp_irq_i``
+     - in
+     - Event pulses for INT_STATUS bits 16 to 23.

@@ -26,8 +26,6 @@ The access types are the following.
        the same cycle as the host clears it, the bit stays set.
    * - W1A
      - Writing 1 starts an action. The read value is given per field.
-   * - RAZ
-     - Reads as zero and ignores writes. Used for readback whose unit is not built yet.
 
 Control and status
 ~~~~~~~~~~~~~~~~~~
@@ -50,8 +48,11 @@ Control and status
      - CTRL
      - W1A
      - 0x00000000
-     - Bit 0 COMMIT requests a block-class commit and reads as 0. Bit 1 SOFT_RESET starts a soft
-       reset and reads as 1 while the soft reset runs.
+     - Bit 0 COMMIT requests a block-class commit. Bit 1 SOFT_RESET starts a soft reset and reads
+       as 1 while the soft reset runs. Bit 2 COEF_SNAP takes a snapshot of the coefficient
+       registers for the readout windows. Bit 3 SNAP_TRIGGER is the host trigger of the statistics
+       snapshot. Bit 4 STATS_CLEAR clears the statistics accumulators, the histograms and the
+       snapshot. Bits 0, 2, 3 and 4 read as 0.
    * - 0x00008
      - STATUS
      - RO
@@ -111,8 +112,9 @@ Interrupts
 ~~~~~~~~~~
 
 INT_STATUS and INT_ENABLE share one bit layout, and ``irq_o`` is high while any bit is set in
-both. A status bit is set by its event whatever the enable. Bits marked reserved have a storage
-enable, but their status reads as zero until their source unit is connected.
+both. A status bit is set by its event whatever the enable. Bits 16 to 22 come from the
+statistics unit, which watches the data vectors at the output of the decision unit (see
+Statistics), and bit 23 from the adaptation engine.
 
 .. list-table::
    :header-rows: 1
@@ -156,19 +158,21 @@ enable, but their status reads as zero until their source unit is connected.
      - A soft reset has finished.
    * - 16, 17
      - PRBS_LOCK_X, PRBS_LOCK_Y
-     - Reserved for PRBS lock per polarization.
+     - The PRBS checker of the polarization locked: a data vector has its lock flag set and the
+       previous data vector of the record had it clear.
    * - 18, 19
      - PRBS_LOSS_X, PRBS_LOSS_Y
-     - Reserved for PRBS loss of lock per polarization.
+     - The PRBS checker of the polarization lost lock: a data vector has its lock flag clear and
+       the previous data vector of the record had it set.
    * - 20, 21
      - SLIP_X, SLIP_Y
-     - Reserved for a cycle slip per polarization.
+     - A data vector has a cycle-slip flag of the polarization on a valid slot.
    * - 22
      - SNAP_DONE
-     - Reserved for snapshot capture complete.
+     - The statistics snapshot has stored its 4,096 symbols.
    * - 23
      - GUARD
-     - Reserved for a singularity-guard event.
+     - The center-tap determinant monitor of the adaptation engine fired.
 
 Descriptor staging
 ~~~~~~~~~~~~~~~~~~
@@ -395,28 +399,33 @@ Estimates and loops
      - Applied gain, bits 15:0 YI and 31:16 YQ.
    * - 0x00410
      - TIMING_STEP
-     - RAZ
+     - RO
      - Current NCO step of the timing loop.
    * - 0x00414
      - TIMING_INTEG
-     - RAZ
+     - RO
      - Timing-loop integrator.
    * - 0x00418
      - FOE_EST
-     - RAZ
+     - RO
      - Frequency estimate.
    * - 0x00420
      - ADAPT_STATUS
-     - RAZ
-     - Adaptation mode in use, guard and singularity flags.
+     - RO
+     - Bits 2:0 MODE (the adaptation mode in use, coded as BLK_ADAPT.MODE), bit 4 GUARD_ACTIVE,
+       bit 5 SINGULAR, bit 6 SNAP_VALID (the coefficient readout holds a snapshot).
    * - 0x00424
      - ADAPT_UPDATES
-     - RAZ
+     - RO
      - Coefficient updates since record start.
    * - 0x00428
      - ADAPT_DET
-     - RAZ
+     - RO
      - Center-tap determinant monitor.
+   * - 0x0042C
+     - ADAPT_SNAP_VIDX
+     - RO
+     - Vector index within the record of the coefficient snapshot.
 
 Decision and bit-error counters
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -455,10 +464,48 @@ between do no harm. The latches reset to zero.
 Statistics
 ~~~~~~~~~~
 
-Polarization X is at base 0x00600 and Y at 0x00640, each with COUNT (symbols accumulated),
-SIG_POW and ERR_POW as LO and HI pairs at offsets 0x00, 0x08 and 0x10. STATS_STATUS is at
-0x00680. All of them are RAZ until the statistics unit is connected, when they follow the 48-bit
-read rule above.
+Polarization X is at base 0x00600 and Y at 0x00640. The three accumulators are 48 bits and RO,
+and follow the LO and HI read rule of the bit-error counters with a latch of their own each. Their
+arithmetic is specified with the statistics unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Offset
+     - Name
+     - Fields
+   * - 0x00, 0x04
+     - COUNT_LO, COUNT_HI
+     - Symbols accumulated.
+   * - 0x08, 0x0C
+     - SIG_POW_LO, SIG_POW_HI
+     - Power of the decided points, in units of 16 LSB squared.
+   * - 0x10, 0x14
+     - ERR_POW_LO, ERR_POW_HI
+     - Power of the error from the decided points, in units of 16 LSB squared.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 8 14 48
+
+   * - Address
+     - Name
+     - Type
+     - Reset
+     - Fields
+   * - 0x00680
+     - STATS_STATUS
+     - RO
+     - 0x00000010
+     - Bit 0 COUNTING (the settings in force have HIST_RUN set). Bit 1 ARMED. Bit 2 CAPTURING.
+       Bit 3 FULL (the snapshot holds a complete capture). Bit 4 CLEARING (the histogram and
+       snapshot RAMs are being cleared), which is set for 4,096 clocks after reset.
+   * - 0x00684
+     - STATS_SNAP_VIDX
+     - RO
+     - 0x00000000
+     - Vector index within its record of the first vector of the last capture.
 
 Windows
 ~~~~~~~
@@ -483,23 +530,33 @@ Windows
        bits 15:0, imaginary part in bits 31:16. Words with t = 31 answer SLVERR.
    * - 0x03000 to 0x033FF
      - MIMO_COEF_RD
-     - RAZ
-     - Coefficient readout of the first stage, layout as MIMO_COEF.
+     - RO
+     - Coefficient readout of the first stage, layout as MIMO_COEF. Words with t = 15 answer
+       SLVERR.
    * - 0x04000 to 0x041FF
      - BFLY_COEF_RD
-     - RAZ
-     - Coefficient readout of the butterfly, layout as BFLY_COEF.
+     - RO
+     - Coefficient readout of the butterfly, layout as BFLY_COEF. Words with t = 31 answer
+       SLVERR.
    * - 0x08000 to 0x0FFFF
      - SNAP
-     - RAZ
+     - RO
      - Word 2 s + p holds snapshot symbol s of polarization p, I in bits 15:0 and Q in 31:16.
    * - 0x10000 to 0x17FFF
      - HIST
-     - RAZ
+     - RO
      - Word 4096 p + b holds bin b of polarization p, with b = 64 i + q.
 
 Coefficients are 16-bit two's complement with 14 fraction bits. Writes to MIMO_COEF and BFLY_COEF
 answer SLVERR and change nothing while the coefficients may be in use: while a record whose
-descriptor has COEF_INIT 2 is running, and while a commit with COEF_LOAD set is busy. When the
-statistics unit is connected, SNAP and HIST will answer SLVERR while the snapshot captures or the
-histogram counts.
+descriptor has COEF_INIT 2 is running, and while a commit with COEF_LOAD set is busy. A
+read of SNAP answers SLVERR while the snapshot captures or the RAMs are cleared, and a read of HIST
+while the histogram counts or the RAMs are cleared. Such a read changes neither the counts nor the
+capture.
+
+The four readout windows are read through their units. The register file forwards the read and
+holds the AXI4-Lite read until the unit answers, which takes 4 clocks for SNAP and HIST. A read
+that no unit answers within 16 clocks answers SLVERR. Words with t = 15 in MIMO_COEF_RD and
+t = 31 in BFLY_COEF_RD are not forwarded, and the register file answers them SLVERR with the
+timing of any other register read. Writes to the readout windows are ignored
+and answer OKAY.

@@ -60,10 +60,25 @@ module vn_ctrl
     input  logic [VIDX_W-1:0] commit_vidx_i,
     input  logic              commit_exit_i,
 
+    // statistics and adaptation actions
+    output logic coef_snap_req_o,
+    output logic snap_trigger_o,
+    output logic stats_clear_o,
+
     // readback
-    input logic [NUM_TRIB-1:0][15:0] dc_est_i,
-    input logic [NUM_TRIB-1:0][15:0] gain_est_i,
-    input vn_ber_stat_t [NUM_POL-1:0] ber_stat_i
+    input logic           [NUM_TRIB-1:0][15:0] dc_est_i,
+    input logic           [NUM_TRIB-1:0][15:0] gain_est_i,
+    input vn_ber_stat_t   [ NUM_POL-1:0]       ber_stat_i,
+    input vn_loop_stat_t                       loop_stat_i,
+    input vn_adapt_stat_t                      adapt_stat_i,
+    input vn_stats_stat_t                      stats_stat_i,
+    input logic                                stats_clearing_i,
+    input vn_dp_irq_t                          dp_irq_i,
+
+    // readout windows
+    output vn_win_req_t win_req_o,
+    input  vn_win_rsp_t adapt_win_rsp_i,
+    input  vn_win_rsp_t stats_win_rsp_i
 );
 
   localparam int unsigned COUNT_W = $clog2(DESC_QUEUE_DEPTH + 1);
@@ -156,6 +171,9 @@ module vn_ctrl
       .blk_shadow_o     (blk_shadow),
       .srst_o           (srst),
       .halt_o           (halt),
+      .coef_snap_req_o  (coef_snap_req_o),
+      .snap_trigger_o   (snap_trigger_o),
+      .stats_clear_o    (stats_clear_o),
       .block_log2_o     (block_log2_o),
       .mimo_coef_o      (mimo_coef_o),
       .bfly_coef_o      (bfly_coef_o),
@@ -179,7 +197,15 @@ module vn_ctrl
       .blk_act_i        (blk_act_o),
       .dc_est_i         (dc_est_i),
       .gain_est_i       (gain_est_i),
-      .ber_stat_i       (ber_stat_i)
+      .ber_stat_i       (ber_stat_i),
+      .loop_stat_i      (loop_stat_i),
+      .adapt_stat_i     (adapt_stat_i),
+      .stats_stat_i     (stats_stat_i),
+      .stats_clearing_i (stats_clearing_i),
+      .dp_irq_i         (dp_irq_i),
+      .win_req_o        (win_req_o),
+      .adapt_win_rsp_i  (adapt_win_rsp_i),
+      .stats_win_rsp_i  (stats_win_rsp_i)
   );
 
   vn_seq u_seq (
@@ -230,7 +256,8 @@ module vn_ctrl
   // verilator lint_off SYNCASYNCNET
   // disable iff in the assertions samples the asynchronous reset
   `VN_ASSERT_KNOWN(control_outputs_known, {rec_start_o, src_stop_o, abort_o, clear_o, commit_req_o,
-                                           irq_o})
+                                           irq_o, coef_snap_req_o, snap_trigger_o, stats_clear_o,
+                                           win_req_o.valid})
   `VN_ASSERT(blk_pend_stable_while_busy, commit_busy && $past(commit_busy) |-> $stable(blk_pend_o))
   // verilator lint_on SYNCASYNCNET
 

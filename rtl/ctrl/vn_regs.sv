@@ -3,6 +3,7 @@
 module vn_regs
   import vn_eq_pkg::*;
   import vn_eq_regs_pkg::*;
+  import vn_regs_fields_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -28,6 +29,9 @@ module vn_regs
     output vn_blk_cfg_t                      blk_shadow_o,
     output logic                             srst_o,
     output logic                             halt_o,
+    output logic                             coef_snap_req_o,
+    output logic                             snap_trigger_o,
+    output logic                             stats_clear_o,
     output logic          [BLOCK_LOG2_W-1:0] block_log2_o,
     output vn_mimo_coef_t                    mimo_coef_o,
     output vn_bfly_coef_t                    bfly_coef_o,
@@ -53,12 +57,22 @@ module vn_regs
     input vn_blk_cfg_t                                  blk_act_i,
 
     // readback from the datapath
-    input logic [NUM_TRIB-1:0][15:0] dc_est_i,
-    input logic [NUM_TRIB-1:0][15:0] gain_est_i,
-    input vn_ber_stat_t [NUM_POL-1:0] ber_stat_i
+    input logic           [NUM_TRIB-1:0][15:0] dc_est_i,
+    input logic           [NUM_TRIB-1:0][15:0] gain_est_i,
+    input vn_ber_stat_t   [ NUM_POL-1:0]       ber_stat_i,
+    input vn_loop_stat_t                       loop_stat_i,
+    input vn_adapt_stat_t                      adapt_stat_i,
+    input vn_stats_stat_t                      stats_stat_i,
+    input logic                                stats_clearing_i,
+    input vn_dp_irq_t                          dp_irq_i,
+
+    // readout windows
+    output vn_win_req_t win_req_o,
+    input  vn_win_rsp_t adapt_win_rsp_i,
+    input  vn_win_rsp_t stats_win_rsp_i
 );
 
-  typedef enum logic [4:0] {
+  typedef enum logic [5:0] {
     T_NONE,
     T_ID,
     T_CTRL,
@@ -84,14 +98,30 @@ module vn_regs
     T_BER_HI,
     T_MIMO,
     T_BFLY,
-    T_RAZ
+    T_LOOP,
+    T_ADAPT_STATUS,
+    T_ADAPT_UPDATES,
+    T_ADAPT_DET,
+    T_ADAPT_SNAP_VIDX,
+    T_STATS_LO,
+    T_STATS_HI,
+    T_STATS_STATUS,
+    T_STATS_SNAP_VIDX,
+    T_WIN
   } target_e;
 
   typedef struct packed {
-    target_e    target;
-    logic       pol;
-    logic [7:0] index;
+    target_e                target;
+    logic                   pol;
+    logic [7:0]             index;
+    vn_win_e                win;
+    logic [WIN_INDEX_W-1:0] win_index;
   } decode_t;
+
+  localparam int unsigned STATS_COUNTERS = 3;
+  localparam int unsigned STATS_WORDS = 2 * STATS_COUNTERS;
+  localparam int unsigned STATS_INDEX_W = $clog2(STATS_COUNTERS);
+  localparam int unsigned WIN_WAIT_MAX = 16;
 
   localparam int unsigned MIMO_TAP_W = $clog2(MIMO_TAP_STRIDE);
   localparam int unsigned BFLY_TAP_W = $clog2(BFLY_TAP_STRIDE);
@@ -107,6 +137,11 @@ module vn_regs
     return 8'((addr - base) >> 2);
   endfunction
 
+  function automatic logic [WIN_INDEX_W-1:0] window_index(logic [AXIL_ADDR_W-1:0] addr,
+                                                          logic [AXIL_ADDR_W-1:0] base);
+    return WIN_INDEX_W'((addr - base) >> 2);
+  endfunction
+
   // address decode shared by reads and writes
   // verilator lint_off UNUSEDSIGNAL
   // the byte offset within a word is ignored
@@ -115,21 +150,21 @@ module vn_regs
     logic    [AXIL_ADDR_W-1:0] a;
     logic    [            7:0] ber_word;
     logic    [            7:0] index;
-    dec = '{target: T_NONE, pol: 1'b0, index: '0};
+    dec = '{target: T_NONE, pol: 1'b0, index: '0, win: WIN_MIMO_RD, win_index: '0};
     a   = {addr[AXIL_ADDR_W-1:2], 2'b00};
     case (a)
-      REG_ID:            dec.target = T_ID;
-      REG_CTRL:          dec.target = T_CTRL;
-      REG_STATUS:        dec.target = T_STATUS;
-      REG_BLOCK_LOG2:    dec.target = T_BLOCK_LOG2;
-      REG_INT_STATUS:    dec.target = T_INT_STATUS;
-      REG_INT_ENABLE:    dec.target = T_INT_ENABLE;
-      REG_COMMIT_STATUS: dec.target = T_COMMIT_STATUS;
-      REG_COMMIT_VIDX:   dec.target = T_COMMIT_VIDX;
-      REG_REC_STATUS:    dec.target = T_REC_STATUS;
-      REG_REC_COUNT:     dec.target = T_REC_COUNT;
-      REG_PUSH_STATUS:   dec.target = T_PUSH_STATUS;
-      REG_DESC_PUSH:     dec.target = T_DESC_PUSH;
+      REG_ID:              dec.target = T_ID;
+      REG_CTRL:            dec.target = T_CTRL;
+      REG_STATUS:          dec.target = T_STATUS;
+      REG_BLOCK_LOG2:      dec.target = T_BLOCK_LOG2;
+      REG_INT_STATUS:      dec.target = T_INT_STATUS;
+      REG_INT_ENABLE:      dec.target = T_INT_ENABLE;
+      REG_COMMIT_STATUS:   dec.target = T_COMMIT_STATUS;
+      REG_COMMIT_VIDX:     dec.target = T_COMMIT_VIDX;
+      REG_REC_STATUS:      dec.target = T_REC_STATUS;
+      REG_REC_COUNT:       dec.target = T_REC_COUNT;
+      REG_PUSH_STATUS:     dec.target = T_PUSH_STATUS;
+      REG_DESC_PUSH:       dec.target = T_DESC_PUSH;
       REG_DC_EST0, REG_DC_EST1: begin
         dec.target = T_DC_EST;
         dec.index  = word_index(a, REG_DC_EST0);
@@ -138,10 +173,16 @@ module vn_regs
         dec.target = T_GAIN_EST;
         dec.index  = word_index(a, REG_GAIN_EST0);
       end
-      REG_TIMING_STEP, REG_TIMING_INTEG, REG_FOE_EST, REG_ADAPT_STATUS, REG_ADAPT_UPDATES,
-      REG_ADAPT_DET, REG_STATS_STATUS: begin
-        dec.target = T_RAZ;
+      REG_TIMING_STEP, REG_TIMING_INTEG, REG_FOE_EST: begin
+        dec.target = T_LOOP;
+        dec.index  = word_index(a, REG_TIMING_STEP);
       end
+      REG_ADAPT_STATUS:    dec.target = T_ADAPT_STATUS;
+      REG_ADAPT_UPDATES:   dec.target = T_ADAPT_UPDATES;
+      REG_ADAPT_DET:       dec.target = T_ADAPT_DET;
+      REG_ADAPT_SNAP_VIDX: dec.target = T_ADAPT_SNAP_VIDX;
+      REG_STATS_STATUS:    dec.target = T_STATS_STATUS;
+      REG_STATS_SNAP_VIDX: dec.target = T_STATS_SNAP_VIDX;
       default: begin
         if (in_window(a, REG_DESC_SRC_LO, 8)) begin
           dec.target = T_DESC;
@@ -169,11 +210,14 @@ module vn_regs
             dec.index  = index;
           end
         end else if (in_window(
-                a, STATS_X_BASE, STATS_ERR_POW_OFS / 4 + 2
+                a, STATS_X_BASE, STATS_WORDS
             ) || in_window(
-                a, STATS_Y_BASE, STATS_ERR_POW_OFS / 4 + 2
+                a, STATS_Y_BASE, STATS_WORDS
             )) begin
-          dec.target = T_RAZ;
+          dec.pol    = a >= STATS_Y_BASE;
+          index      = word_index(a, dec.pol ? STATS_Y_BASE : STATS_X_BASE);
+          dec.target = index[0] ? T_STATS_HI : T_STATS_LO;
+          dec.index  = index >> 1;
         end else if (in_window(a, MIMO_COEF_BASE, MIMO_FILTERS * MIMO_TAP_STRIDE)) begin
           dec.index = word_index(a, MIMO_COEF_BASE);
           if (dec.index[MIMO_TAP_W-1:0] < MIMO_TAP_W'(MIMO_TAPS_MAX)) begin
@@ -185,234 +229,31 @@ module vn_regs
             dec.target = T_BFLY;
           end
         end else if (in_window(a, MIMO_COEF_RD_BASE, MIMO_FILTERS * MIMO_TAP_STRIDE)) begin
+          dec.win       = WIN_MIMO_RD;
+          dec.win_index = window_index(a, MIMO_COEF_RD_BASE);
           if (word_index(a, MIMO_COEF_RD_BASE) % 8'(MIMO_TAP_STRIDE) < 8'(MIMO_TAPS_MAX)) begin
-            dec.target = T_RAZ;
+            dec.target = T_WIN;
           end
         end else if (in_window(a, BFLY_COEF_RD_BASE, BFLY_FILTERS * BFLY_TAP_STRIDE)) begin
+          dec.win       = WIN_BFLY_RD;
+          dec.win_index = window_index(a, BFLY_COEF_RD_BASE);
           if (word_index(a, BFLY_COEF_RD_BASE) % 8'(BFLY_TAP_STRIDE) < 8'(BFLY_TAPS_MAX)) begin
-            dec.target = T_RAZ;
+            dec.target = T_WIN;
           end
-        end else if (in_window(
-                a, SNAP_BASE, NUM_POL * SNAP_SYMBOLS
-            ) || in_window(
-                a, HIST_X_BASE, NUM_POL * HIST_BINS
-            )) begin
-          dec.target = T_RAZ;
+        end else if (in_window(a, SNAP_BASE, NUM_POL * SNAP_SYMBOLS)) begin
+          dec.target    = T_WIN;
+          dec.win       = WIN_SNAP;
+          dec.win_index = window_index(a, SNAP_BASE);
+        end else if (in_window(a, HIST_X_BASE, NUM_POL * HIST_BINS)) begin
+          dec.target    = T_WIN;
+          dec.win       = WIN_HIST;
+          dec.win_index = window_index(a, HIST_X_BASE);
         end
       end
     endcase
     return dec;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
-
-  // word views of the configuration structs
-  function automatic logic [31:0] desc_word(vn_desc_t desc, logic [3:0] index);
-    case (index)
-      4'd0: return desc.src_addr[31:0];
-      4'd1: return 32'(desc.src_addr[AXI_ADDR_W-1:32]);
-      4'd2: return desc.length;
-      4'd3: return desc.dst_sym_addr[31:0];
-      4'd4: return 32'(desc.dst_sym_addr[AXI_ADDR_W-1:32]);
-      4'd5: return desc.dst_dec_addr[31:0];
-      4'd6: return 32'(desc.dst_dec_addr[AXI_ADDR_W-1:32]);
-      4'd7:
-      return (32'(desc.coef_init) << DESC_FLAGS_COEF_INIT_LSB) |
-                      (32'(desc.irq_on_done) << DESC_FLAGS_IRQ_ON_DONE);
-      default: return '0;
-    endcase
-  endfunction
-
-  function automatic vn_desc_t desc_set(vn_desc_t desc, logic [3:0] index, logic [31:0] value);
-    vn_desc_t next;
-    next = desc;
-    case (index)
-      4'd0:    next.src_addr[31:0] = value;
-      4'd1:    next.src_addr[AXI_ADDR_W-1:32] = value[AXI_ADDR_W-33:0];
-      4'd2:    next.length = value;
-      4'd3:    next.dst_sym_addr[31:0] = value;
-      4'd4:    next.dst_sym_addr[AXI_ADDR_W-1:32] = value[AXI_ADDR_W-33:0];
-      4'd5:    next.dst_dec_addr[31:0] = value;
-      4'd6:    next.dst_dec_addr[AXI_ADDR_W-1:32] = value[AXI_ADDR_W-33:0];
-      4'd7: begin
-        next.coef_init   = vn_coef_init_e'(value[DESC_FLAGS_COEF_INIT_LSB+:2]);
-        next.irq_on_done = value[DESC_FLAGS_IRQ_ON_DONE];
-      end
-      default: next = desc;
-    endcase
-    return next;
-  endfunction
-
-  function automatic logic [31:0] rec_word(vn_rec_cfg_t cfg, logic [3:0] index);
-    logic [31:0] value;
-    value = '0;
-    case (index)
-      4'd0:    value = cfg.ratio;
-      4'd1: begin
-        value[REC_FORMAT_PACK]              = cfg.pack;
-        value[REC_FORMAT_ADC_BITS_LSB+:4]   = cfg.adc_bits;
-        value[REC_FORMAT_MODULATION_LSB+:2] = cfg.modulation;
-        value[REC_FORMAT_PRBS_X_LSB+:2]     = cfg.prbs_x;
-        value[REC_FORMAT_PRBS_Y_LSB+:2]     = cfg.prbs_y;
-      end
-      4'd2:    value = cfg.deskew;
-      4'd3: begin
-        value[REC_DC_ENABLE]       = cfg.dc_enable;
-        value[REC_DC_FREEZE]       = cfg.dc_freeze;
-        value[REC_DC_SHIFT_LSB+:4] = cfg.dc_shift;
-      end
-      4'd4:    value = {cfg.dc_preset[1], cfg.dc_preset[0]};
-      4'd5:    value = {cfg.dc_preset[3], cfg.dc_preset[2]};
-      4'd6: begin
-        value[REC_GAIN_ENABLE]         = cfg.gain_enable;
-        value[REC_GAIN_PER_TRIB]       = cfg.gain_per_trib;
-        value[REC_GAIN_FREEZE]         = cfg.gain_freeze;
-        value[REC_GAIN_SHIFT_LSB+:4]   = cfg.gain_shift;
-        value[REC_GAIN_TARGET_LSB+:16] = cfg.gain_target;
-      end
-      4'd7:    value = {cfg.gain_preset[1], cfg.gain_preset[0]};
-      4'd8:    value = {cfg.gain_preset[3], cfg.gain_preset[2]};
-      default: value = '0;
-    endcase
-    return value;
-  endfunction
-
-  function automatic vn_rec_cfg_t rec_set(vn_rec_cfg_t cfg, logic [3:0] index, logic [31:0] value);
-    vn_rec_cfg_t next;
-    next = cfg;
-    case (index)
-      4'd0:    next.ratio = value;
-      4'd1: begin
-        next.pack       = vn_pack_e'(value[REC_FORMAT_PACK]);
-        next.adc_bits   = value[REC_FORMAT_ADC_BITS_LSB+:4];
-        next.modulation = vn_mod_e'(value[REC_FORMAT_MODULATION_LSB+:2]);
-        next.prbs_x     = vn_prbs_e'(value[REC_FORMAT_PRBS_X_LSB+:2]);
-        next.prbs_y     = vn_prbs_e'(value[REC_FORMAT_PRBS_Y_LSB+:2]);
-      end
-      4'd2:    next.deskew = value;
-      4'd3: begin
-        next.dc_enable = value[REC_DC_ENABLE];
-        next.dc_freeze = value[REC_DC_FREEZE];
-        next.dc_shift  = value[REC_DC_SHIFT_LSB+:4];
-      end
-      4'd4:    {next.dc_preset[1], next.dc_preset[0]} = value;
-      4'd5:    {next.dc_preset[3], next.dc_preset[2]} = value;
-      4'd6: begin
-        next.gain_enable   = value[REC_GAIN_ENABLE];
-        next.gain_per_trib = value[REC_GAIN_PER_TRIB];
-        next.gain_freeze   = value[REC_GAIN_FREEZE];
-        next.gain_shift    = value[REC_GAIN_SHIFT_LSB+:4];
-        next.gain_target   = value[REC_GAIN_TARGET_LSB+:16];
-      end
-      4'd7:    {next.gain_preset[1], next.gain_preset[0]} = value;
-      4'd8:    {next.gain_preset[3], next.gain_preset[2]} = value;
-      default: next = cfg;
-    endcase
-    return next;
-  endfunction
-
-  function automatic logic [31:0] blk_word(vn_blk_cfg_t cfg, logic [3:0] index);
-    logic [31:0] value;
-    value = '0;
-    case (index)
-      4'(BLK_TIMING): begin
-        value[BLK_TIMING_CLOSED]    = cfg.timing_closed;
-        value[BLK_TIMING_KP_LSB+:5] = cfg.timing_kp_shift;
-        value[BLK_TIMING_KI_LSB+:5] = cfg.timing_ki_shift;
-      end
-      4'(BLK_TIMING_CLAMP): value[15:0] = cfg.timing_clamp;
-      4'(BLK_FILTER): begin
-        value[BLK_FILTER_MIMO_TAPS_LSB+:MIMO_TAPS_W] = cfg.mimo_taps;
-        value[BLK_FILTER_BFLY_TAPS_LSB+:BFLY_TAPS_W] = cfg.bfly_taps;
-        value[BLK_FILTER_COEF_LOAD]                  = cfg.coef_load;
-      end
-      4'(BLK_FOE): begin
-        value[BLK_FOE_CLOSED]      = cfg.foe_closed;
-        value[BLK_FOE_GAIN_LSB+:5] = cfg.foe_gain_shift;
-      end
-      4'(BLK_FOE_FREQ):     value = cfg.foe_freq;
-      4'(BLK_BPS): begin
-        value[BLK_BPS_PHASES_LSB+:2]         = cfg.bps_phases;
-        value[BLK_BPS_WINDOW_LSB+:BPS_WIN_W] = cfg.bps_window;
-      end
-      4'(BLK_ADAPT): begin
-        value[BLK_ADAPT_MODE_LSB+:3]     = cfg.adapt_mode;
-        value[BLK_ADAPT_MIMO_FROZEN]     = cfg.adapt_mimo_frozen;
-        value[BLK_ADAPT_GUARD_REARM]     = cfg.adapt_guard_rearm;
-        value[BLK_ADAPT_INTERVAL_LSB+:8] = cfg.adapt_interval;
-      end
-      4'(BLK_ADAPT_MU): begin
-        value[BLK_ADAPT_MU_CMA_LSB+:5]  = cfg.adapt_mu_cma_shift;
-        value[BLK_ADAPT_MU_DD_LSB+:5]   = cfg.adapt_mu_dd_shift;
-        value[BLK_ADAPT_MU_MIMO_LSB+:5] = cfg.adapt_mu_mimo_shift;
-        value[BLK_ADAPT_MU_RDE_LSB+:5]  = cfg.adapt_mu_rde_shift;
-      end
-      4'(BLK_ADAPT_UPD0): begin
-        value[BLK_ADAPT_UPD_GUARD_LSB+:16] = cfg.adapt_guard_updates;
-        value[BLK_ADAPT_UPD_CMA_LSB+:16]   = cfg.adapt_cma_updates;
-      end
-      4'(BLK_ADAPT_UPD1):   value[BLK_ADAPT_UPD_RDE_LSB+:16] = cfg.adapt_rde_updates;
-      4'(BLK_STATS): begin
-        value[BLK_STATS_HIST_RUN] = cfg.stats_hist_run;
-        value[BLK_STATS_SNAP_ARM] = cfg.stats_snap_arm;
-        value[BLK_STATS_SNAP_TRIG_LSB+:2] = cfg.stats_snap_trig;
-      end
-      4'(BLK_ADAPT_DET):    value[BLK_ADAPT_DET_THRESH_LSB+:16] = cfg.adapt_det_thresh;
-      default:              value = '0;
-    endcase
-    return value;
-  endfunction
-
-  function automatic vn_blk_cfg_t blk_set(vn_blk_cfg_t cfg, logic [3:0] index, logic [31:0] value);
-    vn_blk_cfg_t next;
-    next = cfg;
-    case (index)
-      4'(BLK_TIMING): begin
-        next.timing_closed   = value[BLK_TIMING_CLOSED];
-        next.timing_kp_shift = value[BLK_TIMING_KP_LSB+:5];
-        next.timing_ki_shift = value[BLK_TIMING_KI_LSB+:5];
-      end
-      4'(BLK_TIMING_CLAMP): next.timing_clamp = value[15:0];
-      4'(BLK_FILTER): begin
-        next.mimo_taps = value[BLK_FILTER_MIMO_TAPS_LSB+:MIMO_TAPS_W];
-        next.bfly_taps = value[BLK_FILTER_BFLY_TAPS_LSB+:BFLY_TAPS_W];
-        next.coef_load = value[BLK_FILTER_COEF_LOAD];
-      end
-      4'(BLK_FOE): begin
-        next.foe_closed     = value[BLK_FOE_CLOSED];
-        next.foe_gain_shift = value[BLK_FOE_GAIN_LSB+:5];
-      end
-      4'(BLK_FOE_FREQ):     next.foe_freq = value;
-      4'(BLK_BPS): begin
-        next.bps_phases = vn_bps_phases_e'(value[BLK_BPS_PHASES_LSB+:2]);
-        next.bps_window = value[BLK_BPS_WINDOW_LSB+:BPS_WIN_W];
-      end
-      4'(BLK_ADAPT): begin
-        next.adapt_mode        = vn_adapt_mode_e'(value[BLK_ADAPT_MODE_LSB+:3]);
-        next.adapt_mimo_frozen = value[BLK_ADAPT_MIMO_FROZEN];
-        next.adapt_guard_rearm = value[BLK_ADAPT_GUARD_REARM];
-        next.adapt_interval    = value[BLK_ADAPT_INTERVAL_LSB+:8];
-      end
-      4'(BLK_ADAPT_MU): begin
-        next.adapt_mu_cma_shift  = value[BLK_ADAPT_MU_CMA_LSB+:5];
-        next.adapt_mu_dd_shift   = value[BLK_ADAPT_MU_DD_LSB+:5];
-        next.adapt_mu_mimo_shift = value[BLK_ADAPT_MU_MIMO_LSB+:5];
-        next.adapt_mu_rde_shift  = value[BLK_ADAPT_MU_RDE_LSB+:5];
-      end
-      4'(BLK_ADAPT_UPD0): begin
-        next.adapt_guard_updates = value[BLK_ADAPT_UPD_GUARD_LSB+:16];
-        next.adapt_cma_updates   = value[BLK_ADAPT_UPD_CMA_LSB+:16];
-      end
-      4'(BLK_ADAPT_UPD1):   next.adapt_rde_updates = value[BLK_ADAPT_UPD_RDE_LSB+:16];
-      4'(BLK_STATS): begin
-        next.stats_hist_run = value[BLK_STATS_HIST_RUN];
-        next.stats_snap_arm = value[BLK_STATS_SNAP_ARM];
-        next.stats_snap_trig = vn_snap_trig_e'(value[BLK_STATS_SNAP_TRIG_LSB+:2]);
-      end
-      4'(BLK_ADAPT_DET):    next.adapt_det_thresh = value[BLK_ADAPT_DET_THRESH_LSB+:16];
-      default:              next = cfg;
-    endcase
-    return next;
-  endfunction
 
   // verilator lint_off UNUSEDSIGNAL
   // writes have no per-polarization target
@@ -423,23 +264,28 @@ module vn_regs
 
   logic    [BLOCK_LOG2_W-1:0] block_log2_q;
   logic [INT_W-1:0] int_status_q, int_enable_q;
-  logic        [      INT_W-1:0]                               int_clear;
-  vn_desc_t                                                    desc_q;
-  vn_rec_cfg_t                                                 rec_q;
-  vn_blk_cfg_t                                                 blk_q;
-  logic        [  COUNTER_W-1:0]                               counter;
-  logic        [           31:0]                               ber_low;
-  logic        [     CNT_W-33:0]                               ber_high;
-  logic                                                        wr_mimo;
-  logic                                                        wr_bfly;
-  logic        [AXIL_DATA_W-1:0]                               rd_mimo_word;
-  logic        [AXIL_DATA_W-1:0]                               rd_bfly_word;
-  logic        [    NUM_POL-1:0][BER_COUNTERS-1:0][CNT_W-33:0] hi_q;
+  logic        [        INT_W-1:0]                                 int_clear;
+  vn_desc_t                                                        desc_q;
+  vn_rec_cfg_t                                                     rec_q;
+  vn_blk_cfg_t                                                     blk_q;
+  logic        [    COUNTER_W-1:0]                                 counter;
+  logic        [             31:0]                                 ber_low;
+  logic        [       CNT_W-33:0]                                 ber_high;
+  logic                                                            wr_mimo;
+  logic                                                            wr_bfly;
+  logic        [  AXIL_DATA_W-1:0]                                 rd_mimo_word;
+  logic        [  AXIL_DATA_W-1:0]                                 rd_bfly_word;
+  logic        [      NUM_POL-1:0][  BER_COUNTERS-1:0][CNT_W-33:0] hi_q;
 
-  logic        [    NUM_POL-1:0][BER_COUNTERS-1:0][ CNT_W-1:0] ber_counters;
-  logic                                                        rd_s1_q;
-  decode_t                                                     rd_dec_q;
-  logic        [           31:0]                               rd_word;
+  logic        [      NUM_POL-1:0][  BER_COUNTERS-1:0][ CNT_W-1:0] ber_counters;
+  logic        [      NUM_POL-1:0][STATS_COUNTERS-1:0][ CNT_W-1:0] stats_counters;
+  logic        [      NUM_POL-1:0][STATS_COUNTERS-1:0][CNT_W-33:0] stats_hi_q;
+  logic        [STATS_INDEX_W-1:0]                                 stats_index;
+  logic        [             31:0]                                 stats_low;
+  logic        [       CNT_W-33:0]                                 stats_high;
+  logic                                                            rd_s1_q;
+  decode_t                                                         rd_dec_q;
+  logic        [             31:0]                                 rd_word;
 
   // write decode
   assign wr_dec   = decode(wr_addr_i);
@@ -454,14 +300,24 @@ module vn_regs
 
 
   // action bits
-  assign commit_o = wr_valid_i && wr_dec.target == T_CTRL && wr_strb_i[0] && wr_data_i[CTRL_COMMIT];
-  assign srst_o   = wr_valid_i && wr_dec.target == T_CTRL && wr_strb_i[0] &&
-                    wr_data_i[CTRL_SOFT_RESET];
+  logic ctrl_write;
+
+  assign ctrl_write = wr_valid_i && wr_dec.target == T_CTRL && wr_strb_i[0];
+  assign commit_o = ctrl_write && wr_data_i[CTRL_COMMIT];
+  assign srst_o = ctrl_write && wr_data_i[CTRL_SOFT_RESET];
+  assign coef_snap_req_o = ctrl_write && wr_data_i[CTRL_COEF_SNAP];
+  assign snap_trigger_o = ctrl_write && wr_data_i[CTRL_SNAP_TRIGGER];
+  assign stats_clear_o = ctrl_write && wr_data_i[CTRL_STATS_CLEAR];
   assign push_o   = wr_valid_i && wr_dec.target == T_DESC_PUSH && wr_strb_i[0] &&
                     wr_data_i[DESC_PUSH_PUSH];
 
   assign int_clear = (wr_valid_i && wr_dec.target == T_INT_STATUS) ?
                      INT_W'(wr_data_i & wr_mask) : '0;
+
+  // datapath events take bits 16 to 23
+  logic [INT_W-1:0] dp_events;
+
+  assign dp_events = INT_W'(dp_irq_i) << INT_PRBS_LOCK_X;
 
   // storage
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -480,7 +336,7 @@ module vn_regs
       blk_q.bps_window     <= BPS_WINDOW_RESET;
       blk_q.adapt_interval <= ADAPT_INTERVAL_RESET;
     end else begin
-      int_status_q <= ((int_status_q & ~int_clear) | event_i) & INT_BUILT_MASK;
+      int_status_q <= ((int_status_q & ~int_clear) | event_i | dp_events) & INT_ENABLE_MASK;
 
       if (wr_valid_i) begin
         case (wr_dec.target)
@@ -564,12 +420,20 @@ module vn_regs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_s1_q  <= 1'b0;
-      rd_dec_q <= '{target: T_NONE, pol: 1'b0, index: '0};
+      rd_dec_q <= '{target: T_NONE, pol: 1'b0, index: '0, win: WIN_MIMO_RD, win_index: '0};
     end else begin
       rd_s1_q <= rd_valid_i;
       if (rd_valid_i) begin
         rd_dec_q <= decode(rd_addr_i);
       end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_POL; p++) begin
+      stats_counters[p] = {
+        stats_stat_i.pol[p].err_pow, stats_stat_i.pol[p].sig_pow, stats_stat_i.pol[p].count
+      };
     end
   end
 
@@ -581,6 +445,19 @@ module vn_regs
       if (counter == COUNTER_W'(c)) begin
         ber_low  = ber_counters[rd_dec_q.pol][c][31:0];
         ber_high = hi_q[rd_dec_q.pol][c];
+      end
+    end
+  end
+
+  assign stats_index = rd_dec_q.index[STATS_INDEX_W-1:0];
+
+  always_comb begin
+    stats_low  = '0;
+    stats_high = '0;
+    for (int c = 0; c < STATS_COUNTERS; c++) begin
+      if (stats_index == STATS_INDEX_W'(c)) begin
+        stats_low  = stats_counters[rd_dec_q.pol][c][31:0];
+        stats_high = stats_hi_q[rd_dec_q.pol][c];
       end
     end
   end
@@ -632,6 +509,32 @@ module vn_regs
       T_BER_HI: rd_word = 32'(ber_high);
       T_MIMO: rd_word = rd_mimo_word;
       T_BFLY: rd_word = rd_bfly_word;
+      T_LOOP: begin
+        case (rd_dec_q.index[1:0])
+          2'd0:    rd_word = loop_stat_i.timing_step;
+          2'd1:    rd_word = loop_stat_i.timing_integ;
+          default: rd_word = loop_stat_i.foe_est;
+        endcase
+      end
+      T_ADAPT_STATUS: begin
+        rd_word[ADAPT_STATUS_MODE_LSB+:3]  = adapt_stat_i.mode;
+        rd_word[ADAPT_STATUS_GUARD_ACTIVE] = adapt_stat_i.guard_active;
+        rd_word[ADAPT_STATUS_SINGULAR]     = adapt_stat_i.singular;
+        rd_word[ADAPT_STATUS_SNAP_VALID]   = adapt_stat_i.snap_valid;
+      end
+      T_ADAPT_UPDATES: rd_word = adapt_stat_i.updates;
+      T_ADAPT_DET: rd_word = adapt_stat_i.det;
+      T_ADAPT_SNAP_VIDX: rd_word = adapt_stat_i.snap_vidx;
+      T_STATS_LO: rd_word = stats_low;
+      T_STATS_HI: rd_word = 32'(stats_high);
+      T_STATS_STATUS: begin
+        rd_word[STATS_STATUS_COUNTING]  = stats_stat_i.hist_counting;
+        rd_word[STATS_STATUS_ARMED]     = stats_stat_i.snap_armed;
+        rd_word[STATS_STATUS_CAPTURING] = stats_stat_i.snap_capturing;
+        rd_word[STATS_STATUS_FULL]      = stats_stat_i.snap_full;
+        rd_word[STATS_STATUS_CLEARING]  = stats_clearing_i;
+      end
+      T_STATS_SNAP_VIDX: rd_word = stats_stat_i.snap_vidx;
       default: rd_word = '0;
     endcase
   end
@@ -649,19 +552,59 @@ module vn_regs
     end
   end
 
-  assign rd_done_o = rd_s1_q;
-  assign rd_data_o = rd_word;
-  assign rd_err_o  = rd_dec_q.target == T_NONE;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stats_hi_q <= '0;
+    end else if (rd_s1_q && rd_dec_q.target == T_STATS_LO) begin
+      for (int c = 0; c < STATS_COUNTERS; c++) begin
+        if (stats_index == STATS_INDEX_W'(c)) begin
+          stats_hi_q[rd_dec_q.pol][c] <= stats_counters[rd_dec_q.pol][c][CNT_W-1:32];
+        end
+      end
+    end
+  end
+
+  // window reads wait for the unit that owns the window
+  logic                   win_start;
+  logic                   win_done;
+  logic [AXIL_DATA_W-1:0] win_data;
+  logic                   win_err;
+
+  assign win_start = rd_s1_q && rd_dec_q.target == T_WIN;
+
+  vn_win_port #(
+      .WAIT_MAX(WIN_WAIT_MAX)
+  ) u_win (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .start_i    (win_start),
+      .win_i      (rd_dec_q.win),
+      .index_i    (rd_dec_q.win_index),
+      .done_o     (win_done),
+      .data_o     (win_data),
+      .err_o      (win_err),
+      .win_req_o  (win_req_o),
+      .adapt_rsp_i(adapt_win_rsp_i),
+      .stats_rsp_i(stats_win_rsp_i)
+  );
+
+  assign rd_done_o = (rd_s1_q && !win_start) || win_done;
+  assign rd_data_o = win_done ? win_data : rd_word;
+  assign rd_err_o  = win_done ? win_err : rd_dec_q.target == T_NONE;
 
   // verilator lint_off SYNCASYNCNET
   // disable iff in the assertions samples the asynchronous reset
-  `VN_ASSERT(status_only_built_bits, (int_status_q & ~INT_BUILT_MASK) == '0)
+  `VN_ASSERT(status_only_defined_bits, (int_status_q & ~INT_ENABLE_MASK) == '0)
   `VN_ASSERT(enable_only_defined_bits, (int_enable_q & ~INT_ENABLE_MASK) == '0)
   `VN_ASSERT(irq_matches_status, irq_o == |(int_status_q & int_enable_q))
   `VN_ASSERT(coef_write_blocked, wr_valid_i && wr_coef && coef_lock_i |-> wr_err_o)
   `VN_ASSERT(
       counter_index_range,
       rd_s1_q && rd_dec_q.target inside {T_BER_LO, T_BER_HI} |-> rd_dec_q.index < 8'(BER_COUNTERS))
+  `VN_ASSERT(
+      stats_index_range,
+      rd_s1_q && rd_dec_q.target inside {T_STATS_LO, T_STATS_HI} |-> rd_dec_q.index < 8'(STATS_COUNTERS))
+  `VN_ASSERT(window_read_waits, win_start |-> !rd_done_o)
   `VN_ASSERT_KNOWN(irq_known, irq_o)
   // verilator lint_on SYNCASYNCNET
 

@@ -93,6 +93,7 @@ package vn_eq_regs_pkg;
   localparam int unsigned STATS_SIG_POW_OFS = 'h08;
   localparam int unsigned STATS_ERR_POW_OFS = 'h10;
   localparam logic [REG_ADDR_W-1:0] REG_STATS_STATUS = 20'h00680;
+  localparam logic [REG_ADDR_W-1:0] REG_STATS_SNAP_VIDX = 20'h00684;
 
   // windows
   localparam logic [REG_ADDR_W-1:0] MIMO_COEF_BASE = 20'h01000;
@@ -106,6 +107,19 @@ package vn_eq_regs_pkg;
   localparam int unsigned BFLY_TAP_STRIDE = 32;
   localparam int unsigned SNAP_SYMBOLS = 4096;
   localparam int unsigned HIST_BINS = 4096;
+
+  // ADAPT_STATUS
+  localparam int unsigned ADAPT_STATUS_MODE_LSB = 0;
+  localparam int unsigned ADAPT_STATUS_GUARD_ACTIVE = 4;
+  localparam int unsigned ADAPT_STATUS_SINGULAR = 5;
+  localparam int unsigned ADAPT_STATUS_SNAP_VALID = 6;
+
+  // STATS_STATUS
+  localparam int unsigned STATS_STATUS_COUNTING = 0;
+  localparam int unsigned STATS_STATUS_ARMED = 1;
+  localparam int unsigned STATS_STATUS_CAPTURING = 2;
+  localparam int unsigned STATS_STATUS_FULL = 3;
+  localparam int unsigned STATS_STATUS_CLEARING = 4;
 
   // CTRL
   localparam int unsigned CTRL_COMMIT = 0;
@@ -147,7 +161,6 @@ package vn_eq_regs_pkg;
   localparam int unsigned INT_SLIP_Y = 21;
   localparam int unsigned INT_SNAP_DONE = 22;
   localparam int unsigned INT_GUARD = 23;
-  localparam logic [INT_W-1:0] INT_BUILT_MASK = 24'h0007FF;
   localparam logic [INT_W-1:0] INT_ENABLE_MASK = 24'hFF07FF;
 
   // COMMIT_STATUS
