@@ -82,8 +82,46 @@ module vn_eq_core
   vn_vec_mimo_t   mimo_vec;
   vn_vec_ceq_t    bfly_vec;
   vn_vec_ceq_t    foe_vec;
+  logic [VEC_SYMBOLS-1:0][PHASE_W-1:0] foe_phase;
   vn_vec_bps_t    bps_vec;
   vn_vec_out_t    dec_vec;
+  vn_mimo_acc_t   mimo_acc;
+  vn_bfly_acc_t   bfly_acc;
+  logic           mimo_inc_valid;
+  vn_mimo_acc_t   mimo_inc;
+  logic           bfly_inc_valid;
+  vn_bfly_acc_t   bfly_inc;
+  logic           bfly_wr_valid;
+  vn_bfly_acc_t   bfly_wr;
+
+  // host readback, windows and datapath events
+  logic           coef_snap_req;
+  logic           snap_trigger;
+  logic           stats_clear;
+  vn_loop_stat_t  loop_stat;
+  logic [RATIO_W-1:0] timing_step;
+  logic [RATIO_W-1:0] timing_integ;
+  logic [FREQ_W-1:0]  foe_est;
+  vn_adapt_stat_t adapt_stat;
+  vn_stats_stat_t stats_stat;
+  logic           stats_clearing;
+  vn_dp_irq_t     dp_irq;
+  vn_win_req_t    win_req;
+  vn_win_rsp_t    adapt_win_rsp;
+  vn_win_rsp_t    stats_win_rsp;
+  logic           adapt_guard;
+  logic [NUM_POL-1:0] stats_lock;
+  logic [NUM_POL-1:0] stats_loss;
+  logic [NUM_POL-1:0] stats_slip;
+  logic           stats_snap_done;
+
+  assign dp_irq = '{
+    guard:     adapt_guard,
+    snap_done: stats_snap_done,
+    slip:      stats_slip,
+    loss:      stats_loss,
+    lock:      stats_lock
+  };
 
   // registers and sequencer
   vn_ctrl u_ctrl (
@@ -132,7 +170,18 @@ module vn_eq_core
     .commit_exit_i    (commit_exit),
     .dc_est_i         (dc_est),
     .gain_est_i       (gain_est),
-    .ber_stat_i       (ber_stat)
+    .ber_stat_i       (ber_stat),
+    .coef_snap_req_o  (coef_snap_req),
+    .snap_trigger_o   (snap_trigger),
+    .stats_clear_o    (stats_clear),
+    .loop_stat_i      (loop_stat),
+    .adapt_stat_i     (adapt_stat),
+    .stats_stat_i     (stats_stat),
+    .stats_clearing_i (stats_clearing),
+    .dp_irq_i         (dp_irq),
+    .win_req_o        (win_req),
+    .adapt_win_rsp_i  (adapt_win_rsp),
+    .stats_win_rsp_i  (stats_win_rsp)
   );
 
   assign bus_clear_o  = dp_clear;
@@ -179,33 +228,45 @@ module vn_eq_core
     .commit_req_i      (commit_req),
     .commit_launch_o   (commit_launch),
     .commit_vidx_o     (commit_vidx),
-    .vec_o             (rs_vec)
+    .vec_o             (rs_vec),
+    .timing_step_o     (timing_step),
+    .timing_integ_o    (timing_integ)
   );
+
+  assign loop_stat = '{timing_step: timing_step, timing_integ: timing_integ, foe_est: foe_est};
 
   // first stage
   vn_mimo u_mimo (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .clear_i     (dp_clear),
-    .coef_init_i (rec_desc_o.coef_init),
-    .blk_pend_i  (blk_pend),
-    .blk_act_i   (blk_act),
-    .host_coef_i (mimo_coef),
-    .vec_i       (rs_vec),
-    .vec_o       (mimo_vec)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .clear_i          (dp_clear),
+    .coef_init_i      (rec_desc_o.coef_init),
+    .blk_pend_i       (blk_pend),
+    .blk_act_i        (blk_act),
+    .host_coef_i      (mimo_coef),
+    .vec_i            (rs_vec),
+    .vec_o            (mimo_vec),
+    .coef_inc_valid_i (mimo_inc_valid),
+    .coef_inc_i       (mimo_inc),
+    .coef_o           (mimo_acc)
   );
 
   // second stage
   vn_butterfly u_butterfly (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .clear_i     (dp_clear),
-    .coef_init_i (rec_desc_o.coef_init),
-    .blk_pend_i  (blk_pend),
-    .blk_act_i   (blk_act),
-    .host_coef_i (bfly_coef),
-    .vec_i       (mimo_vec),
-    .vec_o       (bfly_vec)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .clear_i          (dp_clear),
+    .coef_init_i      (rec_desc_o.coef_init),
+    .blk_pend_i       (blk_pend),
+    .blk_act_i        (blk_act),
+    .host_coef_i      (bfly_coef),
+    .vec_i            (mimo_vec),
+    .vec_o            (bfly_vec),
+    .coef_inc_valid_i (bfly_inc_valid),
+    .coef_inc_i       (bfly_inc),
+    .coef_wr_valid_i  (bfly_wr_valid),
+    .coef_wr_i        (bfly_wr),
+    .coef_o           (bfly_acc)
   );
 
   // frequency offset
@@ -213,10 +274,13 @@ module vn_eq_core
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .clear_i    (dp_clear),
+    .rec_cfg_i  (rec_cfg),
     .blk_pend_i (blk_pend),
     .blk_act_i  (blk_act),
     .vec_i      (bfly_vec),
-    .vec_o      (foe_vec)
+    .vec_o      (foe_vec),
+    .phase_o    (foe_phase),
+    .foe_est_o  (foe_est)
   );
 
   // phase search
@@ -231,6 +295,35 @@ module vn_eq_core
     .vec_o      (bps_vec)
   );
 
+  // adaptation
+  vn_adapt u_adapt (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .clear_i          (dp_clear),
+    .rec_cfg_i        (rec_cfg),
+    .blk_act_i        (blk_act),
+    .blk_pend_i       (blk_pend),
+    .rs_vec_i         (rs_vec),
+    .mimo_vec_i       (mimo_vec),
+    .bfly_vec_i       (bfly_vec),
+    .foe_vec_i        (foe_vec),
+    .foe_phase_i      (foe_phase),
+    .bps_vec_i        (bps_vec),
+    .mimo_coef_i      (mimo_acc),
+    .bfly_coef_i      (bfly_acc),
+    .mimo_inc_valid_o (mimo_inc_valid),
+    .mimo_inc_o       (mimo_inc),
+    .bfly_inc_valid_o (bfly_inc_valid),
+    .bfly_inc_o       (bfly_inc),
+    .bfly_wr_valid_o  (bfly_wr_valid),
+    .bfly_wr_o        (bfly_wr),
+    .coef_snap_req_i  (coef_snap_req),
+    .win_req_i        (win_req),
+    .win_rsp_o        (adapt_win_rsp),
+    .stat_o           (adapt_stat),
+    .guard_o          (adapt_guard)
+  );
+
   // decisions and bit errors
   vn_decide u_decide (
     .clk_i      (clk_i),
@@ -243,6 +336,27 @@ module vn_eq_core
   );
 
   assign commit_exit = dec_vec.valid && dec_vec.side.commit;
+
+  // statistics
+  vn_stats u_stats (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .clear_i        (dp_clear),
+    .rec_cfg_i      (rec_cfg),
+    .blk_act_i      (blk_act),
+    .blk_pend_i     (blk_pend),
+    .vec_i          (dec_vec),
+    .snap_trigger_i (snap_trigger),
+    .stats_clear_i  (stats_clear),
+    .win_req_i      (win_req),
+    .win_rsp_o      (stats_win_rsp),
+    .stat_o         (stats_stat),
+    .clearing_o     (stats_clearing),
+    .lock_o         (stats_lock),
+    .loss_o         (stats_loss),
+    .slip_o         (stats_slip),
+    .snap_done_o    (stats_snap_done)
+  );
 
   // output queue
   vn_outq u_outq (
