@@ -38,8 +38,8 @@ test: test-model test-units
 test-model:
 	$(PYTHON) -m unittest discover -s dv/model -p 'test_*.py'
 
-# unit testbenches of the resampler and the phase search
-test-units: test-resampler test-bps
+# unit testbenches of the resampler, the phase search and the adaptation engine
+test-units: test-resampler test-bps test-adapt
 
 test-resampler:
 	$(MAKE) -C dv/unit/resampler BUILD=$(abspath $(BUILD))/unit/resampler PYTHON=$(PYTHON)
@@ -50,6 +50,7 @@ mutants:
 
 include tools/flow.mk
 include dv/unit/bps/bps.mk
+include dv/unit/adapt/adapt.mk
 include dv/formal/formal.mk
 include tools/synth.mk
 include dv/tb.mk

@@ -31,13 +31,23 @@ and flush slots included, in the order the hardware emits them.
      - The anti-alias filter at the end of ingest: coefficient sets, the filter and the split of
        its output into groups, flush group included.
    * - ``vn_resampler.py``
-     - Sample positions, the cubic interpolator, vector sideband, flush vectors, retired counts.
+     - Sample positions, the cubic interpolator, vector sideband, flush vectors, retired counts,
+       the timing detector, loop filter and step of the closed loop, and the arctangent that the
+       frequency estimator shares.
    * - ``vn_mimo.py``, ``vn_butterfly.py``
-     - Coefficient registers, tap masks and the two filters.
+     - Coefficient registers, tap masks and the two filters, computed up to a requested vector
+       with the updates and guard writes given for each output vector.
+   * - ``vn_adapt.py``
+     - The adaptation engine: errors, interval sums, increments, modes, guard, determinant
+       monitor and the readout copy of a snapshot.
    * - ``vn_foe.py``, ``vn_bps.py``
-     - Frequency derotation and blind phase search with unwrap and slip flags.
+     - Frequency derotation with the fourth-power estimator of the closed loop, and blind phase
+       search with unwrap and slip flags.
    * - ``vn_decide.py``
      - Slicer, Gray demapper, the 16-hypothesis PRBS checker and the 48-bit counters.
+   * - ``vn_stats.py``
+     - The statistics unit: accumulators, histograms, snapshot with its triggers, and the lock,
+       loss and slip events, kept across records like the checker counters.
    * - ``vn_model.py``
      - ``Record``, ``Model`` and ``RecordResult`` (result regions and stream beats).
    * - ``vn_channel.py``, ``vn_prbs.py``, ``vn_const.py``
@@ -52,14 +62,34 @@ and flush slots included, in the order the hardware emits them.
 
 State that outlives a record (the coefficient registers, the frequency NCO, the checker counters)
 is held in the unit objects of one ``Model``, so records are run in the order the hardware ran
-them, starting from hardware reset. ``Model.clear()`` stands for a soft reset. The closed loops
-and the adaptation engine are placed into this structure as they are built: each loop applies
+them, starting from hardware reset. ``Model.clear()`` stands for a soft reset. Each loop applies
 its update at the vector index that the specification gives, inside the unit that owns the
 state. Because a correction derived from vector n takes effect D vectors later, a unit with a loop
-can still process D vectors at a time with NumPy and update its state between the blocks.
+processes D vectors at a time with NumPy and updates its state between the blocks: the resampler
+in blocks of 32 vectors, with the positions of a block fixed by the corrections of the block
+before it, and the frequency unit in blocks of 24. The frequency unit keeps its vector count, its
+pending corrections and its settings copy from one call to the next, so it gives the same result
+whether a record passes in one call or in several in order. Its ``freq`` output holds the
+frequency word of every vector.
+
+The adaptation engine crosses units, so ``Model.run`` does not pass a record through the two
+filters in one call. Each filter returns a run object that computes its output vectors up to a
+requested index and takes events for later vectors: ``("inc", values)`` adds increments to the
+registers of the active taps with saturation, after any load at that vector, and ``("wr",
+values)`` is the guard write of ``h_yx`` and ``h_yy``. The chain advances both filters to the
+horizon that the engine allows, hands it the new butterfly outputs and repeats. Because an update
+from the interval that ends at vector m lands at vector m + 96, the horizon is the first vector
+whose error the engine has not yet formed, plus 96. In decision-directed mode the engine also
+needs the phase search output, and the chain runs copies of the frequency unit and the phase
+search over the butterfly output computed so far. With every mode frozen the horizon is the end
+of the record and the filters run as before. ``RecordResult.events`` holds the events each filter
+took and ``RecordResult.coef_log`` the registers after every change, from which
+``vn_adapt.snapshot`` gives the readout copy of any vector. ``RecordResult.adapt`` holds what the
+host reads after the record.
 
 A record of one million symbols at 2 samples per symbol with 8-bit samples takes about 22 seconds
-in the model and 1.2 GB of memory, and about 6 seconds in the generator. With DC removal or gain
+in the model and 1.2 GB of memory, and about 6 seconds in the generator. With both loops closed
+the model takes about 3 seconds longer for every 10,000 vectors. With DC removal or gain
 normalization on, the ingest loops run group by group and add about 20 seconds. The model's own
 tests run with ``python3 -m unittest discover -s dv/model -p 'test_*.py'`` in about ten seconds.
 
@@ -98,11 +128,108 @@ through a fresh model and a fresh twin, and returns the output SNR of each per p
 SNR is data-aided: the output symbols are compared with the symbols the generator sent, after the
 complex gain that fits them best, and the first and last 64 symbols are left out.
 
-The twin covers a record without commits and with open loops, which is all that the datapath
-does in this build. Adaptation, the closed timing and frequency loops and commits within a record
-are not in it, so the accuracy target cannot be measured yet. Its test runs a 16-QAM record at
+With the timing loop closed the twin's detector keeps its tones unrounded, takes the exact angle
+of the determinant and moves real positions, and with the frequency loop closed it sums the
+fourth powers of the kept pairs after the power-of-two scaling of the specification, unrounded,
+and corrects a real frequency, each with the delay, the clamps and the ring limits of the
+specification. With adaptation the twin runs the model's
+filter runs and engine on real numbers: no rounding or saturation in the errors, the center-tap
+mapping, the increments or the registers, the determinant taken exactly, and the decision error
+turned back by the exact phase of its derotation and phase search. This path covers open loops
+only. Commits within a record are not in the twin. ``test_adapt.py`` runs two QPSK records at
+20 dB from center taps over 16,000 symbols and requires the output SNR of the model over the
+second half to lie within 0.3 dB of the twin's.
+
+.. list-table:: Output SNR after adaptation, X / Y, in dB
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Record
+     - Model
+     - Twin
+   * - CMA throughout
+     - 16.57 / 16.42
+     - 16.56 / 16.42
+   * - CMA for 15 updates, then DD, with a linewidth of 1e-5 and a frequency offset of 0.0005 of
+       the symbol rate removed by ``foe_freq``
+     - 15.99 / 15.98
+     - 15.99 / 15.99 Its test runs a 16-QAM record at
 18 dB with center taps and prints both figures. There the noise of the whole band at 2 samples per
 symbol reaches the symbols, and both figures must lie within 0.3 dB of 18 dB less 3.01 dB.
+
+Phase-search quantization
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``test_bps_quant.py`` measures what the distance quantizer of the phase search costs. It runs one
+record of 8,192 symbols per format through the model and the twin, with center taps, open loops,
+a carrier phase of 3 degrees and a linewidth of 100 kHz at 64 GBd, and fails when the model's
+output SNR lies 0.1 dB or more below the twin's in either polarization.
+
+.. list-table:: Output SNR of model and twin, X / Y, in dB
+   :header-rows: 1
+   :widths: 22 10 34 34
+
+   * - Channel
+     - B
+     - Model
+     - Twin
+   * - QPSK, 24 dB
+     - 32
+     - 20.95 / 20.90
+     - 20.95 / 20.91
+   * - QPSK, 24 dB
+     - 64
+     - 21.02 / 20.98
+     - 21.05 / 21.01
+   * - 16-QAM, 18 dB
+     - 32
+     - 15.04 / 14.99
+     - 15.04 / 14.99
+   * - 16-QAM, 18 dB
+     - 64
+     - 15.05 / 15.01
+     - 15.06 / 15.01
+   * - 64-QAM, 24 dB
+     - 32
+     - 20.96 / 20.85
+     - 20.97 / 20.85
+   * - 64-QAM, 24 dB
+     - 64
+     - 21.05 / 20.93
+     - 21.06 / 20.93
+
+The same file checks that without noise, at 64 test phases, the estimate lies within one test
+phase (1.41 degrees) of a carrier phase of 1 to 5 degrees either way, for QPSK and 16-QAM. The
+nearest test phase does not always win, because the rotated symbol r is an integer at 32 per
+level unit, which is about 1.3 degrees at the QPSK radius.
+
+Loops
+~~~~~
+
+``test_loops.py`` checks the two loops of the model against their specification and against the
+channel. The arctangent must stay within 8 LSB of the exact angle at full scale. With every set
+open the vector-time path of the resampler must give the open-loop record bit for bit, and the
+first 32 vectors must run at the record's step. With the timing loop closed the number of symbol
+times must lie within one of the samples divided by the channel's own oversampling ratio, at
+offsets near both ends of the range that the clamp sets (plus or minus 244 ppm at 2 samples per
+symbol with the largest clamp), while the open loop misses by more than one. At 1.25 and 8
+samples per symbol the step can only move away from the end of the ratio range, so those records
+take an offset in that direction. Through half a symbol of DGD, polarization rotations, 0.4 symbol
+of skew on one tributary and a start 0.3 symbol off, the loop must settle: over the second half of
+each record of ``loop_dgd.json`` the step lies within 25 ppm of the offset and the mean timing
+error within 0.02 sample. A commit that closes the loop or raises the clamp must leave the step at
+or above ``S_min`` of the record start.
+
+The frequency estimator must measure 4 f on a clean QPSK vector, apply a correction 24 vectors
+on, drop the corrections before a reload, and settle on QPSK at 2 GHz at 64 GBd and at plus and
+minus 0.115 of the symbol rate, within 1e-3 of the offset with a spread under 2e-3 turn per
+symbol. 16-QAM at 18 dB and 64-QAM at 24 dB must settle as closely within 8,000 vectors at a gain
+shift of 8.
+
+Against the twin, with center taps and 8,192 symbols of which the first 1,000 are left out, the
+model loses at most 0.1 dB with the timing loop tracking 100 ppm (QPSK at 14 dB, 16-QAM at 18
+dB) and with the frequency loop tracking 2 GHz at 64 GBd from a start at the offset with a gain
+shift of 10 (QPSK, 16-QAM and 64-QAM). The test fails at 0.3 dB.
 
 Channel generator
 -----------------
@@ -227,6 +354,12 @@ defaults one level deep and can hold the following keys.
    * - ``irq_on_done``
      - Descriptor flag, 1 by default.
 
+Three top-level keys serve the adaptation tests. ``coef_log`` asks for the coefficient monitors'
+logs, ``adapt_status`` for the adaptation registers after every record, and ``coef_readout``
+lists the records whose snapshot must have been read. ``host_coef`` also takes ``bfly`` as
+``both_x``, which puts 1.0 on tap 15 of ``h_xx`` and ``h_yx``, so both butterfly outputs start on
+the X input.
+
 Every record starts with the block-class set of its entry, committed while the block is idle.
 Commits inside a record set ``coef_load`` as given, and the record-start set always has it clear.
 The coefficient windows keep their last write and are written before a record or a commit whose
@@ -288,7 +421,10 @@ line for each mismatch as record, region, offset, expected and seen. It exits wi
 mismatch or missing file and when no record could be compared. A missing status file ends the
 comparison. A commit vector index that is not a multiple of its block length is a mismatch, and an
 index of 0xFFFFFFFF (the commit was applied after the record) removes that commit from the
-record.
+record. The number of symbol times that the block wrote or sent must lie within one of the
+samples that entered ingest divided by the oversampling ratio. That ratio is the record's ratio
+register, or, when the record's start set or one of its commits closes the timing loop, the
+channel's own ratio (``sps`` times one plus ``ppm`` in millionths).
 
 .. list-table::
    :header-rows: 1
@@ -313,6 +449,34 @@ record.
      - Stream build. One output beat a line: TLAST, TUSER, TKEEP and TDATA in hex, separated by
        spaces, each most significant digit first. TDATA bytes with a clear TKEEP bit are not
        compared.
+   * - ``result_K_loops.txt``
+     - Optional, in the format of the status file: ``timing_step``, ``timing_integ`` and
+       ``foe_est`` as read from TIMING_STEP, TIMING_INTEG and FOE_EST after the record. They are
+       compared with the step of the record's last data vector, the integrator after its latest
+       update and the frequency word of the last vector through the frequency unit.
+   * - ``result_K_adapt.txt``
+     - In the format of the status file: ``adapt_snap_vidx`` and the readout words
+       ``mimo_rd_F_T`` and ``bfly_rd_F_T`` of a snapshot requested while the record ran, then
+       ``adapt_status``, ``adapt_updates``, ``adapt_det`` and ``int_guard`` (interrupt bit 23)
+       after it. ADAPT_STATUS bits 5:0 are compared with the mode, guard and singular state of
+       the model, and the readout words with the upper 16 bits of the model's registers at the
+       reported vector.
+   * - ``mon_coef_UNIT.txt``
+     - Coefficient monitor of ``mimo`` or ``bfly``: one line for each update or guard write the
+       filter accepts, as kind (``inc`` or ``wr``), record, output vector, a lead-in flag and the
+       port value in hex. The comparison with the model leaves out increments of zero and the
+       increments of filters 2 and 3 in a vector with a guard write, which the write replaces.
+   * - ``result_K_stats.txt``
+     - Statistics after record K, one ``NAME VALUE`` pair a line: ``stats_x_count``,
+       ``stats_x_sig_pow``, ``stats_x_err_pow`` and the same for ``y``, ``stats_status``,
+       ``stats_snap_vidx``, ``int_stats`` (INT_STATUS bits 22:16 set during the record),
+       ``hist_refused`` and ``snap_refused`` (a window read answered SLVERR), and
+       ``snap_trigger_before`` (CTRL.SNAP_TRIGGER was written before the record started, which
+       the model then applies). When the file is present, every value must match the model.
+   * - ``result_K_hist.hex``, ``result_K_snap.hex``
+     - The HIST and SNAP windows after record K, one 32-bit word a line in window order. The
+       snapshot file is absent when a capture was running, and the bins of each polarization
+       must add up to the symbols of the records whose settings counted.
    * - ``mon_UNIT.hex``
      - Bound monitor of one unit output for the whole run: every clock with a valid output, the
        whole packed struct printed as hex (``%h``). UNIT is ``grp`` (``vn_grp_t``), ``rs``
@@ -346,6 +510,16 @@ listed.
 * The reset value of the coefficient windows is not specified. The first record or commit of a
   case that loads host coefficients from windows that no earlier entry has written gets a write
   of the whole windows (all zero) in its setup, so the reset value never reaches a result.
+* ADAPT_STATUS.MODE follows every data vector that contributes a symbol, also in mode frozen,
+  where it reads 0. The specification says "whose error was formed", and the error of a frozen
+  vector is formed as zero.
+* When ``adapt_mimo_frozen`` is set the model gives the MIMO filter no update at all. An
+  increment strobe with zero increments would have the same effect, and the comparison of the
+  coefficient log accepts either.
+* FOE_EST shows the frequency word of the vector that entered the frequency unit last. Read after
+  a record, that is the record's last flush vector, because the lead-in slots of the next record
+  reach the unit only once that record starts. Corrections from the last data vectors still
+  change the word on the flush vectors, and the model compares FOE_EST with that final value.
 * When X and Y use the same polynomial, the hypothesis with the polarization swapped and the one
   without it both pass a verification window, and the checker takes the lowest index as the
   specification states. A channel sent under hypothesis 8 to 15 is then reported as the

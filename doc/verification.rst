@@ -38,7 +38,9 @@ Testbench
      - Bound into ``vn_ingest``, ``vn_resampler``, ``vn_mimo``, ``vn_butterfly``, ``vn_foe``,
        ``vn_bps``, ``vn_decide`` and ``vn_outq``, they write every valid output (lead-in and
        flush slots included) as the packed struct in hex, and refuse unknown bits. A source
-       monitor counts the bytes that ingest takes in each record.
+       monitor counts the bytes that ingest takes in each record. A coefficient monitor bound
+       into each filter logs every update and guard write that the filter accepts, with the
+       record and the output vector it takes effect on.
    * - Protocol assertions
      - VALID held with a stable payload until READY on every AXI and AXI4-Stream channel,
        known handshake signals out of reset, and no VALID or READY from the block from the second
@@ -62,7 +64,9 @@ and the monitor traces. The model's comparison then runs over these files, and t
 either the simulation or the comparison fails. The testbench checks the following itself:
 
 - The number of valid symbol times of every record is the number of input samples divided by the
-  oversampling ratio, within one. A record cut short counts the samples that entered ingest.
+  oversampling ratio, within one. A record cut short counts the samples that entered ingest. With
+  the timing loop closed the count follows the sample clock of the channel rather than the ratio
+  register, so the model comparison makes this check with the channel's own ratio.
 - Every record writes exactly the first 8 T bytes of its symbol region and 2 T bytes of its
   decision region, without a hole, and nothing else is written while it runs. In the stream
   build every record is one packet whose first beat alone has TUSER.SOR, whose TLAST beat has
@@ -87,10 +91,12 @@ Tests
      - Covers
    * - ``reg_access``
      - both
-     - Reset value and access type of every register word, sampled window words, byte strobes,
-       the coefficient windows with their SLVERR words, 33 unmapped addresses, each write order,
-       reads overlapping writes, refused pushes with every PUSH_STATUS cause, refused commits
-       with each COMMIT_STATUS cause, a direct commit, and ``irq_o`` following enable and clear.
+     - Reset value and access type of every register word, byte strobes, the coefficient windows
+       with their SLVERR words, the readout windows (coefficient copies refused before a snapshot,
+       SNAP and HIST refused while their RAMs clear after reset and after STATS_CLEAR, HIST
+       refused while HIST_RUN is in force, writes ignored), the CTRL action bits reading 0, 33 unmapped addresses, each write order, reads
+       overlapping writes, refused pushes with every PUSH_STATUS cause, refused commits with each
+       COMMIT_STATUS cause, a direct commit, and ``irq_o`` following enable and clear.
      - Register map
    * - ``hw_reset``
      - both
@@ -196,12 +202,171 @@ Tests
      - memory
      - Phase steps that force cycle slips, loss of lock and a PRBS resync.
      - Cycle slip at a window edge
+   * - ``bps_small_phase``
+     - both
+     - A constant carrier phase of plus or minus 3 degrees on clean and noisy QPSK and 16-QAM, at
+       8 to 64 test phases and windows 9 to 65.
+     - Phase-search quantizer
+   * - ``loop_ppm``
+     - both
+     - Timing loop closed against plus and minus 220 ppm at 2 samples per symbol with the largest
+       clamp (244 ppm), and plus and minus 55 ppm with a clamp of 16,384 (61 ppm), in records that
+       slip more than a symbol with the loop open. TIMING_STEP, TIMING_INTEG and FOE_EST are
+       compared after every record.
+     - Timing loop, design review 1
+   * - ``loop_wrap``
+     - memory
+     - Timing loop closed at 1.25 and 8 samples per symbol, where the step can only move away from
+       the end of the range, and at 1.26 and 7.99 with offsets in both directions.
+     - NCO wrapping at both ratio extremes
+   * - ``loop_dgd``
+     - memory
+     - Half a symbol of DGD between rotated polarizations, 0.4 symbol of skew on one tributary, a
+       start 0.3 symbol off and plus and minus 150 ppm, for QPSK and 16-QAM.
+     - Timing detector under DGD
+   * - ``loop_foe``
+     - memory
+     - Frequency estimator closed from a zero start against 2 GHz at 64 GBd and plus and minus
+       0.12 of the symbol rate, for QPSK, 16-QAM and 64-QAM.
+     - Frequency estimator
+   * - ``loop_commit``
+     - memory
+     - Gains and clamps of both loops changed by commits inside records, a loop closed and one
+       opened by commit, and a clamp raised above the one that fixed ``S_min``.
+     - Loop settings by commit
+   * - ``loop_srst``
+     - both
+     - The ``soft_reset`` sequence with both loops closed and running when the reset lands, then
+       both records of the case against the model.
+     - Reset under traffic with the loops running
+   * - ``coef_access``
+     - memory
+     - Byte-strobed writes to MIMO_COEF and BFLY_COEF words, each read back merged with the old
+       value of its own word, and reads of the tap 15 and tap 31 words of MIMO_COEF_RD and
+       BFLY_COEF_RD, which the register file must refuse with SLVERR in the time of a plain
+       register read.
+     - Coefficient windows
+   * - ``dc_limits``
+     - memory
+     - DC loops with ``dc_shift`` 0 started from a preset at one end of the range against an
+       offset near the other end, so that the state overshoots into both of its saturation
+       limits.
+     - DC removal
+   * - ``stats``
+     - both
+     - Six records with the statistics settings of each, against the model after every record:
+       the six accumulators, STATS_STATUS, STATS_SNAP_VIDX, interrupt bits 16 to 22, every HIST
+       bin and every SNAP word. A record of constant samples puts all four slots of every vector
+       into one bin on consecutive clocks. The bins of each polarization must add up to the
+       symbols of the records that counted. Snapshots start on record start, loss of lock, cycle
+       slip and host trigger, and one runs across a record end. HIST is read once while counting
+       and must answer SLVERR, then counting stops by a commit. SNAP is read while a capture runs
+       and must answer SLVERR.
+     - Statistics
+   * - ``stats_hw_reset``, ``stats_soft_reset``
+     - both
+     - Hardware or soft reset while the histogram counts and a snapshot captures. A HIST and a
+       SNAP read right after the reset answer SLVERR while STATS_STATUS shows CLEARING, then
+       every accumulator and STATS_SNAP_VIDX read 0, sampled HIST and SNAP words read 0, and the
+       case runs again as in ``stats``.
+     - Statistics clear and reset
    * - ``throughput``
      - memory
      - One million symbols at 2 samples per symbol with 8-bit samples, 200 clocks of read latency
        and 10 % of R and W beats stalled. It prints symbols per clock per polarization, counted
        from the push to REC_COUNT, and fails below 3.8.
      - Throughput target, design review 1 and 8
+   * - ``loop_throughput``
+     - memory
+     - The throughput test with both loops closed, a clock offset of -100 ppm and a carrier offset
+       of 0.01 of the symbol rate.
+     - Throughput target with the closed loops
+
+   * - ``adapt_cma``
+     - both
+     - CMA acquisition from center taps on QPSK under a polarization rotation, DGD, skew and IQ
+       imbalance with both stages adapting, then decision-directed adaptation from the kept
+       coefficients.
+     - Adaptation engine, CMA
+   * - ``adapt_rde``
+     - memory
+     - Radius-directed adaptation on 16-QAM and 64-QAM, reached from CMA by the automatic mode
+       and set directly, one record with the first stage frozen.
+     - Radius-directed mode, automatic mode changes
+   * - ``adapt_dd``
+     - memory
+     - Decision-directed adaptation under laser phase noise and a frequency offset removed by a
+       preset frequency word, with 32 and 64 test phases.
+     - Decision-directed error and its phase
+   * - ``adapt_guard``
+     - memory
+     - Both butterfly outputs start on the X input. Without the guard the determinant monitor
+       fires (ADAPT_STATUS.SINGULAR, ADAPT_DET, interrupt bit 23) and one polarization is lost,
+       with the guard both polarizations come out and lock, and a re-armed guard is run once.
+     - A CMA run that locks both outputs to one polarization
+   * - ``adapt_commit``
+     - memory
+     - Tap counts changed twice by commits while both stages adapt, and a record whose mode is
+       switched from frozen to CMA and then to decision-directed by commits.
+     - Tap count changed mid-record while adapting, mode forced by commit
+   * - ``adapt_mimo``
+     - memory
+     - The first stage adapting under per-tributary skew and IQ imbalance, then frozen in a
+       second record.
+     - First-stage adaptation
+   * - ``adapt_hw_reset``, ``adapt_srst``
+     - memory, both
+     - The ``hw_reset`` and ``soft_reset`` tests on adapting records, so that the reset lands
+       with updates in flight.
+     - Reset of the adaptation engine in mid-update
+
+Every ``adapt_`` test compares the coefficient monitors' logs with the updates of the model and
+replays them: the MIMO and butterfly outputs of every data vector must equal the filters of the
+model run with the logged updates, applied at the logged vectors. Apart from the two reset tests,
+they run their records one at a time. The host writes CTRL.COEF_SNAP 600 clocks after a record
+starts running, waits for SNAP_VALID and reads every word of both readout windows while the
+record runs, which must equal the model's registers at the reported ADAPT_SNAP_VIDX. After the
+record it reads interrupt bit 23, ADAPT_STATUS bits 5:0, ADAPT_UPDATES and ADAPT_DET, which must
+equal the model's.
+
+Unit testbenches
+----------------
+
+Units whose ports are not reachable in full from the top level have their own testbenches, which
+run under the simulator in ``make test-units``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Target
+     - What it checks
+   * - ``test-sin``
+     - 300 records through ``vn_sin`` with random TVALID gaps, TKEEP on non-TLAST beats and
+       backpressure from ingest. Packets match their descriptor length, end early, end late
+       inside the TLAST beat or run on for whole beats, and a length may end on a beat boundary
+       or inside a beat. Every beat to ingest is compared with the framing rules, and so is the
+       LEN_ERR count of each record. ``stop_i`` in mid-packet must give one error beat and drop
+       the rest of the packet, and ``stop_i`` after the input has ended must have no effect. An
+       abort in mid-packet, followed by ``clear_i``, must drop the held beats, keep TREADY low
+       and make the next record skip the rest of the aborted packet.
+   * - ``test-adapt``
+     - ``vn_adapt`` between the real ``vn_mimo``, ``vn_butterfly``, ``vn_foe`` and ``vn_bps``,
+       driven with the model's resampler output at random gaps, from random initial state. Every
+       update and guard write must reach its filter at the vector the model gives, with the
+       model's values, and ``stat_o`` and the guard pulses are compared after every record. Five
+       runs cover CMA, radius-directed, decision-directed and automatic modes with intervals of
+       88 to 255 vectors, tap counts from 5 to 31 and a frozen first stage (``modes``), commits
+       of tap counts and mode in mid-record (``commit``), a singular start with the guard off,
+       re-armed and on (``guard``), window reads before a snapshot, while one is pending and
+       while the record runs, including the SLVERR words (``snapshot``), and a clear and a
+       hardware reset with updates in flight, each followed by a window read in the first clock
+       after it (``resets``).
+   * - ``test-ingest``
+     - ``vn_ingest`` through 40 hardware resets and clears with a random record set on
+       ``rec_cfg_i`` and ``s_min_valid_i`` high. Without a record start the estimates stay at
+       zero, no beat is accepted and no group leaves. After a start the estimates show the
+       presets (tributary 0's gain preset on all four in shared mode) and beats are accepted.
 
 Cover points
 ------------
@@ -216,17 +381,408 @@ COMMIT_ABORT, and commits applied between records and inside a record, and ``sho
 covers a record of one input sample. The counts are read from the logs. They are not yet
 collected into a coverage report.
 
+Accuracy
+--------
+
+The accuracy target compares the output SNR of the block with that of a double-precision twin of
+the same algorithms, and the block may fall short of the twin by at most 0.3 dB on either
+polarization. ``make accuracy`` runs the two records of ``dv/tests/cases/accuracy.json`` through
+the memory build under Verilator in the normal case flow, one record at a time with the loop
+registers read after each (the sequence of ``loop_dgd``), so the outputs of every unit must first
+be bit-exact with the reference model. The twin then runs the same records.
+
+Both records start from center taps with both loops closed and the adaptation engine in automatic
+mode. The channel of each is listed below. The frequency offset, linewidth and symbol rate are
+those of the specification's point (2 GHz and 100 kHz at 64 GBd), expressed per symbol.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Setting
+     - Record 0
+     - Record 1
+   * - Modulation, channel SNR (Es/N0)
+     - 16-QAM, 18 dB
+     - 64-QAM, 24 dB
+   * - Symbols, samples per symbol, pulse
+     - 32,000, 2, RRC 0.1
+     - 32,000, 2, RRC 0.1
+   * - Skew (symbols, XI XQ YI YQ)
+     - 0.4, 0, 0, 0
+     - 0.4, 0, 0, 0
+   * - Gain and phase imbalance (both polarizations)
+     - 1 dB, 8 degrees
+     - 1 dB, 8 degrees
+   * - Frequency offset, linewidth (fraction of the symbol rate)
+     - 0.03125, 1.5625e-6
+     - 0.03125, 1.5625e-6
+   * - Polarization (``pol_theta``, ``pol_phi``, ``pol_theta_out``), DGD
+     - 0.7, 0.4, 0.3 rad, 0.2 symbol
+     - 0.7, 0.4, 0.3 rad, 0.2 symbol
+   * - Sample clock, ADC
+     - +20 ppm, 8 bits
+     - +20 ppm, 8 bits
+
+.. list-table:: Block settings of the accuracy and acquisition records
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Group
+     - Settings
+   * - Timing loop
+     - closed, ``timing_kp_shift`` 10, ``timing_ki_shift`` 18, ``timing_clamp`` 65,535
+   * - Frequency estimator
+     - closed from a zero word, ``foe_gain_shift`` 8
+   * - Phase search
+     - 32 test phases, window 33
+   * - Adaptation
+     - automatic mode, interval 88, 30 CMA updates at shift 3, 60 radius-directed updates at
+       shift 4, then decision-directed at shift 3, MIMO shift 9, no guard
+
+The twin (``dv/model/vn_twin_chain.py``, built on ``vn_twin.py``) runs every stage on real numbers
+without rounding, saturation or table lookups. Its ingest loops and anti-alias filter are
+unrounded, the timing loop places Catmull-Rom interpolation at real positions with the exact angle
+of the detector, the filters hold real coefficients, the adaptation engine forms its errors and
+increments exactly, the frequency estimator sums the fourth powers of its pairs (each scaled by the
+power of two of ``norm16``, which is part of the algorithm), takes the exact angle of the sum and
+derotates by the exact phase, and the phase search compares unquantized distances. Quantization
+by the ADC belongs to the channel, so both see the same samples.
+
+The output SNR is measured against the transmitted symbols after the PRBS lock. The lock point is
+the first symbol from which both polarizations stay locked to the record's end, read from the
+output queue trace of the simulation. The measurement runs from 1,024 symbols after that point to
+64 symbols before the record's end, and the twin is measured over the same symbols. Each output
+polarization is matched to the transmitted polarization and delay (within 64 symbols) whose
+cross-correlation with it has the largest magnitude. One complex gain g, fitted by least squares,
+then scales the transmitted symbols s, and the SNR is the energy of g s divided by the mean
+squared error between the output and g s. A quarter-turn ambiguity of the phase search is taken up
+by g, but a cycle slip inside the measured symbols lowers the figure. A record that does not lock,
+or leaves fewer than 4,096 symbols to measure, fails the target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 16 40 16
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
+   * - Outputs of every unit, both records
+     - bit-exact
+     - bit-exact on both records (every unit trace, both result regions, loop registers and
+       PRBS counters)
+     - ``make accuracy``
+   * - Output SNR of 16-QAM at 18 dB, block against twin
+     - at most 0.3 dB below
+     - not measured, no PRBS lock within the record (target missed)
+     - ``make accuracy``
+   * - Output SNR of 64-QAM at 24 dB, block against twin
+     - at most 0.3 dB below
+     - not measured, no PRBS lock within the record (target missed)
+     - ``make accuracy``
+
+Neither record locks, so the target is missed and no figure exists. The twin does not converge
+on these records either. Over the second half of each record, without lock and only as an
+indication, the RTL gives -32.6 and -34.6 dB (16-QAM) and -33.3 and -33.9 dB (64-QAM) and the twin
+-24.4 and -31.0 dB and -35.0 and -35.0 dB, which is no equalization at all. The failure is
+therefore one of acquisition by the algorithms at these settings and not a loss of the fixed-point
+arithmetic. With both loops open and no skew, imbalance or frequency offset, the same adaptation
+still fails at this polarization state (``pol_theta`` 0.7 and ``pol_theta_out`` 0.3), while at a
+milder one (``pol_theta`` 0.4, ``pol_phi`` 0.3, no output rotation) CMA reaches 17 dB at 24 dB
+channel SNR on 16-QAM after about 12,000 symbols. On a record of that milder state that the model
+acquires with loops open, the twin ends within 0.3 dB of the bit-exact model, which
+``dv/model/test_twin_chain.py`` checks (14.01 and 14.33 dB for the model, 14.01 and 14.34 dB for
+the twin).
+
+Acquisition
+-----------
+
+``make acquisition`` draws seeded random cases, each one record of 100,000 symbols from center
+taps with the block settings of the accuracy records, and runs every case through the memory build
+under Verilator with the model comparison of every unit. A case passes when the simulation and the
+comparison pass and both polarizations are locked from a symbol before 100,000 to the record's
+end. The misses are printed as a list with their reason. The draws of case n depend on n alone.
+
+.. list-table:: Draws of an acquisition case
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Setting
+     - Range
+   * - Modulation and channel SNR
+     - 16-QAM at 18 dB for even n, 64-QAM at 24 dB for odd n
+   * - Polarization rotations at both ends of the DGD
+     - uniform on the Poincare sphere
+   * - DGD
+     - 0 to 0.5 symbol
+   * - Skew per tributary
+     - -0.4 to +0.4 symbol
+   * - Gain and phase imbalance per polarization
+     - -1 to +1 dB, -8 to +8 degrees
+   * - Frequency offset
+     - -0.125 to +0.125 of the symbol rate
+   * - Carrier phase, timing offset
+     - any, -0.5 to +0.5 symbol
+   * - Sample clock
+     - -200 to +200 ppm
+   * - Linewidth, ADC
+     - 100 kHz at 64 GBd, 8 bits
+
+``ACQ_CASES`` sets the number of cases (4 by default, 200 for the full set) and ``ACQ_FIRST`` the
+first case number, so a long set can be split into runs. The full set passes when at least 196 of
+200 cases lock, and a smaller set when no more than 2 % of its cases miss.
+
+One case takes about 11 minutes on one core when the simulation fails and about 20 minutes when
+it passes. The reference model runs over the 100,000 symbols once to write the expected counts
+and once for the comparison, about 10 minutes each, because in decision-directed mode the model
+reruns its frequency unit and phase search from the record start at every update. The simulation
+takes about 30 seconds. The full 200 cases therefore take about 65 hours on one core.
+
+The testbench checks the symbol count of every record against the nominal ratio. Every
+acquisition case whose clock offset moves the count by more than one symbol over the record fails
+that check, so the simulation ends with an error before the model comparison. Note also that the
+count can miss the channel's own ratio by more than one symbol while the timing loop acquires. In
+case 0 (+169 ppm, no lock) the block wrote 100,002 symbols where the channel's clock gives
+99,999.6. The model comparison, run by hand on that simulation's output, found every unit trace and
+both result regions bit-exact, so the model produces the same count and the case checker reports
+the count as its one mismatch.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 16 40 16
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
+   * - Cases locked within 100,000 symbols
+     - at least 196 of 200
+     - 0 of 1 (case 0 run, simulation failed on the symbol count, no lock of either
+       polarization). Cases 1 to 199 not run.
+     - ``make acquisition ACQ_CASES=200``
+
+
 Running
 -------
 
 ``make test-verilator`` builds both tops under Verilator and runs every test, and ``make
 test-sim`` runs them under the simulator. ``make test-NAME-BUILD`` runs one test under Verilator
 (for example ``make test-soft_reset-stream``) and ``make test-sim-NAME-BUILD`` under the
-simulator. ``make throughput`` runs the throughput test, which is kept out of ``make test-verilator`` because
-it takes several minutes; CI runs it as a target of its own. ``SEED`` sets the seed of the testbench and of the random initial state.
+simulator. ``make throughput`` runs both throughput tests, which are kept out of ``make test-verilator``
+because they take several minutes. CI runs them as a target of their own. ``SEED`` sets the seed of the testbench and of the random initial state.
 Each run leaves its case, logs and results in ``build/tb/verilator/NAME-BUILD`` or
 ``build/tb/sim/NAME-BUILD``.
 
 A test whose behaviour the design does not meet yet stays in the list and is named, with a reason,
 in ``dv/tests/known_failures.txt``. It is then reported but does not fail the run. A listed test
 that passes is reported so that its line can be removed.
+
+Mutants
+-------
+
+The mutant table ``dv/mutants/table.tsv`` holds one-line faults drawn from the RTL, one a row,
+each with the check that decides it. ``dv/mutants/run.py`` copies the tree, applies one row,
+checks with slang that both builds still elaborate, and runs the row's check on the copy. It first
+runs every test it will use on an unchanged copy, and stops if one fails there. Top-level tests
+run under the simulator, because a Verilator build of every copy would take minutes, and
+``--verilator`` runs them under Verilator instead. A row ends in one of the following ways.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Outcome
+     - Meaning
+   * - killed
+     - The row's test fails on the mutated copy.
+   * - equivalent
+     - The test column is ``equiv-reset`` or ``equiv-settled``. The unit of the mutated copy is
+       synthesized and proved equal to the same unit of the unchanged tree by the equivalence
+       checker (``tools/equiv.mk``), from a hardware reset on (``reset``) or from the fourth
+       clock after power-up for a unit without reset (``settled``). The RAM wrappers and the
+       other modules of the unit's folder are black boxes, compared at their pins. A proof that
+       ends without an answer counts as open.
+   * - waived
+     - The test column is ``waived``, and ``dv/mutants/waivers.tsv`` gives the reason. At most
+       two rows of the table may be waived.
+
+A copy that does not elaborate, a test that passes on the mutant and a time-out leave the row
+open. ``make mutants`` runs the rows of the units in ``dv/mutants/ci_units.txt``. A unit is
+listed there once every row of it is killed or proved equivalent, and its rows then use its
+fastest killing test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 16 43 20 14
+
+   * - Row
+     - Unit
+     - Fault
+     - Check
+     - Outcome
+   * - M01
+     - ``vn_seq``
+     - Soft-reset guard inverted
+     - ``test-commit_srst-mem``
+     - killed
+   * - M02
+     - ``vn_wdma``
+     - W queue popped on any last beat
+     - ``test-soft_reset-mem``
+     - killed
+   * - M03
+     - ``vn_axil_slave``
+     - AW handshake taken on AWVALID or AWREADY
+     - ``test-reg_access-mem``
+     - killed
+   * - M04
+     - ``vn_seq``
+     - Commit-launched flag resets to one
+     - ``test-commit_srst-mem``
+     - killed
+   * - M05
+     - ``vn_seq``
+     - Modulation check of a push inverted
+     - ``test-commit_srst-mem``
+     - killed
+   * - M06
+     - ``vn_rdma``
+     - Final error flag resets to one
+     - ``equiv-reset``
+     - equivalent
+   * - M07
+     - ``vn_wdma``
+     - Start no longer clears the write side
+     - ``test-soft_reset-mem``
+     - killed
+   * - M08
+     - ``vn_ram_1r1w``
+     - Assertion reset tied low
+     - ``equiv-settled``
+     - equivalent
+   * - M09
+     - ``vn_coef_shadow``
+     - Byte write of a butterfly tap merges another tap
+     - ``test-coef_access-mem``
+     - killed
+   * - M10
+     - ``vn_rdma``
+     - Byte count of the last beat inverted
+     - ``test-mem_slverr-mem``
+     - killed
+   * - M11
+     - ``vn_regs``
+     - BFLY_COEF_RD accepts tap 31
+     - ``test-coef_access-mem``
+     - killed
+   * - M12
+     - ``vn_sin``
+     - Stop request never set
+     - ``test-sin``
+     - killed
+   * - M13
+     - ``vn_seq``
+     - Coefficient-init check of a push inverted
+     - ``test-commit_srst-mem``
+     - killed
+   * - M14
+     - ``vn_sin``
+     - Abort flag resets to one
+     - ``test-sin``
+     - killed
+   * - M15
+     - ``vn_wdma``
+     - Abort flag resets to one
+     - ``test-soft_reset-mem``
+     - killed
+   * - M16
+     - ``vn_aaf``
+     - Lanes never marked clean
+     - ``test-short_records-mem``
+     - killed
+   * - M17
+     - ``vn_bps_dist``
+     - Double-rate flag resets to one
+     - ``test-bps``
+     - killed (CI)
+   * - M18
+     - ``vn_prbs_check``
+     - Block error sum subtracts the reference count
+     - ``test-cycle_slip-mem``
+     - killed
+   * - M19
+     - ``vn_farrow``
+     - Wrong shift of the first term
+     - ``test-resampler``
+     - killed (CI)
+   * - M20
+     - ``vn_add_tree``
+     - Width check fires at exact width
+     - ``waived``
+     - waived
+   * - M21
+     - ``vn_prbs_check``
+     - Three-bit count subtracts one bit
+     - ``test-cycle_slip-mem``
+     - killed
+   * - M22
+     - ``vn_dcgain``
+     - Negative DC saturation gives zero
+     - ``test-dc_limits-mem``
+     - killed
+   * - M23
+     - ``vn_side_delay``
+     - Data marked present on any non-lead-in slot
+     - ``test-taps_commit-mem``
+     - killed
+   * - M24
+     - ``vn_ingest``
+     - Beats accepted outside the run state
+     - ``test-queue8-mem``
+     - killed
+   * - M25
+     - ``vn_rs_buffer``
+     - Retired count decreases
+     - ``test-resampler``
+     - killed (CI)
+   * - M26
+     - ``vn_aaf``
+     - First-group flag taken without valid
+     - ``test-short_records-mem``
+     - killed
+   * - M27
+     - ``vn_ingest``
+     - Record-start flag resets to one
+     - ``waived``
+     - waived
+   * - M28
+     - ``vn_resampler``
+     - Placement valid resets to one
+     - ``test-resampler``
+     - killed (CI)
+   * - M29
+     - ``vn_bps_dist``
+     - Second-stage valid resets to one
+     - ``test-bps``
+     - killed (CI)
+   * - M30
+     - ``vn_resampler``
+     - Tap index sum becomes a difference
+     - ``test-resampler``
+     - killed (CI)
+
+Rows marked (CI) belong to the resampler and phase-search units, which ``make mutants`` already
+ran against their unit testbenches, and were not run again with the other rows. Every other row
+was run through ``run.py`` under the simulator, with the outcome listed.
+
+M20 and M27 are waived, with the reasons in ``waivers.tsv``. M20 only makes the static width check
+of the adder tree fail for a tree whose output is exactly as wide as its sum, so the copy does not
+elaborate and there is nothing left to test or prove. M27 makes the one-clock delayed record
+start of ingest fire once after a hardware reset, when the captured settings are still at their
+reset value, so the DC and gain loops load what they already hold. The proof with the loops as
+black boxes shows only that load pulse at their pins, and the proof with the loops built in ended
+without an answer after 20 minutes.
+
+Only the unit testbench kills M12, because no top-level test of the stream build drives
+``stop_i`` of the stream input.

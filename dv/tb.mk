@@ -1,5 +1,7 @@
 # top-level tests under Verilator and under the simulator
 include tools/sim.mk
+include dv/unit/sin/sin.mk
+include dv/unit/ingest/ingest.mk
 
 SEED ?= 1
 VL_JOBS ?= 0
@@ -10,7 +12,7 @@ TB_TOP_mem = vn_tb_mem_top
 TB_TOP_stream = vn_tb_stream_top
 TB_KNOWN = dv/tests/known_failures.txt
 TB_MONITORS = grp,rs,mimo,bfly,foe,bps,dec,outq
-TB_RTL = $(wildcard rtl/*/*.sv rtl/include/*.svh rtl/*.f)
+TB_RTL = $(wildcard rtl/*/*.sv rtl/common/macros/*.sv rtl/include/*.svh rtl/*.f)
 
 # test, build, case file (none without one), monitors compared (none or all)
 TB_TESTS_CI = \
@@ -42,8 +44,38 @@ TB_TESTS_CI = \
   equalizer:mem:equalizer_taps:all \
   phase_search:mem:phase_search:all \
   prbs_sync:mem:prbs_sync:all \
-  cycle_slip:mem:cycle_slip:all
-TB_TESTS_LONG = throughput:mem:tb_throughput:none
+  cycle_slip:mem:cycle_slip:all \
+  coef_access:mem:none:none \
+  dc_limits:mem:ingest_dc_limits:all \
+  stats:mem:stats_records:all \
+  stats:stream:stats_records:all \
+  stats_hw_reset:mem:stats_reset:all \
+  stats_hw_reset:stream:stats_reset:all \
+  stats_soft_reset:mem:stats_reset:all \
+  stats_soft_reset:stream:stats_reset:all
+TB_TESTS_CI += \
+  bps_small_phase:mem:bps_small_phase:all \
+  bps_small_phase:stream:bps_small_phase:all \
+  loop_ppm:mem:loop_ppm:all \
+  loop_ppm:stream:loop_ppm:all \
+  loop_wrap:mem:loop_wrap:all \
+  loop_dgd:mem:loop_dgd:all \
+  loop_foe:mem:loop_foe:all \
+  loop_commit:mem:loop_commit:all \
+  loop_srst:mem:loop_reset:all \
+  loop_srst:stream:loop_reset:all
+TB_TESTS_CI += \
+  adapt_cma:mem:adapt_cma:all \
+  adapt_cma:stream:adapt_cma:all \
+  adapt_rde:mem:adapt_rde:all \
+  adapt_dd:mem:adapt_dd:all \
+  adapt_guard:mem:adapt_guard:all \
+  adapt_commit:mem:adapt_commit:all \
+  adapt_mimo:mem:adapt_mimo:all \
+  adapt_hw_reset:mem:adapt_reset:all \
+  adapt_srst:mem:adapt_reset:all \
+  adapt_srst:stream:adapt_reset:all
+TB_TESTS_LONG = throughput:mem:tb_throughput:none loop_throughput:mem:loop_throughput:none
 
 tb_field = $(word $(2),$(subst :, ,$(1)))
 tb_id = $(call tb_field,$(1),1)-$(call tb_field,$(1),2)
@@ -98,7 +130,7 @@ test-sim:
 	-$(MAKE) --no-print-directory -k $(addprefix test-sim-,$(TB_IDS_CI))
 	dv/tb/summary.sh $(TB_OUT)/sim $(TB_KNOWN) $(TB_IDS_CI)
 
-throughput: test-throughput-mem
+throughput: test-throughput-mem test-loop_throughput-mem
 
 throughput-sim: test-sim-throughput-mem
 

@@ -6,8 +6,10 @@ import sys
 
 import numpy as np
 
+import vn_adapt
 import vn_channel
 import vn_config
+import vn_fixed
 import vn_model
 import vn_pack
 
@@ -98,11 +100,13 @@ def host_coefficients(spec, channel):
             taps[15] = 1 << 14
         elif bfly == "rrc":
             taps = rrc_taps(float(channel["rolloff"]))
+        elif bfly == "both_x":
+            taps[15] = 1 << 14
         else:
             raise ValueError(f"unknown butterfly coefficients {bfly}")
         base = np.zeros((4, 31, 2), dtype=np.int64)
         base[0, :, 0] = taps
-        base[3, :, 0] = taps
+        base[2 if bfly == "both_x" else 3, :, 0] = taps
         noise = spread(outer, (4, 31, 2), seed + 1)
         noise[:, 15, :] = 0
         bfly = base + noise
@@ -359,6 +363,49 @@ def compare_status(report, record, result, status):
             report.mismatch(record, "status", label, f"0x{expected:08x}", f"0x{status[label][-1]:08x}")
 
 
+ADAPT_FIELDS = ("adapt_status", "adapt_updates", "adapt_det", "int_guard")
+
+
+def compare_adapt(report, record, result, status, required=False):
+    # SNAP_VALID (ADAPT_STATUS bit 6) depends on when the host asked, so it is left out here
+    state = result.adapt
+    expected = {"adapt_status": state["mode"] | (state["guard"] << 4) | (state["singular"] << 5),
+                "adapt_updates": state["updates"], "adapt_det": state["det"],
+                "int_guard": int(state["guard_events"] > 0)}
+    masks = {"adapt_status": 0x3F}
+    for label in ADAPT_FIELDS:
+        if label not in status:
+            if required:
+                report.mismatch(record, "status", label, expected[label], "absent")
+            continue
+        seen = status[label][-1] & masks.get(label, 0xFFFFFFFF)
+        if seen != expected[label]:
+            report.mismatch(record, "status", label, expected[label], seen)
+
+
+def compare_snapshot(report, record, result, status):
+    # the readout copy that the host read after COEF_SNAP, at the vector index it reported
+    if "adapt_snap_vidx" not in status:
+        report.mismatch(record, "status", "adapt_snap_vidx", "a snapshot", "absent")
+        return
+    copy = vn_adapt.snapshot(result.coef_log, status["adapt_snap_vidx"][-1])
+    for f in range(16):
+        for t in range(15):
+            label = f"mimo_rd_{f}_{t}"
+            if label not in status:
+                report.mismatch(record, "status", label, "a readout word", "absent")
+            elif vn_fixed.wrap(status[label][-1], 32) != int(copy["mimo"][f, t]):
+                report.mismatch(record, "status", label, int(copy["mimo"][f, t]), vn_fixed.wrap(status[label][-1], 32))
+    for f in range(4):
+        for t in range(31):
+            label = f"bfly_rd_{f}_{t}"
+            word = (int(copy["bfly"][f, t, 0]) & 0xFFFF) | ((int(copy["bfly"][f, t, 1]) & 0xFFFF) << 16)
+            if label not in status:
+                report.mismatch(record, "status", label, "a readout word", "absent")
+            elif status[label][-1] != word:
+                report.mismatch(record, "status", label, f"0x{word:08x}", f"0x{status[label][-1]:08x}")
+
+
 def expected_fields(unit, result):
     if unit == "outq":
         return dict(result.entries)
@@ -429,13 +476,200 @@ def compare_monitor(report, unit, lines, results):
         compare_entries(report, record, unit, layout, want, got, min(count, len(rows)))
 
 
+def output_symbols(sim_dir, index, build):
+    # symbol times the block wrote or sent for one record, None without an output file
+    if build == "mem":
+        path = os.path.join(sim_dir, f"result_{index}_sym.hex")
+        if not os.path.exists(path):
+            return None
+        return sum(1 for value in read_region(path) if value >= 0) // 8
+    path = os.path.join(sim_dir, f"result_{index}_stream.hex")
+    if not os.path.exists(path):
+        return None
+    return sum(bin(keep & 0xFFFFFFFF).count("1") // 8 for _, keep, _, _ in read_beats(path))
+
+
+def count_ratio(entry):
+    # with the timing loop closed the count follows the channel's own sample clock
+    sets = [entry["blk"]] + [commit["blk"] for commit in entry["commits"]]
+    if any(blk["timing_closed"] for blk in sets):
+        return float(entry["channel"]["sps"]) * (1.0 + float(entry["channel"]["ppm"]) * 1e-6)
+    return 2.0 * entry["rec_cfg"]["ratio"] / (1 << 28)
+
+
+def compare_loops(report, record, result, values):
+    # loop registers read after the record: the step of its last data vector, the integrator of
+    # its latest update and the frequency word of the last vector through the frequency unit
+    rs = result.streams["rs"]
+    expected = {"timing_step": rs.timing["step"], "timing_integ": rs.timing["integ"] & 0xFFFFFFFF,
+                "foe_est": int(result.streams["foe"].data["freq"][-1]) & 0xFFFFFFFF}
+    for label, value in expected.items():
+        if label in values and values[label][-1] != value:
+            report.mismatch(record, "loops", label, f"0x{value:08x}", f"0x{values[label][-1]:08x}")
+
+
+def check_count(report, entry, delivered, symbols):
+    # symbols out equal samples in divided by the oversampling ratio, within one
+    samples = delivered // (8 if entry["rec_cfg"]["pack"] else 4)
+    ratio = count_ratio(entry)
+    if abs(symbols - samples / ratio) > 1.0:
+        report.mismatch(entry["index"], "status", "symbol count",
+                        f"{samples / ratio:.2f} ({samples} samples at {ratio:.6f})", symbols)
+
+
+# coefficient log of the bound update monitors
+
+def log_payload(unit, kind, text):
+    value = int(text, 16)
+    if unit == "mimo":
+        count, parts = 16 * 15, 1
+    else:
+        count = 4 * 31 if kind == "inc" or len(text) > 1000 else 2 * 31
+        parts = 2
+    words = np.array([(value >> (32 * i)) & 0xFFFFFFFF for i in range(count * parts)], dtype=np.int64)
+    words = np.where(words >= 1 << 31, words - (1 << 32), words)
+    if parts == 1:
+        return words.reshape(16, 15)
+    # a complex register packs the real part above the imaginary part
+    pairs = words.reshape(count, 2)[:, ::-1]
+    if count == 4 * 31 and kind == "wr":
+        return pairs.reshape(4, 31, 2)[2:4]
+    return pairs.reshape(-1, 31, 2)
+
+
+def read_coef_log(path, unit):
+    events = {}
+    with open(path) as handle:
+        for line in handle:
+            words = line.split()
+            if len(words) != 5:
+                continue
+            kind, record, vidx, _, text = words
+            events.setdefault(int(record), []).append((int(vidx), kind, log_payload(unit, kind, text)))
+    return events
+
+
+def comparable(events):
+    # an increment of zero changes nothing, and a guard write replaces the increments of filters 2
+    # and 3 in its vector, so neither is held against the design.
+    writes = {vidx for vidx, kind, _ in events if kind == "wr"}
+    out = []
+    for vidx, kind, value in events:
+        value = np.asarray(value)
+        if kind == "inc" and not np.any(value):
+            continue
+        if kind == "inc" and vidx in writes:
+            value = value.copy()
+            value[2:4] = 0
+        out.append((vidx, kind, value))
+    return out
+
+
+class Replay:
+    def __init__(self, streams):
+        self.streams = streams
+
+
+def check_coef_log(report, sim_dir, records, results, lines):
+    # the logged updates must be the model's, and every filter output must be the convolution
+    # with the coefficients that the logged updates give
+    logs = {}
+    for unit in ("mimo", "bfly"):
+        path = os.path.join(sim_dir, f"mon_coef_{unit}.txt")
+        if not os.path.exists(path):
+            report.missing(path)
+            return
+        logs[unit] = read_coef_log(path, unit)
+    for number, result in enumerate(results):
+        for unit in ("mimo", "bfly"):
+            want = comparable(result.events[unit])
+            got = comparable(logs[unit].get(number, []))
+            if len(want) != len(got):
+                report.mismatch(number, f"coefficient log {unit}", "updates", len(want), len(got))
+            for (w_vidx, w_kind, w_value), (g_vidx, g_kind, g_value) in zip(want, got):
+                if (w_vidx, w_kind) != (g_vidx, g_kind) or not np.array_equal(w_value, g_value):
+                    spot = np.argwhere(np.asarray(w_value) != np.asarray(g_value))
+                    detail = spot[0].tolist() if len(spot) else []
+                    report.mismatch(number, f"coefficient log {unit}", f"{w_kind} at vector {w_vidx} {detail}",
+                                    "model update", f"{g_kind} at vector {g_vidx}")
+    mimo = vn_model.Mimo()
+    bfly = vn_model.Butterfly()
+    replays = []
+    for number, (record, result) in enumerate(zip(records, results)):
+        ctx = record.context()
+        events = {unit: [(max(vidx, 0), kind, value) for vidx, kind, value in logs[unit].get(number, [])]
+                  for unit in ("mimo", "bfly")}
+        mimo_out = mimo.process(result.streams["rs"], ctx, events["mimo"])
+        bfly_out = bfly.process(mimo_out, ctx, events["bfly"])
+        replays.append(Replay({"mimo": mimo_out, "bfly": bfly_out}))
+    for unit in ("mimo", "bfly"):
+        if unit in lines:
+            print(f"coefficient log replay of {unit}")
+            compare_monitor(report, unit, lines[unit], replays)
+
+
+STATS_NAMES = ("count", "sig_pow", "err_pow")
+
+
+def read_words(path):
+    with open(path) as handle:
+        return [int(line, 16) for line in handle if line.strip()]
+
+
+def compare_stats(report, index, entry, result, values, sim_dir, totals):
+    # accumulators, status, interrupt bits 16 to 22 and the windows as read after the record
+    stats = result.stats
+    events = stats["events"]
+    expected = {"stats_snap_vidx": stats["snap_vidx"], "stats_status": stats["status"],
+                "int_stats": (events["lock"][0] | events["lock"][1] << 1 | events["loss"][0] << 2
+                              | events["loss"][1] << 3 | events["slip"][0] << 4
+                              | events["slip"][1] << 5 | events["snap_done"] << 6)}
+    for pol, tag in enumerate("xy"):
+        for number, name in enumerate(STATS_NAMES):
+            expected[f"stats_{tag}_{name}"] = stats["acc"][pol][number]
+    for label, value in expected.items():
+        if label not in values:
+            report.mismatch(index, "stats", label, value, "absent")
+        elif values[label][-1] != value:
+            report.mismatch(index, "stats", label, value, values[label][-1])
+    if values.get("hist_refused", [0])[-1] != stats["status"] & 1:
+        report.mismatch(index, "stats", "HIST read refused while counting", stats["status"] & 1,
+                        values.get("hist_refused", [0])[-1])
+
+    if entry["blk"].get("stats_hist_run") and not entry["commits"]:
+        totals["hist"] += result.symbols()
+    path = os.path.join(sim_dir, f"result_{index}_hist.hex")
+    if not os.path.exists(path):
+        report.missing(path)
+    else:
+        seen = read_words(path)
+        compare_region(report, index, "hist", list(stats["hist"]), seen)
+        for pol in range(2):
+            if sum(seen[4096 * pol:4096 * (pol + 1)]) != totals["hist"]:
+                report.mismatch(index, "hist", f"total of polarization {pol}", totals["hist"],
+                                sum(seen[4096 * pol:4096 * (pol + 1)]))
+
+    capturing = bool(stats["status"] & 4)
+    path = os.path.join(sim_dir, f"result_{index}_snap.hex")
+    if values.get("snap_refused", [0])[-1] != int(capturing):
+        report.mismatch(index, "stats", "SNAP read refused while capturing", int(capturing),
+                        values.get("snap_refused", [0])[-1])
+    elif not capturing:
+        if not os.path.exists(path):
+            report.missing(path)
+        else:
+            compare_region(report, index, "snap", list(stats["snap"]), read_words(path))
+
+
 def check(case_path, sim_dir, build, limit, monitors):
     with open(case_path) as handle:
         case = json.load(handle)
     report = Report(limit)
     model = vn_model.Model()
     results = []
+    records = []
     compared = 0
+    stats_totals = {"hist": 0}
     for entry in plan(case):
         index = entry["index"]
         status_path = os.path.join(sim_dir, f"result_{index}_status.txt")
@@ -463,13 +697,26 @@ def check(case_path, sim_dir, build, limit, monitors):
             kept.append(number)
         if len(status.get("commit_vidx", [])) == len(entry["commits"]):
             entry = dict(entry, commits=[entry["commits"][number] for number in kept])
+        stats_path = os.path.join(sim_dir, f"result_{index}_stats.txt")
+        stats_values = read_status(stats_path) if os.path.exists(stats_path) else None
+        if stats_values and stats_values.get("snap_trigger_before", [0])[-1]:
+            model.stats.host_trigger()
         try:
-            result = model.run(model_record(entry, data[:delivered], placed, error))
+            record = model_record(entry, data[:delivered], placed, error)
+            result = model.run(record)
         except ValueError as problem:
             report.mismatch(index, "status", "commit_vidx", "a valid commit vector", str(problem))
             break
         results.append(result)
+        records.append(record)
         compare_status(report, index, result, status)
+        if stats_values is not None:
+            compare_stats(report, index, entry, result, stats_values, sim_dir, stats_totals)
+        adapt_path = os.path.join(sim_dir, f"result_{index}_adapt.txt")
+        adapt = read_status(adapt_path) if os.path.exists(adapt_path) else {}
+        compare_adapt(report, index, result, adapt, required=bool(case.get("adapt_status")))
+        if "adapt_snap_vidx" in adapt or index in case.get("coef_readout", []):
+            compare_snapshot(report, index, result, adapt)
         if build == "mem":
             for region, expected in (("sym", result.symbol_region()), ("dec", result.decision_region())):
                 path = os.path.join(sim_dir, f"result_{index}_{region}.hex")
@@ -483,7 +730,14 @@ def check(case_path, sim_dir, build, limit, monitors):
                 report.missing(path)
             else:
                 compare_beats(report, index, result.stream_beats(), read_beats(path))
+        loops_path = os.path.join(sim_dir, f"result_{index}_loops.txt")
+        if os.path.exists(loops_path):
+            compare_loops(report, index, result, read_status(loops_path))
+        symbols = output_symbols(sim_dir, index, build)
+        if symbols is not None:
+            check_count(report, entry, delivered, symbols)
         compared += 1
+    traces = {}
     for unit in monitors:
         path = os.path.join(sim_dir, f"mon_{unit}.hex")
         if not os.path.exists(path):
@@ -491,7 +745,12 @@ def check(case_path, sim_dir, build, limit, monitors):
             continue
         with open(path) as handle:
             lines = [line for line in handle if line.strip()]
+        traces[unit] = lines
         compare_monitor(report, unit, lines, results)
+    if case.get("coef_log"):
+        if "mimo" not in traces or "bfly" not in traces:
+            report.missing("mon_mimo.hex and mon_bfly.hex for the coefficient log")
+        check_coef_log(report, sim_dir, records, results, traces)
     print(f"{compared} records compared, {report.count} mismatches")
     return 1 if report.count or compared == 0 else 0
 

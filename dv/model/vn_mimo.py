@@ -8,6 +8,12 @@ CENTER = 7
 FILTERS = 16
 LOOKAHEAD = 1
 ONE = 1 << 30
+ACC_W = 32
+
+# segments shorter than SHORT_SEGMENT are filtered together with one coefficient set per vector,
+# and longer ones in pieces of LONG_SEGMENT vectors to bound the memory
+SHORT_SEGMENT = 32
+LONG_SEGMENT = 4096
 
 
 def center_registers():
@@ -21,59 +27,229 @@ def host_registers(host):
     return (np.asarray(host, dtype=np.int64).reshape(FILTERS, TAPS)) << 16
 
 
+def active_taps(length, center, taps):
+    return np.abs(np.arange(length) - center) <= int(taps) // 2
+
+
 def multiplier_values(regs, taps):
     values = vn_fixed.sat(vn_fixed.round_shift(regs, 16), 16)
-    active = np.abs(np.arange(TAPS) - CENTER) <= int(taps) // 2
-    return values * active[None, :]
+    return values * active_taps(TAPS, CENTER, taps)[None, :]
 
 
-def register_sets(start_regs, ctx, host_key, init_fn, host_fn):
-    init = int(ctx["coef_init"])
-    if init == 1:
-        regs = init_fn()
-    elif init == 2:
-        regs = host_fn(ctx["host_coef"][0][host_key])
-    else:
-        regs = start_regs.copy()
-    sets = [regs]
-    for number, blk in enumerate(ctx["blk_sets"][1:], start=1):
-        if blk["coef_load"]:
-            regs = host_fn(ctx["host_coef"][number][host_key])
-        sets.append(regs)
-    return sets
+def sample_window(vin, incoming, start, stop):
+    # samples start to stop - 1 of the record, zero outside the vectors that arrived
+    data = vin.data["samp"]
+    lanes = data.shape[1]
+    available = 8 * (len(vin) - incoming)
+    out = np.zeros((lanes, stop - start), dtype=data.dtype)
+    low, high = max(start, 0), min(stop, available)
+    if high > low:
+        first, last = low // 8, -(-high // 8)
+        flat = data[incoming + first:incoming + last].transpose(1, 0, 2).reshape(lanes, -1)
+        out[:, low - start:high - start] = flat[:, low - 8 * first:high - 8 * first]
+    return out
+
+
+class FilterRun:
+    # one record through a filter unit, computed vector by vector on request. The coefficient
+    # registers follow the loads at sor and commit and the events added before a vector is
+    # computed: ("inc", increments) adds with 32-bit saturation, ("wr", values) is the direct write
+    # of the unit. Every change is kept in log as (vector index, registers, tap count).
+
+    def __init__(self, unit, vin, ctx):
+        self.unit = unit
+        self.vin = vin
+        self.ctx = ctx
+        side, self.incoming, self.front, self.leaving = lookahead_frame(vin.side, unit.LOOKAHEAD)
+        self.out = unit.empty_output(len(vin))
+        self.out.side = side
+        self.which = config_index({"commit": side["commit"][self.front:]}, len(ctx["blk_sets"]))
+        self.commit = side["commit"][self.front:]
+        self.regs = unit.regs.copy()
+        self.taps = None
+        self.events = {}
+        self.history = []
+        self.done = 0
+        self.log = []
+
+    def __len__(self):
+        return self.leaving
+
+    def add_event(self, vidx, kind, value):
+        # value may be a function of the run, evaluated when the event is applied
+        if vidx < self.done:
+            raise ValueError(f"{self.unit.NAME}: event at vector {vidx} after vector {self.done} was computed")
+        if vidx < self.leaving:
+            if not callable(value):
+                value = np.asarray(value)
+            self.events.setdefault(int(vidx), []).append((kind, value))
+
+    def registers_at(self, vidx):
+        # registers and tap count in force for output vector vidx (already computed)
+        found = None
+        for entry in self.log:
+            if entry[0] > vidx:
+                break
+            found = entry
+        return found
+
+    def load(self, n):
+        sets = self.ctx["blk_sets"]
+        init = int(self.ctx["coef_init"])
+        key = self.unit.HOST_KEY
+        if n == 0:
+            if init == 1:
+                self.regs = self.unit.center()
+            elif init == 2:
+                self.regs = self.unit.host(self.ctx["host_coef"][0][key])
+        number = int(self.which[n])
+        if self.commit[n] and sets[number]["coef_load"]:
+            self.regs = self.unit.host(self.ctx["host_coef"][number][key])
+        self.taps = int(sets[number][self.unit.TAPS_KEY])
+
+    def apply(self, n, kind, value):
+        if callable(value):
+            value = np.asarray(value(self))
+        self.history.append((n, kind, value))
+        if kind == "inc":
+            # inactive taps take no increment
+            self.regs = self.unit.add(self.regs, value.reshape(self.regs.shape) * self.unit.active(self.taps))
+        elif kind == "wr":
+            self.regs = self.unit.direct_write(self.regs, value)
+        else:
+            raise ValueError(f"unknown event {kind}")
+
+    def advance(self, upto):
+        upto = min(int(upto), self.leaving)
+        if upto <= self.done:
+            return
+        marks = set(np.nonzero(self.commit[self.done:upto])[0] + self.done)
+        marks |= {n for n in self.events if self.done <= n < upto}
+        if self.done == 0:
+            marks.add(0)
+        segments = []
+        start = self.done
+        for n in sorted(marks):
+            if n > start:
+                segments.append((start, n, self.unit.multipliers(self.regs, self.taps)))
+            if n == 0 or self.commit[n]:
+                self.load(n)
+            for kind, value in self.events.pop(n, []):
+                self.apply(n, kind, value)
+            self.log.append((n, self.regs.copy(), self.taps))
+            start = n
+        segments.append((start, upto, self.unit.multipliers(self.regs, self.taps)))
+
+        batch = []
+        for first, last, coef in segments:
+            if last - first > LONG_SEGMENT:
+                pieces = range(first, last, LONG_SEGMENT)
+                segments_left = [(a, min(a + LONG_SEGMENT, last), coef) for a in pieces]
+            else:
+                segments_left = [(first, last, coef)]
+            for first, last, coef in segments_left:
+                batch = self.compute(batch, first, last, coef)
+        self.flush_batch(batch)
+        self.done = upto
+
+    def compute(self, batch, first, last, coef):
+        if last - first < SHORT_SEGMENT:
+            batch.append((first, last, coef))
+            if last - batch[0][0] >= LONG_SEGMENT:
+                self.flush_batch(batch)
+                batch = []
+            return batch
+        self.flush_batch(batch)
+        self.out.data[self.unit.FIELD][self.front + first:self.front + last] = \
+            self.unit.filter(self, first, last, coef[None])
+        return []
+
+    def flush_batch(self, batch):
+        if not batch:
+            return
+        first, last = batch[0][0], batch[-1][1]
+        coef = np.concatenate([np.repeat(c[None], b - a, axis=0) for a, b, c in batch])
+        self.out.data[self.unit.FIELD][self.front + first:self.front + last] = \
+            self.unit.filter(self, first, last, coef)
+
+    def finish(self):
+        self.advance(self.leaving)
+        if self.leaving:
+            self.unit.regs = self.regs
+        return self.out
 
 
 class Mimo:
+    NAME = "mimo"
+    LOOKAHEAD = LOOKAHEAD
+    HOST_KEY = "mimo"
+    TAPS_KEY = "mimo_taps"
+    FIELD = "samp"
+
     def __init__(self):
         self.regs = center_registers()
 
     def reset(self):
         self.regs = center_registers()
 
-    def process(self, vin, ctx):
-        side, incoming, front, leaving = lookahead_frame(vin.side, LOOKAHEAD)
-        count = len(vin)
-        out = np.zeros((count, 4, 8), dtype=np.int64)
-        sets = register_sets(self.regs, ctx, "mimo", center_registers, host_registers)
-        if leaving:
-            x = vin.data["samp"][incoming:].transpose(1, 0, 2).reshape(4, -1)
-            padded = np.concatenate([np.zeros((4, CENTER), np.int64), x,
-                                     np.zeros((4, TAPS), np.int64)], axis=1)
-            which = config_index({"commit": side["commit"][front:]}, len(sets))
-            for number in np.unique(which):
-                coef = multiplier_values(sets[number], ctx["blk_sets"][number]["mimo_taps"])
-                vectors = np.nonzero(which == number)[0]
-                first, last = vectors[0], vectors[-1] + 1
-                n = np.arange(8 * first, 8 * last)
-                acc = np.zeros((4, len(n)), dtype=np.int64)
-                for o in range(4):
-                    for i in range(4):
-                        for k in range(TAPS):
-                            if coef[4 * o + i, k]:
-                                acc[o] += coef[4 * o + i, k] * padded[i, n - k + 2 * CENTER]
-                y = vn_fixed.sat(vn_fixed.round_shift(acc, 13), 14)
-                out[front + first:front + last] = y.reshape(4, last - first, 8).transpose(1, 0, 2)
-            self.regs = sets[int(which[-1])]
-        result = Vectors(count, samp=out)
-        result.side = side
-        return result
+    @staticmethod
+    def center():
+        return center_registers()
+
+    @staticmethod
+    def host(value):
+        return host_registers(value)
+
+    @staticmethod
+    def multipliers(regs, taps):
+        return multiplier_values(regs, taps)
+
+    @staticmethod
+    def add(regs, value):
+        return vn_fixed.sat(regs + value, ACC_W)
+
+    @staticmethod
+    def active(taps):
+        return active_taps(TAPS, CENTER, taps)[None, :]
+
+    @staticmethod
+    def direct_write(regs, value):
+        raise ValueError("the first stage has no direct write")
+
+    @staticmethod
+    def empty_output(count):
+        return Vectors(count, samp=np.zeros((count, 4, 8), dtype=np.int64))
+
+    @classmethod
+    def filter(cls, run, first, last, coef):
+        return vn_fixed.sat(vn_fixed.round_shift(cls.accumulate(run, first, last, coef), 13), 14)
+
+    @staticmethod
+    def accumulate(run, first, last, coef):
+        # coef holds one set for all vectors or one set per vector
+        x = sample_window(run.vin, run.incoming, 8 * first - CENTER, 8 * last + CENTER)
+        vectors = last - first
+        if coef.shape[0] == 1:
+            acc = np.zeros((4, 8 * vectors), dtype=np.result_type(coef, x))
+            for o in range(4):
+                for i in range(4):
+                    for k in range(TAPS):
+                        c = coef[0, 4 * o + i, k]
+                        if c:
+                            acc[o] += c * x[i, 2 * CENTER - k:2 * CENTER - k + 8 * vectors]
+            acc = acc.reshape(4, vectors, 8).transpose(1, 0, 2)
+        else:
+            spot = (8 * np.arange(vectors)[:, None, None] + np.arange(8)[None, :, None]
+                    + 2 * CENTER - np.arange(TAPS)[None, None, :])
+            windows = x[:, spot]
+            acc = np.einsum("voik,ivsk->vos", coef.reshape(vectors, 4, 4, TAPS), windows)
+        return acc
+
+    def start(self, vin, ctx):
+        return FilterRun(self, vin, ctx)
+
+    def process(self, vin, ctx, events=()):
+        run = self.start(vin, ctx)
+        for vidx, kind, value in events:
+            run.add_event(vidx, kind, value)
+        return run.finish()

@@ -1,12 +1,17 @@
+import copy
+
 import numpy as np
 
 import vn_ingest
 import vn_resampler
+from vn_adapt import Adapt
 from vn_bps import Bps
 from vn_butterfly import Butterfly
 from vn_decide import Decide
 from vn_foe import Foe
 from vn_mimo import Mimo
+from vn_stats import Stats
+from vn_vectors import Vectors
 
 UNITS = ("rs", "mimo", "bfly", "foe", "bps", "dec")
 
@@ -41,9 +46,11 @@ class Model:
         self.foe = Foe()
         self.bps = Bps()
         self.decide = Decide()
+        self.adapt = Adapt()
+        self.stats = Stats()
 
     def clear(self):
-        for unit in (self.mimo, self.bfly, self.foe, self.bps, self.decide):
+        for unit in (self.mimo, self.bfly, self.foe, self.bps, self.decide, self.adapt, self.stats):
             unit.reset()
 
     def run(self, record):
@@ -51,13 +58,49 @@ class Model:
         ingest = vn_ingest.process(record.data, record.rec_cfg, record.error)
         streams = {}
         streams["rs"] = vn_resampler.process(ingest["samples"], record.rec_cfg["ratio"],
-                                             record.commit_vidx, record.error)
-        streams["mimo"] = self.mimo.process(streams["rs"], ctx)
-        streams["bfly"] = self.bfly.process(streams["mimo"], ctx)
+                                             record.commit_vidx, record.error, record.blk_sets)
+        mimo_run = self.mimo.start(streams["rs"], ctx)
+        bfly_run = self.bfly.start(mimo_run.out, ctx)
+        equalize(self.adapt, ctx, mimo_run, bfly_run, self.carrier_prefix)
+        streams["mimo"] = mimo_run.finish()
+        streams["bfly"] = bfly_run.finish()
         streams["foe"] = self.foe.process(streams["bfly"], ctx)
         streams["bps"] = self.bps.process(streams["foe"], ctx)
         streams["dec"] = self.decide.process(streams["bps"], ctx)
-        return RecordResult(ingest, streams, self.decide.stats())
+        result = RecordResult(ingest, streams, self.decide.stats())
+        result.events = {"mimo": mimo_run.history, "bfly": bfly_run.history}
+        result.coef_log = {"mimo": mimo_run.log, "bfly": bfly_run.log}
+        result.adapt = self.adapt.status()
+        result.stats = self.stats.process(streams["dec"], ctx)
+        return result
+
+    def carrier_prefix(self, bfly_out, vectors, ctx):
+        # frequency unit and phase search over the first vectors of the butterfly output, on copies
+        # of the units so that their state is left for the full run
+        head = Vectors(0)
+        count = min(len(bfly_out), vectors)
+        head.side = {name: value[:count].copy() for name, value in bfly_out.side.items()}
+        head.data = {name: value[:count].copy() for name, value in bfly_out.data.items()}
+        out = {"bfly": head}
+        out["foe"] = copy.deepcopy(self.foe).process(head, ctx)
+        out["bps"] = copy.deepcopy(self.bps).process(out["foe"], ctx)
+        return out
+
+
+def equalize(adapt, ctx, mimo_run, bfly_run, carrier_prefix):
+    # both filters advance only as far as the adaptation engine has settled their events. An event
+    # derived from output vector n lands at n + D or later, so every step moves forward.
+    engine = adapt.start(ctx, mimo_run, bfly_run, carrier_prefix)
+    while bfly_run.done < len(bfly_run):
+        mimo_limit, bfly_limit = engine.horizon()
+        mimo_run.advance(mimo_limit)
+        if mimo_run.done < len(mimo_run):
+            bfly_limit = min(bfly_limit, mimo_run.done - bfly_run.unit.LOOKAHEAD)
+        before = bfly_run.done
+        bfly_run.advance(bfly_limit)
+        engine.consume(bfly_run.done)
+        if bfly_run.done == before and engine.horizon() == (mimo_limit, bfly_limit):
+            raise RuntimeError("adaptation made no progress")
 
 
 class RecordResult:

@@ -1,13 +1,18 @@
 import numpy as np
 
 import vn_aaf
+import vn_adapt
 import vn_bps
+import vn_butterfly
 import vn_channel
 import vn_config
 import vn_const
+import vn_foe
 import vn_ingest
+import vn_mimo
 import vn_model
 import vn_resampler
+from vn_vectors import Vectors
 
 LEVEL_UNIT = {0: 2048, 1: 916, 2: 447}
 LEVELS = {0: 2, 1: 4, 2: 8}
@@ -89,6 +94,108 @@ def resample(samples, ratio):
     return np.concatenate([out, np.zeros((4, FLUSH_SAMPLES))], axis=1), outputs
 
 
+def cubic(samples, positions):
+    # Catmull-Rom at exact real positions, zero outside the record
+    count = samples.shape[1]
+    index = np.floor(positions).astype(np.int64)
+    frac = positions - index
+    padded = np.concatenate([np.zeros((4, 2)), samples, np.zeros((4, 3))], axis=1)
+
+    def tap(offset):
+        return padded[:, np.clip(index + offset, -2, count + 2) + 2]
+
+    a, b, c, d = tap(-1), tap(0), tap(1), tap(2)
+    out = b + 0.5 * frac * (c - a + frac * (2 * a - 5 * b + 4 * c - d + frac * (3 * (b - c) + d - a)))
+    out[:, index >= count] = 0.0
+    return out
+
+
+def timing_loop(samples, ratio, blk):
+    # the closed timing loop with an unrounded detector, the exact angle and real positions;
+    # returns the samples of the data vectors and the number of valid ones
+    samples = np.asarray(samples, dtype=float)
+    count = samples.shape[1]
+    step_word = vn_resampler.clamp_step(ratio)
+    s_min = max(step_word - int(blk["timing_clamp"]), vn_resampler.STEP_MIN) >> 25
+    step, low, high = step_word / 2.0**28, s_min / 8.0, vn_resampler.STEP_MAX / 2.0**28
+    clamp = int(blk["timing_clamp"]) / 2.0**28
+    kp, ki = 2.0 ** -int(blk["timing_kp_shift"]), 2.0 ** -int(blk["timing_ki_shift"])
+    blocks, corrections = [], []
+    smooth = np.zeros(4, dtype=complex)
+    history = np.zeros((2, 3), dtype=complex)
+    integ, position, valid = 0.0, 0.0, 0
+    while not blocks or np.floor(position) < count:
+        starts, steps = [], []
+        n = sum(block.shape[1] for block in blocks) // 8
+        for k in range(n, n + 32):
+            if k > 0 and np.floor(position) >= count:
+                break
+            s_k = step if k < 32 else min(max(step + corrections[k - 32], low), high)
+            starts.append(position)
+            steps.append(s_k)
+            position += 8 * s_k
+        positions = (np.array(starts)[:, None] + np.arange(8)[None, :] * np.array(steps)[:, None]).reshape(-1)
+        values = cubic(samples, positions)
+        valid += int(np.sum(np.floor(positions) < count))
+        blocks.append(values)
+
+        # detector and loop filter on the vectors that are not the last
+        x = values[0::2] + 1j * values[1::2]
+        full = np.concatenate([history, x], axis=1)
+        history = full[:, -3:]
+        now, one, two, three = full[:, 3:], full[:, 2:-1], full[:, 1:-2], full[:, :-3]
+        upper = now + 1j * one - two - 1j * three
+        lower = now - 1j * one - two + 1j * three
+        sign = np.where(np.arange(x.shape[1]) % 2 == 0, 1.0, -1.0)
+        tones = np.array([(upper[p] * np.conj(lower[q]) * sign).reshape(-1, 8).sum(axis=1)
+                          for p in range(2) for q in range(2)])
+        for k in range(len(starts)):
+            if np.floor(starts[k] + 8 * steps[k]) >= count:
+                break
+            smooth = smooth * (15 / 16) + tones[:, k]
+            error = -np.angle(smooth[0] * smooth[3] - smooth[1] * smooth[2]) / (4 * np.pi)
+            integ = min(max(integ + error * ki, -clamp), clamp)
+            corrections.append(min(max(error * kp + integ, -clamp), clamp))
+    return np.concatenate(blocks, axis=1), valid
+
+
+def normalized(z):
+    # the power-of-two scaling of norm16, which brings the larger part of z to 16 bits
+    largest = np.maximum(np.abs(z.real), np.abs(z.imag))
+    width = np.floor(np.log2(np.maximum(largest, 1.0))) + 2
+    return z * 2.0 ** (16 - width)
+
+
+def frequency_loop(sym, blk, modulation):
+    # derotation with the closed estimator, every value real: the fourth power of each pair
+    # after the power-of-two scaling and the exact angle of the sum, corrections 24 vectors on
+    count = sym.shape[1] // 4
+    freq = int(vn_resampler.vn_fixed.wrap(blk["foe_freq"], 32)) / 2.0**32
+    gain = 2.0 ** -int(blk["foe_gain_shift"])
+    out = np.zeros_like(sym)
+    deltas = np.zeros(count)
+    theta = 0.0
+    previous = np.zeros(2, dtype=complex)
+    previous_kept = np.zeros(2, dtype=bool)
+    for n in range(count):
+        if n >= vn_foe.DELAY:
+            freq += deltas[n - vn_foe.DELAY]
+        y = sym[:, 4 * n:4 * n + 4] * np.exp(-2j * np.pi * (theta + freq * np.arange(4)))[None, :]
+        out[:, 4 * n:4 * n + 4] = y
+        theta = (theta + 4 * freq) % 1.0
+        kept = vn_foe.kept_ring(np.abs(y) ** 2, modulation)
+        before = np.concatenate([previous[:, None], y[:, :3]], axis=1)
+        before_kept = np.concatenate([previous_kept[:, None], kept[:, :3]], axis=1)
+        if n == 0:
+            before_kept[:, 0] = False
+        pairs = kept & before_kept
+        total = np.sum(np.where(pairs, normalized(y * np.conj(before)) ** 4, 0))
+        previous, previous_kept = y[:, 3], kept[:, 3]
+        if blk["foe_closed"] and total != 0:
+            deltas[n] = np.angle(total) / (2 * np.pi) / 4 * gain
+    return out
+
+
 def active(taps, length, center):
     return (np.abs(np.arange(length) - center) <= int(taps) // 2).astype(float)
 
@@ -100,6 +207,7 @@ class Twin:
         self.reset()
 
     def reset(self):
+        self.adapt = TwinAdapt()
         self.mimo = np.zeros((16, MIMO_TAPS))
         for trib in range(4):
             self.mimo[5 * trib, MIMO_CENTER] = 1.0
@@ -118,6 +226,37 @@ class Twin:
             bfly = np.asarray(host["bfly"], dtype=float).reshape(4, BFLY_TAPS, 2) / 2**14
             self.bfly = bfly[..., 0] + 1j * bfly[..., 1]
 
+    def adaptive(self, record, x, outputs, mod):
+        # the filters and the adaptation engine of the model on real numbers, open loops only
+        blk = record.blk_sets[0]
+        if blk["foe_closed"] or blk["timing_closed"]:
+            raise ValueError("the twin adapts with open loops only")
+        count = x.shape[1] // 8
+        data_vectors = max(1, -(-outputs // 8))
+        vin = Vectors(count, samp=x.reshape(4, count, 8).transpose(1, 0, 2))
+        vin.side["sor"][0] = 1
+        vin.side["nvalid"][:data_vectors] = 8
+        vin.side["nvalid"][data_vectors - 1] = outputs - 8 * (data_vectors - 1)
+        vin.side["eor"][data_vectors - 1] = 1
+        vin.side["flush"][data_vectors:] = 1
+        ctx = record.context()
+        mimo, bfly = TwinMimo(), TwinButterfly()
+        mimo.regs = self.mimo * 2.0**30
+        bfly.regs = np.stack([self.bfly.real, self.bfly.imag], axis=-1) * 2.0**30
+        mimo_run = mimo.start(vin, ctx)
+        bfly_run = bfly.start(mimo_run.out, ctx)
+
+        def carrier(bfly_out, positions, ctx):
+            return twin_carrier(bfly_out, bfly_run.front, positions - bfly_run.front, blk, mod)
+
+        vn_model.equalize(self.adapt, ctx, mimo_run, bfly_run, carrier)
+        mimo_run.finish()
+        out = bfly_run.finish()
+        self.mimo = mimo.regs / 2.0**30
+        self.bfly = (bfly.regs[..., 0] + 1j * bfly.regs[..., 1]) / 2.0**30
+        data_symbols = (outputs + 1) // 2
+        return twin_carrier(out, bfly_run.front, count, blk, mod)["z"][:, :data_symbols]
+
     def run(self, record):
         # returns the phase search output of the data symbols, complex, per polarization
         self.load(record)
@@ -130,7 +269,15 @@ class Twin:
         if record.error:
             counts = np.concatenate([counts, [0]]) if len(record.data) else np.array([0])
         aligned = vn_ingest.deskew(samples, cfg["deskew"])
-        x, outputs = resample(antialias(loops(aligned, counts, cfg), cfg["ratio"]), cfg["ratio"])
+        filtered = antialias(loops(aligned, counts, cfg), cfg["ratio"])
+        if blk["timing_closed"]:
+            x, outputs = timing_loop(filtered, cfg["ratio"], blk)
+            x = np.concatenate([x, np.zeros((4, FLUSH_SAMPLES))], axis=1)
+        else:
+            x, outputs = resample(filtered, cfg["ratio"])
+
+        if any(int(item["adapt_mode"]) for item in record.blk_sets):
+            return self.adaptive(record, x, outputs, mod)
 
         # 4x4 real filter, twice the input at a center tap of 1.0
         coef = self.mimo * active(blk["mimo_taps"], MIMO_TAPS, MIMO_CENTER)[None, :]
@@ -152,10 +299,13 @@ class Twin:
             sym[out_pol] = total[0::2]
 
         # frequency derotation with the exact NCO phase
-        freq = int(vn_ingest.signed(blk["foe_freq"], 32))
-        t = np.arange(sym.shape[1], dtype=np.int64)
-        phase = ((t * freq) & 0xFFFFFFFF) / 2.0**32
-        sym = sym * np.exp(-2j * np.pi * phase)[None, :]
+        if blk["foe_closed"]:
+            sym = frequency_loop(sym, blk, mod)
+        else:
+            freq = int(vn_ingest.signed(blk["foe_freq"], 32))
+            t = np.arange(sym.shape[1], dtype=np.int64)
+            phase = ((t * freq) & 0xFFFFFFFF) / 2.0**32
+            sym = sym * np.exp(-2j * np.pi * phase)[None, :]
 
         # phase search without distance quantization
         data_symbols = (outputs + 1) // 2
@@ -165,7 +315,66 @@ class Twin:
         return out
 
 
-def phase_search(sym, mod, blk):
+class Exact:
+    # the adaptation engine without rounding or saturation
+
+    @staticmethod
+    def rnd(value, shift):
+        return value / 2.0**shift
+
+    @staticmethod
+    def sat(value, width):
+        return value
+
+    @staticmethod
+    def coefficient(value):
+        return float(value) / 2.0**16
+
+    @staticmethod
+    def zeros(shape):
+        return np.zeros(shape)
+
+
+class TwinAdapt(vn_adapt.Adapt):
+    @staticmethod
+    def monitor(centers):
+        a, b, c, d = (complex(*pair) for pair in centers)
+        det = (a * d - b * c) / 2.0**14
+        return abs(det.real) + abs(det.imag)
+
+    @staticmethod
+    def dd_error(engine, v, slot, pol):
+        t = 4 * v + slot
+        z = engine.carrier["z"][pol, t]
+        unit = LEVEL_UNIT[engine.modulation]
+        top = LEVELS[engine.modulation] - 1
+        d = complex(*(unit * np.clip(2 * np.floor(part / (2 * unit)) + 1, -top, top) for part in (z.real, z.imag)))
+        e = (d - z) * np.exp(1j * engine.carrier["phase"][pol, t])
+        return (e.real, e.imag)
+
+    def start(self, ctx, mimo_run, bfly_run, carrier_prefix):
+        self.guard_events = 0
+        return vn_adapt.Engine(self, ctx, mimo_run, bfly_run, carrier_prefix, arith=Exact)
+
+
+def twin_carrier(bfly_out, front, vectors, blk, mod):
+    # exact derotation and the unquantized phase search over the first vectors of a record, with
+    # the phase that each symbol lost
+    sym = bfly_out.data["sym"][front:front + vectors]
+    pol = (sym[..., 0] + 1j * sym[..., 1]).transpose(1, 0, 2).reshape(2, -1)
+    freq = int(vn_ingest.signed(blk["foe_freq"], 32))
+    t = np.arange(pol.shape[1], dtype=np.int64)
+    turn = 2 * np.pi * ((t * freq) & 0xFFFFFFFF) / 2.0**32
+    pol = pol * np.exp(-1j * turn)[None, :]
+    z = np.zeros_like(pol)
+    phase = np.zeros(pol.shape)
+    for p in range(2):
+        z[p], removed = phase_search(pol[p], mod, blk, with_phase=True)
+        phase[p] = turn + removed
+    return {"z": z, "phase": phase}
+
+
+def phase_search(sym, mod, blk, with_phase=False):
     phases = vn_bps.phases_of(blk["bps_phases"])
     half = vn_bps.half_window(blk["bps_window"])
     top = LEVELS[mod] - 1
@@ -184,7 +393,76 @@ def phase_search(sym, mod, blk):
     estimate = index[np.argmin(cum[:, upper] - cum[:, lower], axis=0)]
     previous = np.concatenate([[0], estimate[:-1]])
     unwrapped = np.cumsum(((estimate - previous + 32) & 63) - 32) & 255
+    if with_phase:
+        return sym * np.exp(-2j * np.pi * unwrapped / 256), 2 * np.pi * unwrapped / 256
     return sym * np.exp(-2j * np.pi * unwrapped / 256)
+
+
+class TwinMimo(vn_mimo.Mimo):
+    # the registers as real numbers on the model's scale, every sum unrounded and unsaturated
+
+    def __init__(self):
+        self.regs = self.center()
+
+    def reset(self):
+        self.regs = self.center()
+
+    @staticmethod
+    def center():
+        return vn_mimo.center_registers().astype(float)
+
+    @staticmethod
+    def host(value):
+        return vn_mimo.host_registers(value).astype(float)
+
+    @staticmethod
+    def multipliers(regs, taps):
+        return regs / 2.0**16 * vn_mimo.active_taps(MIMO_TAPS, MIMO_CENTER, taps)[None, :]
+
+    @staticmethod
+    def add(regs, value):
+        return regs + value
+
+    @staticmethod
+    def empty_output(count):
+        return Vectors(count, samp=np.zeros((count, 4, 8)))
+
+    @classmethod
+    def filter(cls, run, first, last, coef):
+        return cls.accumulate(run, first, last, coef) / 2.0**13
+
+
+class TwinButterfly(vn_butterfly.Butterfly):
+    def __init__(self):
+        self.regs = self.center()
+
+    def reset(self):
+        self.regs = self.center()
+
+    @staticmethod
+    def center():
+        return vn_butterfly.center_registers().astype(float)
+
+    @staticmethod
+    def host(value):
+        return vn_butterfly.host_registers(value).astype(float)
+
+    @staticmethod
+    def multipliers(regs, taps):
+        return regs / 2.0**16 * vn_mimo.active_taps(BFLY_TAPS, BFLY_CENTER, taps)[None, :, None]
+
+    @staticmethod
+    def add(regs, value):
+        return regs + value
+
+    @staticmethod
+    def empty_output(count):
+        return Vectors(count, sym=np.zeros((count, 2, 4, 2)))
+
+    @classmethod
+    def filter(cls, run, first, last, coef):
+        acc_re, acc_im = cls.accumulate(run, first, last, coef)
+        return np.stack([acc_re, acc_im], axis=-1) / 2.0**14
 
 
 def model_symbols(result):

@@ -86,3 +86,37 @@ bind vn_outq vn_tb_monitor #(
     .valid_i(entry_valid_o && entry_ready_i),
     .data_i (entry_o)
 );
+
+bind vn_mimo vn_tb_coef_monitor #(
+    .INC_WIDTH($bits(vn_eq_pkg::vn_mimo_acc_t)),
+    .WR_WIDTH (1),
+    .LOOKAHEAD(1),
+    .NAME     ("mimo")
+) u_tb_mon_coef (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .vec_valid_i(vec_i.valid),
+    .sor_i      (vec_i.side.sor),
+    .leadin_i   (vec_i.side.leadin),
+    .inc_valid_i(coef_inc_valid_i),
+    .inc_i      (coef_inc_i),
+    .wr_valid_i (1'b0),
+    .wr_i       (1'b0)
+);
+
+bind vn_butterfly vn_tb_coef_monitor #(
+    .INC_WIDTH($bits(vn_eq_pkg::vn_bfly_acc_t)),
+    .WR_WIDTH ($bits(vn_eq_pkg::vn_bfly_acc_t)),
+    .LOOKAHEAD(2),
+    .NAME     ("bfly")
+) u_tb_mon_coef (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .vec_valid_i(vec_i.valid),
+    .sor_i      (vec_i.side.sor),
+    .leadin_i   (vec_i.side.leadin),
+    .inc_valid_i(coef_inc_valid_i),
+    .inc_i      (coef_inc_i),
+    .wr_valid_i (coef_wr_valid_i),
+    .wr_i       (coef_wr_i)
+);

@@ -122,6 +122,7 @@ package vn_tb_env_pkg;
     word_t           ratio;
     word_t           format;
     bit              irq_on_done;
+    bit              timing_closed;
     word_t           rec_status;
     longint          commit_vidx[$];
     int unsigned     stream_length;
@@ -458,12 +459,15 @@ package vn_tb_env_pkg;
               expects[k].format = shadow.exists(REG_REC_FORMAT) ? shadow[REG_REC_FORMAT] : 32'h80;
               expects[k].irq_on_done = shadow.exists(REG_DESC_FLAGS) ? shadow[REG_DESC_FLAGS][4] :
                   0;
+              expects[k].timing_closed = shadow.exists(REG_BLK_SHADOW) && shadow[REG_BLK_SHADOW][0];
               armed = 1;
               pending++;
             end
             wr(cmd.addr, cmd.data);
           end
           CMD_COMMIT: begin
+            if (shadow.exists(REG_BLK_SHADOW) && shadow[REG_BLK_SHADOW][0])
+              expects[k].timing_closed = 1;
             if (!opt.skip_commits && !(opt.back_to_back && k != opt.first && !in_record))
               commit(in_record, k);
             if (opt.back_to_back && in_record)
@@ -661,11 +665,14 @@ package vn_tb_env_pkg;
     endtask
 
     // symbols out equal samples in divided by the oversampling ratio, within one
+    // With the timing loop closed the count follows the sample clock of the source, which only the
+    // case checker knows, so it is checked there against the ratio the record was sampled at.
     function automatic void check_count(int unsigned k);
       real samples = real'(expects[k].input_bytes) / (expects[k].format[0] ? 8.0 : 4.0);
       real osr = 2.0 * real'(expects[k].ratio) / real'(64'h1 << RATIO_FRAC);
       real want = samples / osr;
       real diff = real'(expects[k].symbols) - want;
+      if (expects[k].timing_closed) return;
       if (diff > 1.0 || diff < -1.0)
         fail($sformatf(
              "record %0d: %0d symbols from %0.0f samples at %0.4f samples per symbol",

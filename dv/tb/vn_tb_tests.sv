@@ -8,8 +8,7 @@ package vn_tb_tests_pkg;
     ACC_RW,
     ACC_RO,
     ACC_W1C,
-    ACC_W1A,
-    ACC_RAZ
+    ACC_W1A
   } access_e;
 
   typedef struct {
@@ -24,17 +23,8 @@ package vn_tb_tests_pkg;
     vn_tb_env env;
     reg_t regs[$];
     addr_t unmapped[$];
-    addr_t window_samples[9] = '{
-        20'h03000,
-        20'h03004,
-        20'h033B8,
-        20'h04000,
-        20'h041F8,
-        20'h08000,
-        20'h0FFFC,
-        20'h10000,
-        20'h17FFC
-    };
+    addr_t readout_samples[5] = '{20'h03000, 20'h03004, 20'h033B8, 20'h04000, 20'h041F8};
+    addr_t stats_samples[4] = '{20'h08000, 20'h0FFFC, 20'h10000, 20'h17FFC};
     wr_order_e orders[3] = '{WR_AW_FIRST, WR_W_FIRST, WR_TOGETHER};
     addr_t staged[4] = '{20'h00100, 20'h00108, 20'h0011C, 20'h00208};
 
@@ -145,25 +135,23 @@ package vn_tb_tests_pkg;
       add(20'h00404, "DC_EST1", ACC_RO);
       add(20'h00408, "GAIN_EST0", ACC_RO);
       add(20'h0040C, "GAIN_EST1", ACC_RO);
-      add(20'h00410, "TIMING_STEP", ACC_RAZ);
-      add(20'h00414, "TIMING_INTEG", ACC_RAZ);
-      add(20'h00418, "FOE_EST", ACC_RAZ);
-      add(20'h00420, "ADAPT_STATUS", ACC_RAZ);
-      add(20'h00424, "ADAPT_UPDATES", ACC_RAZ);
-      add(20'h00428, "ADAPT_DET", ACC_RAZ);
+      add(20'h00410, "TIMING_STEP", ACC_RO);
+      add(20'h00414, "TIMING_INTEG", ACC_RO);
+      add(20'h00418, "FOE_EST", ACC_RO);
+      add(20'h00420, "ADAPT_STATUS", ACC_RO);
+      add(20'h00424, "ADAPT_UPDATES", ACC_RO);
+      add(20'h00428, "ADAPT_DET", ACC_RO);
+      add(20'h0042C, "ADAPT_SNAP_VIDX", ACC_RO);
 
       for (int pol = 0; pol < NUM_POL; pol++) begin
         addr_t base = pol == 0 ? REG_BER_X : REG_BER_Y;
         for (int i = 0; i < 11; i++)
         add(base + addr_t'(ber_offsets[i]), {pol == 0 ? "X_" : "Y_", ber_names[i]}, ACC_RO);
         for (int i = 0; i < 6; i++)
-        add(20'h00600 + addr_t'(64 * pol + 4 * i), $sformatf("STATS_%0d_%0d", pol, i), ACC_RAZ);
+        add(20'h00600 + addr_t'(64 * pol + 4 * i), $sformatf("STATS_%0d_%0d", pol, i), ACC_RO);
       end
-      add(20'h00680, "STATS_STATUS", ACC_RAZ);
-
-      // sampled words of the read-only windows
-      foreach (window_samples[i])
-      add(window_samples[i], $sformatf("WINDOW_%05h", window_samples[i]), ACC_RAZ);
+      add(20'h00680, "STATS_STATUS", ACC_RO);
+      add(20'h00684, "STATS_SNAP_VIDX", ACC_RO);
 
       unmapped = '{
           20'h00018,
@@ -186,7 +174,7 @@ package vn_tb_tests_pkg;
           20'h00544,
           20'h00570,
           20'h006C0,
-          20'h00684,
+          20'h00688,
           20'h00800,
           20'h0103C,
           20'h0107C,
@@ -218,6 +206,18 @@ package vn_tb_tests_pkg;
         "mem_bresp": write_error();
         "stream_tlast": stream_tlast();
         "throughput": throughput();
+        "coef_access": coef_access();
+        "dc_limits": data_test(0, 0);
+        "stats": stats_test();
+        "stats_hw_reset": stats_reset(0);
+        "stats_soft_reset": stats_reset(1);
+        "bps_small_phase": data_test(0, 0);
+        "loop_ppm", "loop_wrap", "loop_dgd", "loop_foe", "loop_commit": loop_test();
+        "loop_srst": reset_test(1);
+        "adapt_cma", "adapt_rde", "adapt_dd", "adapt_guard", "adapt_commit", "adapt_mimo": adapt_test();
+        "adapt_hw_reset": reset_test(0);
+        "adapt_srst": reset_test(1);
+        "loop_throughput": throughput();
         default: fail($sformatf("no test named %s", env.test_name));
       endcase
     endtask
@@ -245,6 +245,11 @@ package vn_tb_tests_pkg;
       word_t data;
       word_t pattern;
 
+      // the statistics RAMs clear for 4,096 clocks after reset, and their windows refuse reads
+      env.expect_reg(20'h00680, 32'h0000_0010, '1, "STATS_STATUS while clearing after reset");
+      foreach (stats_samples[i]) env.host.rd(stats_samples[i], data, RESP_SLVERR);
+      env.clocks(4096);
+
       foreach (regs[i]) env.expect_reg(regs[i].addr, regs[i].reset, '1, {regs[i].name, " reset"});
 
       env.host.random_order = 1;
@@ -259,7 +264,7 @@ package vn_tb_tests_pkg;
             env.expect_reg(r.addr, ~pattern & r.mask, '1, {r.name, " inverted"});
             env.host.wr(r.addr, r.reset);
           end
-          ACC_RO, ACC_RAZ: begin
+          ACC_RO: begin
             env.host.wr(r.addr, pattern);
             env.expect_reg(r.addr, r.reset, '1, {r.name, " after a write"});
           end
@@ -328,6 +333,38 @@ package vn_tb_tests_pkg;
                      "MIMO_COEF f0 t14 after a refused write");
       env.expect_reg(REG_MIMO_COEF + 20'h40, 32'h0000_4321, '1,
                      "MIMO_COEF f1 t0 after a refused write");
+
+      // readout windows: no coefficient snapshot yet, and writes are ignored
+      foreach (readout_samples[i]) begin
+        env.host.wr(readout_samples[i], '1);
+        env.host.rd(readout_samples[i], data, RESP_SLVERR);
+      end
+      foreach (stats_samples[i]) begin
+        env.host.wr(stats_samples[i], '1);
+        env.expect_reg(stats_samples[i], 0, '1, $sformatf("window word 0x%05h after a write",
+                                                          stats_samples[i]));
+      end
+
+      // action bits read as 0, and STATS_CLEAR clears the RAMs again
+      env.host.wr(REG_CTRL, 32'h0000_0018);
+      env.expect_reg(REG_CTRL, 0, '1, "CTRL after SNAP_TRIGGER and STATS_CLEAR");
+      env.expect_reg(20'h00680, 32'h0000_0010, '1, "STATS_STATUS after STATS_CLEAR");
+      env.host.rd(20'h10000, data, RESP_SLVERR);
+      env.clocks(4096);
+      env.expect_reg(20'h00680, 0, '1, "STATS_STATUS after the clear");
+      env.expect_reg(20'h10000, 0, '1, "HIST after the clear");
+      env.host.wr(20'h00328, 32'h0000_0001);
+      env.host.wr(REG_CTRL, 32'h0000_0001);
+      env.expect_reg(20'h00680, 32'h0000_0001, '1, "STATS_STATUS with HIST_RUN committed");
+      env.host.rd(20'h10000, data, RESP_SLVERR);
+      env.host.wr(20'h00328, 0);
+      env.host.wr(REG_CTRL, 32'h0000_0001);
+      env.expect_reg(20'h00680, 0, '1, "STATS_STATUS with HIST_RUN cleared");
+      env.host.wr(REG_INT_STATUS, '1);
+      env.host.wr(REG_CTRL, 32'h0000_0004);
+      env.expect_reg(REG_CTRL, 0, '1, "CTRL after COEF_SNAP");
+      env.expect_reg(20'h00420, 0, '1, "ADAPT_STATUS with a snapshot pending");
+      env.host.rd(20'h03000, data, RESP_SLVERR);
 
       // each write order, and reads overlapping writes
       foreach (orders[i]) begin
@@ -780,6 +817,318 @@ package vn_tb_tests_pkg;
           "throughput: %0d symbols per polarization in %0d clocks, %0.3f symbols per clock per polarization (target 3.8)",
           env.expects[0].symbols, env.cycle - start, rate);
       if (rate < 3.8) fail($sformatf("throughput %0.3f below the target of 3.8", rate));
+      env.finish();
+    endtask
+
+    // strobed coefficient writes keep the lanes of their own word
+    task automatic coef_access();
+      word_t data;
+      logic [1:0] resp;
+      word_t bfly_words[4][31];
+      word_t mimo_words[16][15];
+      addr_t readout_base[2] = '{20'h03000, 20'h04000};
+
+      env.host.random_order = 1;
+      foreach (bfly_words[filter, tap]) begin
+        bfly_words[filter][tap] = word_t'(env.rng.next());
+        env.host.wr(REG_BFLY_COEF + addr_t'(4 * (32 * filter + tap)), bfly_words[filter][tap]);
+      end
+      foreach (mimo_words[filter, tap]) begin
+        mimo_words[filter][tap] = word_t'(env.rng.next());
+        env.host.wr(REG_MIMO_COEF + addr_t'(4 * (16 * filter + tap)), mimo_words[filter][tap]);
+      end
+
+      // butterfly: both halves of a tap hold storage in every lane
+      for (int n = 0; n < 48; n++) begin
+        int unsigned filter = env.rng.below(4);
+        int unsigned tap = n < 8 ? (n % 2 == 0 ? 0 : 30) : env.rng.below(31);
+        logic [3:0] strobe = 4'(1 + env.rng.below(14));
+        word_t mask = {{8{strobe[3]}}, {8{strobe[2]}}, {8{strobe[1]}}, {8{strobe[0]}}};
+        word_t pattern = word_t'(env.rng.next());
+        addr_t a = REG_BFLY_COEF + addr_t'(4 * (32 * filter + tap));
+        env.host.write(a, pattern, resp, strobe);
+        if (resp != RESP_OKAY)
+          fail($sformatf("strobed write of BFLY_COEF f%0d t%0d answered %0d", filter, tap, resp));
+        bfly_words[filter][tap] = (bfly_words[filter][tap] & ~mask) | (pattern & mask);
+        env.expect_reg(a, bfly_words[filter][tap], '1, $sformatf(
+                       "BFLY_COEF f%0d t%0d after strobes %04b", filter, tap, strobe));
+      end
+
+      // first stage: lanes 2 and 3 hold no storage
+      for (int n = 0; n < 32; n++) begin
+        int unsigned filter = env.rng.below(16);
+        int unsigned tap = n < 4 ? (n % 2 == 0 ? 0 : 14) : env.rng.below(15);
+        logic [3:0] strobe = 4'(1 + env.rng.below(14));
+        word_t mask = {16'h0000, {8{strobe[1]}}, {8{strobe[0]}}};
+        word_t pattern = word_t'(env.rng.next());
+        addr_t a = REG_MIMO_COEF + addr_t'(4 * (16 * filter + tap));
+        word_t merged;
+        env.host.write(a, pattern, resp, strobe);
+        if (resp != RESP_OKAY)
+          fail($sformatf("strobed write of MIMO_COEF f%0d t%0d answered %0d", filter, tap, resp));
+        mimo_words[filter][tap] = (mimo_words[filter][tap] & ~mask) | (pattern & mask);
+        merged = {{16{mimo_words[filter][tap][15]}}, mimo_words[filter][tap][15:0]};
+        env.expect_reg(a, merged, '1, $sformatf(
+                       "MIMO_COEF f%0d t%0d after strobes %04b", filter, tap, strobe));
+      end
+
+      // the tap words past the last tap of the readout windows are refused by the register file
+      // itself, with the timing of a plain register read, and never wait for the unit
+      for (int n = 0; n < 20; n++) begin
+        bit first_stage = n < 16;
+        int unsigned filter = first_stage ? n : n - 16;
+        addr_t a = first_stage ? readout_base[0] + addr_t'(4 * (16 * filter + 15)) :
+            readout_base[1] + addr_t'(4 * (32 * filter + 31));
+        longint unsigned plain;
+        longint unsigned start = env.cycle;
+        env.host.rd(REG_ID, data);
+        plain = env.cycle - start;
+        start = env.cycle;
+        env.host.rd(a, data, RESP_SLVERR);
+        if (env.cycle - start != plain)
+          fail($sformatf("read of 0x%05h took %0d clocks, a register read %0d", a,
+                         env.cycle - start, plain));
+      end
+      env.finish();
+    endtask
+
+    // records one at a time, with the loop registers read after each
+    task automatic loop_test();
+      run_opts_t opt = options();
+      load_case();
+      enable_interrupts();
+      monitors_on = 1;
+      for (int unsigned k = 0; k < env.records.size(); k++) begin
+        env.start_record(k, env.case_dir, opt);
+        env.wait_done(k);
+        write_loops(k);
+      end
+      env.finish();
+    endtask
+
+    // records one at a time: a coefficient snapshot read while the record runs, and the
+    // adaptation registers and the guard interrupt after it
+    localparam addr_t REG_ADAPT = 20'h00420;
+    localparam addr_t REG_COEF_RD[2] = '{20'h03000, 20'h04000};
+    localparam word_t IRQ_GUARD = 32'h0080_0000;
+
+    task automatic adapt_test();
+      run_opts_t opt = options();
+      load_case();
+      enable_interrupts();
+      monitors_on = 1;
+      for (int unsigned k = 0; k < env.records.size(); k++) begin
+        string path = $sformatf("%s/result_%0d_adapt.txt", env.out_dir, env.records[k].index);
+        int fd = $fopen(path, "w");
+        word_t value;
+        if (fd == 0) fail($sformatf("cannot write %s", path));
+        env.start_record(k, env.case_dir, opt);
+        env.wait_running(k);
+        env.clocks(600);
+        env.wr(REG_CTRL, 32'h4);
+        env.poll(REG_ADAPT, 32'h40, 32'h40, $sformatf("record %0d snapshot", k), 20_000, 4);
+        env.rd(REG_ADAPT + 20'hC, value);
+        $fdisplay(fd, "adapt_snap_vidx %0d", value);
+        for (int f = 0; f < 16; f++)
+          for (int t = 0; t < 15; t++) begin
+            env.rd(REG_COEF_RD[0] + addr_t'(4 * (16 * f + t)), value);
+            $fdisplay(fd, "mimo_rd_%0d_%0d 0x%08h", f, t, value);
+          end
+        for (int f = 0; f < 4; f++)
+          for (int t = 0; t < 31; t++) begin
+            env.rd(REG_COEF_RD[1] + addr_t'(4 * (32 * f + t)), value);
+            $fdisplay(fd, "bfly_rd_%0d_%0d 0x%08h", f, t, value);
+          end
+        // the record's end clears INT_STATUS, so the guard bit is read before it
+        env.poll(REG_REC_COUNT, '1, env.rec_count + 1, $sformatf("record %0d completion", k), 20_000_000,
+                 32);
+        env.rd(REG_INT_STATUS, value);
+        $fdisplay(fd, "int_guard %0d", (value & IRQ_GUARD) != 0);
+        env.wait_done(k);
+        env.rd(REG_ADAPT, value);
+        $fdisplay(fd, "adapt_status 0x%08h", value);
+        env.rd(REG_ADAPT + 20'h4, value);
+        $fdisplay(fd, "adapt_updates %0d", value);
+        env.rd(REG_ADAPT + 20'h8, value);
+        $fdisplay(fd, "adapt_det %0d", value);
+        $fclose(fd);
+      end
+      env.finish();
+    endtask
+
+    task automatic write_loops(int unsigned k);
+      string names[3] = '{"timing_step", "timing_integ", "foe_est"};
+      string path = $sformatf("%s/result_%0d_loops.txt", env.out_dir, env.records[k].index);
+      word_t value;
+      int fd = $fopen(path, "w");
+      if (fd == 0) begin
+        fail($sformatf("cannot write %s", path));
+        return;
+      end
+      foreach (names[i]) begin
+        env.rd(REG_EST + addr_t'(16 + 4 * i), value);
+        $fdisplay(fd, "%s 0x%08h", names[i], value);
+      end
+      $fclose(fd);
+    endtask
+
+    // statistics registers, interrupt bits 16 to 22 and the two windows after a record
+    localparam addr_t REG_STATS = 20'h00600;
+    localparam addr_t REG_STATS_STATUS = 20'h00680;
+    localparam addr_t REG_STATS_SNAP_VIDX = 20'h00684;
+    localparam addr_t REG_SNAP = 20'h08000;
+    localparam addr_t REG_HIST = 20'h10000;
+    localparam int WINDOW_WORDS = 8192;
+
+    task automatic wait_stats_clear(string what);
+      env.poll(REG_STATS_STATUS, 32'h10, 0, what, 20_000, 4);
+    endtask
+
+    task automatic dump_window(addr_t base, string path);
+      word_t data;
+      int fd = $fopen(path, "w");
+      for (int i = 0; i < WINDOW_WORDS; i++) begin
+        env.host.rd(base + addr_t'(4 * i), data);
+        $fdisplay(fd, "%08h", data);
+      end
+      $fclose(fd);
+    endtask
+
+    task automatic stats_dump(int unsigned k, bit host_trigger, logic [6:0] events);
+      string base = $sformatf("%s/result_%0d", env.out_dir, env.records[k].index);
+      string names[3] = '{"count", "sig_pow", "err_pow"};
+      word_t status;
+      word_t value;
+      logic [47:0] wide;
+      int fd = $fopen({base, "_stats.txt"}, "w");
+      $fdisplay(fd, "snap_trigger_before %0d", host_trigger);
+      for (int pol = 0; pol < NUM_POL; pol++)
+        for (int i = 0; i < 3; i++) begin
+          env.host.rd48(REG_STATS + addr_t'(64 * pol + 8 * i), wide);
+          $fdisplay(fd, "stats_%s_%s %0d", pol == 0 ? "x" : "y", names[i], wide);
+        end
+      env.rd(REG_STATS_SNAP_VIDX, value);
+      $fdisplay(fd, "stats_snap_vidx %0d", value);
+      $fdisplay(fd, "int_stats 0x%02h", events);
+      env.rd(REG_STATS_STATUS, status);
+      $fdisplay(fd, "stats_status 0x%02h", status[4:0]);
+
+      // the histogram answers only once counting has stopped
+      if (status[0]) begin
+        word_t active;
+        env.host.rd(REG_HIST + addr_t'(4 * env.rng.below(WINDOW_WORDS)), value, RESP_SLVERR);
+        $fdisplay(fd, "hist_refused 1");
+        env.rd(REG_BLK_ACTIVE + 20'h28, active);
+        env.wr(REG_BLK_SHADOW + 20'h28, active & ~32'h1);
+        env.commit(0, k);
+        env.expect_reg(REG_STATS_STATUS, 0, 32'h1, "STATS_STATUS.COUNTING after HIST_RUN 0");
+      end
+      dump_window(REG_HIST, {base, "_hist.hex"});
+
+      // the snapshot answers only while no capture runs
+      if (status[2]) begin
+        env.host.rd(REG_SNAP + addr_t'(4 * env.rng.below(WINDOW_WORDS)), value, RESP_SLVERR);
+        $fdisplay(fd, "snap_refused 1");
+      end else begin
+        dump_window(REG_SNAP, {base, "_snap.hex"});
+      end
+      $fclose(fd);
+    endtask
+
+    // every record of the case with its statistics, a host snapshot trigger before every third
+    task automatic stats_records();
+      run_opts_t opt = options();
+      for (int unsigned k = 0; k < env.records.size(); k++) begin
+        bit host_trigger = k % 3 == 1;
+        word_t value;
+        if (host_trigger) env.host.wr(REG_CTRL, 32'h8);
+        env.start_record(k, env.case_dir, opt);
+
+        // the record's own completion check clears every interrupt bit, so bits 16 to 22 are
+        // read and cleared first
+        env.poll(REG_REC_COUNT, '1, env.rec_count + 1, $sformatf("record %0d completion", k),
+                 20_000_000, 32);
+        env.rd(REG_INT_STATUS, value);
+        env.host.wr(REG_INT_STATUS, 32'h007F_0000);
+        env.wait_done(k);
+        stats_dump(k, host_trigger, value[22:16]);
+      end
+    endtask
+
+    task automatic stats_test();
+      load_case();
+      enable_interrupts();
+      monitors_on = 1;
+      wait_stats_clear("statistics clear after reset");
+      env.host.wr(REG_INT_STATUS, '1);
+      stats_records();
+      env.finish();
+    endtask
+
+    // a reset while the histogram counts: an access in the first clock after it, the clear of
+    // both RAMs, then the case from the start
+    task automatic stats_reset(bit soft_reset);
+      run_opts_t opt = options();
+      word_t value;
+      logic [47:0] wide;
+      int unsigned sink_stall = 0;
+      load_case();
+      enable_interrupts();
+      wait_stats_clear("statistics clear after reset");
+      env.start_record(0, env.case_dir, opt);
+      wait_traffic("statistics reset");
+      env.expect_reg(REG_STATS_STATUS, 32'h1, 32'h1, "STATS_STATUS.COUNTING before the reset");
+
+      if (!soft_reset) begin
+        env.armed = 0;
+        @(posedge env.sys.clk_i);
+        env.sys.rst_ni <= 1'b0;
+        if (env.src != null) env.src.abandon();
+        env.clocks(10);
+        env.sys.rst_ni <= 1'b1;
+        env.rec_count = 0;
+        if (env.snk != null) env.sink_position = env.snk.beats.size();
+      end else begin
+        if (env.snk != null) begin
+          sink_stall = env.snk.stall_pct;
+          env.snk.stall_pct = 100;
+        end
+        env.host.wr(REG_CTRL, 32'h2);
+        if (env.snk != null) env.snk.stall_pct = sink_stall;
+        env.poll(REG_STATUS, 32'h1 << ST_SRST_BUSY, 0, "soft reset", 400_000, 0);
+      end
+      env.host.rd(REG_HIST + 20'h20, value, RESP_SLVERR);
+      env.expect_reg(REG_STATS_STATUS, 32'h10, 32'h1C, {
+                     "STATS_STATUS while clearing after the ", soft_reset ? "soft" : "hardware",
+                     " reset"});
+      env.host.rd(REG_SNAP, value, RESP_SLVERR);
+      wait_stats_clear("statistics clear after the reset");
+
+      for (int pol = 0; pol < NUM_POL; pol++)
+        for (int i = 0; i < 3; i++) begin
+          env.host.rd48(REG_STATS + addr_t'(64 * pol + 8 * i), wide);
+          if (wide != 0)
+            fail($sformatf("statistics word %0d of polarization %0d is %0d after the reset", i,
+                           pol, wide));
+        end
+      env.expect_reg(REG_STATS_SNAP_VIDX, 0, '1, "STATS_SNAP_VIDX after the reset");
+      if (soft_reset) begin
+        env.host.wr(REG_INT_STATUS, '1);
+        if (env.snk != null) check_abort_beat();
+        env.rd(REG_BLK_ACTIVE + 20'h28, value);
+        env.wr(REG_BLK_SHADOW + 20'h28, value & ~32'h1);
+        env.commit(0, 0);
+      end
+      for (int i = 0; i < WINDOW_WORDS; i += 1 + env.rng.below(64)) begin
+        env.expect_reg(REG_HIST + addr_t'(4 * i), 0, '1, "HIST after the reset");
+        env.expect_reg(REG_SNAP + addr_t'(4 * i), 0, '1, "SNAP after the reset");
+      end
+
+      drop_traffic();
+      enable_interrupts();
+      env.host.wr(REG_INT_STATUS, '1);
+      monitors_on = 1;
+      stats_records();
       env.finish();
     endtask
 
