@@ -1,6 +1,9 @@
 +incdir+rtl/include
 rtl/pkg/vn_eq_pkg.sv
 rtl/carrier/vn_carrier_tab_pkg.sv
+rtl/common/macros/fakeregfile_32x46.sv
+rtl/common/macros/fakeregfile_64x64.sv
+rtl/common/macros/fakeregfile_128x64.sv
 rtl/common/vn_ram_1r1w.sv
 rtl/carrier/vn_carrier_rot.sv
 rtl/carrier/vn_bps_argmin.sv
