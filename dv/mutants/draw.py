@@ -93,7 +93,7 @@ def main():
         picks += [(klass, p) for p in shuf(pool, count, args.seed_file)]
 
     rows = list(existing)
-    next_id = len(existing) + 1
+    next_id = max((int(row["id"][1:]) for row in existing), default=0) + 1
     for klass, pick in picks:
         file_name, line = pick.split(":")
         text = (ROOT / file_name).read_text().splitlines()[int(line) - 1]

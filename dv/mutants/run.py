@@ -3,7 +3,10 @@
 
 A mutant is killed when its test fails on a check (assertion, mismatch or the
 testbench's cycle watchdog). A copy that does not build is reported as such,
-and a wall-clock time-out counts as a survivor, never as a kill.
+and a wall-clock time-out counts as a survivor, never as a kill. A row whose
+test is equiv-MODE is decided by an equivalence proof of its unit against the
+unchanged tree, and a row whose test is waived is listed with the reason given
+in waivers.tsv.
 """
 import argparse
 import csv
@@ -14,6 +17,7 @@ import sys
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = pathlib.Path(__file__).with_name("table.tsv")
+WAIVERS = pathlib.Path(__file__).with_name("waivers.tsv")
 
 
 def copy_tree(dest):
@@ -28,9 +32,11 @@ def apply(dest, row):
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
         # the line may have moved since the draw: take the copy of its text nearest to where
-        # it was, within a few lines
-        matches = [i for i, text in enumerate(lines)
-                   if text.strip() == row["old"] and abs(i - index) <= 20]
+        # it was, within a few lines, or else the only copy in the file
+        everywhere = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+        matches = [i for i in everywhere if abs(i - index) <= 20]
+        if not matches and len(everywhere) == 1:
+            matches = everywhere
         if not matches:
             return False
         index = min(matches, key=lambda i: abs(i - index))
@@ -40,25 +46,51 @@ def apply(dest, row):
     return True
 
 
+def prove(row, dest, work, timeout):
+    """Equivalence of the row's unit in the mutated copy with the unchanged tree."""
+    out = work / f"{row['id']}-equiv"
+    command = ["make", "-C", str(ROOT), "-f", "tools/equiv.mk", "equiv",
+               f"EQUIV_UNIT={row['unit']}", f"EQUIV_MUTANT={dest}",
+               f"EQUIV_MODE={row['test'][len('equiv-'):]}", f"EQUIV_OUT={out}"]
+    try:
+        run = subprocess.run(command, capture_output=True, text=True, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return "undecided"
+    (work / f"{row['id']}.log").write_text(run.stdout + run.stderr)
+    verdict = out / "verdict"
+    if run.returncode == 0 and verdict.exists() and verdict.read_text().strip() == "equivalent":
+        return "equivalent"
+    if verdict.exists() and verdict.read_text().strip() == "different":
+        return "not equivalent"
+    return "undecided"
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--units", help="file listing the units whose mutants run")
     parser.add_argument("--work", default=str(ROOT / "build" / "mutants"))
     parser.add_argument("--timeout", type=int, default=1800)
-    parser.add_argument("--simulator", action="store_true",
-                        help="run top-level tests under the simulator instead of Verilator")
+    parser.add_argument("--ids", help="comma-separated row ids to run")
+    parser.add_argument("--verilator", action="store_true",
+                        help="run top-level tests under Verilator instead of the simulator")
     args = parser.parse_args()
 
     with TABLE.open() as handle:
         rows = list(csv.DictReader(handle, delimiter="\t"))
-    if args.simulator:
-        # a top-level test target ends in its build; the simulator runs it as test-sim-NAME-BUILD
+    with WAIVERS.open() as handle:
+        waivers = {row["id"]: row["reason"] for row in csv.DictReader(handle, delimiter="\t")}
+    if not args.verilator:
+        # a top-level test target ends in its build; the simulator runs it as test-sim-NAME-BUILD,
+        # which takes seconds where a Verilator build of each copy takes minutes
         for row in rows:
             if row["test"].endswith(("-mem", "-stream")):
                 row["test"] = "test-sim-" + row["test"][len("test-"):]
     if args.units:
         units = {u.strip() for u in open(args.units) if u.strip() and not u.startswith("#")}
         rows = [r for r in rows if r["unit"] in units]
+    if args.ids:
+        ids = {i.strip() for i in args.ids.split(",")}
+        rows = [r for r in rows if r["id"] in ids]
     if not rows:
         print("no mutants selected")
         return 1
@@ -69,7 +101,7 @@ def main():
     # every test must pass on the unchanged tree, or a kill would mean nothing
     base = work / "baseline"
     copy_tree(base)
-    for test in sorted({row["test"] for row in rows}):
+    for test in sorted({row["test"] for row in rows if row["test"].startswith("test-")}):
         run = subprocess.run(["make", "-C", str(base), test], capture_output=True, text=True,
                              timeout=args.timeout)
         (work / f"baseline-{test}.log").write_text(run.stdout + run.stderr)
@@ -79,20 +111,29 @@ def main():
 
     results = []
     for row in rows:
+        if row["test"] == "waived":
+            if row["id"] not in waivers:
+                results.append((row["id"], "waived without a reason"))
+            else:
+                results.append((row["id"], "waived"))
+            continue
         dest = work / row["id"]
         copy_tree(dest)
         if not apply(dest, row):
             results.append((row["id"], "line-gone"))
             continue
-        # a copy that elaborates with errors only (warnings allowed) counts as built
+        # a copy that elaborates without errors (warnings allowed) counts as built; an
+        # elaboration-time $error is a build failure, not a kill
         built = all(
             subprocess.run(
-                ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-                 "--top-module", f"vn_eq_{build}_top", "-f", f"rtl/vn_eq_{build}.f"],
+                ["slang", "--top", f"vn_eq_{build}_top", "-f", f"rtl/vn_eq_{build}.f"],
                 cwd=dest, capture_output=True).returncode == 0
             for build in ("mem", "stream"))
         if not built:
             results.append((row["id"], "no-build"))
+            continue
+        if row["test"].startswith("equiv-"):
+            results.append((row["id"], prove(row, dest, work, args.timeout)))
             continue
         try:
             run = subprocess.run(["make", "-C", str(dest), row["test"]], capture_output=True,
@@ -105,8 +146,11 @@ def main():
     failed = 0
     for mutant, outcome in results:
         print(f"{mutant}\t{outcome}")
-        failed += outcome != "killed"
-    print(f"{len(results) - failed} of {len(results)} killed")
+        failed += outcome not in ("killed", "equivalent", "waived")
+    counts = {word: sum(outcome == word for _, outcome in results)
+              for word in ("killed", "equivalent", "waived")}
+    print(f"{counts['killed']} killed, {counts['equivalent']} proved equivalent, "
+          f"{counts['waived']} waived, {failed} open, of {len(results)}")
     return 1 if failed else 0
 
 
