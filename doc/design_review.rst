@@ -4,7 +4,9 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it, working concrete
 cases through it. A second reading of the plan against the requirements added the cases from 9
 on. Each row gives the failing case, its severity, the fix taken into the design and the test or
-run that covers it. The tests are described in the verification plan. A top-level test runs under
+run that covers it. The cases from 14 on came from reading the landed design and the
+specifications of the closed loops and the phase search against the accuracy target, before their
+RTL was changed. The tests are described in the verification plan. A top-level test runs under
 ``make test-<name>-mem`` or ``make test-<name>-stream``, and the model measurements under
 ``make test-model``.
 
@@ -67,7 +69,9 @@ run that covers it. The tests are described in the verification plan. A top-leve
      - Feature cannot work
      - Eight single-port copies per polarization, read on one clock and written on the next,
        summed on readout, read by the host only while stopped.
-     - Not built yet (statistics unit)
+     - stats (bins equal the model's and add up to the symbol count, including a record that puts
+       all four slots into one bin on every clock, SLVERR while counting), stats_hw_reset,
+       stats_soft_reset
    * - 8
      - With 64 sample credits and an 8-clock ingest loop the sustained rate was about 2.8 symbols
        per clock per polarization, below the 3.8 target.
@@ -108,7 +112,9 @@ run that covers it. The tests are described in the verification plan. A top-leve
      - Loss of timing lock
      - The closed timing loop uses a Godard-type detector on the 2x2 matrix of self- and
        cross-polarization timing tones and takes the error from the phase of its determinant.
-     - Not built yet (closed timing loop)
+     - loop_dgd (half a symbol of differential group delay with a polarization rotation and 0.4
+       symbol of skew, bit-exact with the model), test_loops in the model tests (the loop
+       settles)
    * - 13
      - A COMMIT made with no record running never completed, and one pending at a record end put
        its marker on a flush vector that could not reach the last unit.
@@ -117,3 +123,22 @@ run that covers it. The tests are described in the verification plan. A top-leve
        the marker not yet placed, the pending set becomes active directly and busy clears before
        the next record starts.
      - commit_srst, taps_commit
+   * - 14
+     - The phase search quantized its distances to floor(e**2 / 64) in 4 bits, which is zero for
+       errors under 8 and ties four neighbouring test phases, so on clean QPSK with a constant
+       phase of 3 degrees the estimate sat 1.6 to 2.6 degrees off.
+     - Accuracy loss
+     - Exact squared distances of the error parts capped at 31 (11 bits), window sums of 17 bits.
+     - bps_small_phase (a constant phase of 3 degrees on QPSK and 16-QAM), test_bps_quant in the
+       model tests (phases of 1 to 5 degrees, and a quantization cost against the unquantized twin
+       of at most 0.1 dB)
+   * - 15
+     - The frequency estimator weighted every symbol pair by the eighth power of its magnitude
+       with fixed shifts, so pairs on the inner rings rounded to zero and 84% of 64-QAM vectors at
+       24 dB gave a zero sum. Small sums also reached the arctangent unscaled, with errors up to
+       545 of 2**16.
+     - Loop does not settle on 64-QAM
+     - Each product is normalized to 16 bits before it is squared, and the normalization shifts in
+       both directions, for the frequency estimator and the timing detector alike.
+     - loop_foe (QPSK, 16-QAM and 64-QAM with 2 GHz at 64 GBd and offsets near plus and minus one
+       eighth of the baud rate), test_loops in the model tests
