@@ -54,3 +54,4 @@ include dv/unit/adapt/adapt.mk
 include dv/formal/formal.mk
 include tools/synth.mk
 include dv/tb.mk
+include dv/accuracy.mk

@@ -533,7 +533,7 @@ end. The misses are printed as a list with their reason. The draws of case n dep
 first case number, so a long set can be split into runs. The full set passes when at least 196 of
 200 cases lock, and a smaller set when no more than 2 % of its cases miss.
 
-One case takes about 11 minutes on one core when the simulation fails and about 20 minutes when
+One case takes 8 to 11 minutes on one core when the simulation fails and about 20 minutes when
 it passes. The reference model runs over the 100,000 symbols once to write the expected counts
 and once for the comparison, about 10 minutes each, because in decision-directed mode the model
 reruns its frequency unit and phase search from the record start at every update. The simulation
@@ -543,10 +543,13 @@ The testbench checks the symbol count of every record against the nominal ratio.
 acquisition case whose clock offset moves the count by more than one symbol over the record fails
 that check, so the simulation ends with an error before the model comparison. Note also that the
 count can miss the channel's own ratio by more than one symbol while the timing loop acquires. In
-case 0 (+169 ppm, no lock) the block wrote 100,002 symbols where the channel's clock gives
-99,999.6. The model comparison, run by hand on that simulation's output, found every unit trace and
-both result regions bit-exact, so the model produces the same count and the case checker reports
-the count as its one mismatch.
+cases 0 and 1 (+169 and +173 ppm, no lock) the block wrote 100,002 symbols where the channel's
+clock gives 99,999.6 and 99,999.7. The model comparison, run by hand on the output of those two
+simulations, found every unit trace and both result regions bit-exact, so the model produces the
+same count and the case checker reports the count as its one mismatch. Case 2 (-87 ppm) passes
+that comparison in full, and fails only the testbench's count. Case 3 (-24 ppm) wrote
+100,009 symbols where the channel's clock gives 99,999.9, so there the timing loop itself did
+not settle on the channel's clock.
 
 .. list-table::
    :header-rows: 1
@@ -558,8 +561,8 @@ the count as its one mismatch.
      - Make target
    * - Cases locked within 100,000 symbols
      - at least 196 of 200
-     - 0 of 1 (case 0 run, simulation failed on the symbol count, no lock of either
-       polarization). Cases 1 to 199 not run.
+     - 0 of 4 (cases 0 to 3: no lock of either polarization in any, and every simulation
+       failed on the symbol count). Cases 4 to 199 not run.
      - ``make acquisition ACQ_CASES=200``
 
 

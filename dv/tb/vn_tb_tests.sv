@@ -212,7 +212,8 @@ package vn_tb_tests_pkg;
         "stats_hw_reset": stats_reset(0);
         "stats_soft_reset": stats_reset(1);
         "bps_small_phase": data_test(0, 0);
-        "loop_ppm", "loop_wrap", "loop_dgd", "loop_foe", "loop_commit": loop_test();
+        "loop_ppm", "loop_wrap", "loop_dgd", "loop_foe", "loop_commit", "accuracy", "acquisition":
+          loop_test();
         "loop_srst": reset_test(1);
         "adapt_cma", "adapt_rde", "adapt_dd", "adapt_guard", "adapt_commit", "adapt_mimo": adapt_test();
         "adapt_hw_reset": reset_test(0);

@@ -1,0 +1,17 @@
+# accuracy and acquisition targets, memory build under Verilator
+TARGETS_OUT = $(BUILD)/targets
+TARGETS_SIM = $(TB_OUT)/verilator/mem/V$(TB_TOP_mem) $(TB_VL_RUN_FLAGS)
+# the accuracy and acquisition tests run records one at a time and read the loop registers after each
+TARGETS_TEST ?= accuracy
+ACQ_CASES ?= 4
+ACQ_FIRST ?= 0
+
+.PHONY: accuracy acquisition
+
+accuracy: $(TB_OUT)/verilator/mem/stamp
+	$(PYTHON) dv/model/vn_targets.py accuracy --simulator "$(TARGETS_SIM)" --test $(TARGETS_TEST) \
+	  --out $(TARGETS_OUT) --seed $(SEED)
+
+acquisition: $(TB_OUT)/verilator/mem/stamp
+	$(PYTHON) dv/model/vn_targets.py acquisition --simulator "$(TARGETS_SIM)" --test $(TARGETS_TEST) \
+	  --out $(TARGETS_OUT) --seed $(SEED) --cases $(ACQ_CASES) --first $(ACQ_FIRST)

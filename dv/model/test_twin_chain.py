@@ -1,0 +1,91 @@
+import unittest
+
+import numpy as np
+
+import vn_channel
+import vn_config
+import vn_model
+import vn_snr
+import vn_twin
+import vn_twin_chain
+import vn_targets
+
+CHANNEL = {"modulation": "qam16", "snr_db": 24, "symbols": 8000, "sps": 2.0, "prbs_x": "prbs23",
+           "prbs_y": "prbs31", "pol_theta": 0.4, "pol_phi": 0.3, "dgd": 0.2, "seed": 5}
+BLOCK = {"phases": 32, "bps_window": 33, "adapt_mode": 4, "adapt_interval": 88,
+         "adapt_cma_updates": 12, "adapt_rde_updates": 1000, "adapt_mu_cma_shift": 3,
+         "adapt_mu_rde_shift": 3, "adapt_mu_mimo_shift": 9}
+
+
+def record(channel, blk):
+    generated = vn_channel.generate(channel)
+    data = vn_channel.pack_record(generated["codes"], generated["adc_bits"], 8)
+    rec = vn_config.rec_settings({"sps": channel["sps"], "modulation": channel["modulation"],
+                                  "prbs_x": channel["prbs_x"], "prbs_y": channel["prbs_y"],
+                                  "adc_bits": generated["adc_bits"], "pack": 8})
+    return vn_model.Record(data, rec, 1, [vn_config.blk_settings(None, blk)], [None]), generated["sent"]
+
+
+class TwinChainTest(unittest.TestCase):
+    def test_alignment_finds_swap_delay_and_quarter_turn(self):
+        rng = np.random.default_rng(4)
+        sent = (2 * rng.integers(0, 4, (2, 6000)) - 3) + 1j * (2 * rng.integers(0, 4, (2, 6000)) - 3)
+        received = np.stack([1j * np.roll(sent[1], 9), np.roll(sent[0], -5)])
+        received += 0.1 * (rng.normal(size=received.shape) + 1j * rng.normal(size=received.shape))
+        figures, alignment = vn_snr.output_snr(received, sent, 100, 5900)
+        self.assertEqual([(q, delay) for _, q, delay in alignment], [(1, 9), (0, -5)])
+        expected = 10 * np.log10(10 / 0.02)
+        for value in figures:
+            self.assertAlmostEqual(value, expected, delta=0.3)
+
+    def test_open_loops_match_the_first_twin(self):
+        # with both loops open the chain twin must reduce to the twin it extends
+        rec, _ = record(dict(CHANNEL, symbols=3000), BLOCK)
+        first = vn_twin.Twin().run(rec)
+        chain = vn_twin_chain.ChainTwin().run(rec)
+        self.assertLess(np.max(np.abs(first - chain)), 1e-6)
+
+    def test_adaptation_follows_the_model(self):
+        # a record that the bit-exact model acquires: the twin must end within 0.3 dB of it
+        rec, sent = record(CHANNEL, BLOCK)
+        model = vn_twin.model_symbols(vn_model.Model().run(rec))
+        twin = vn_twin_chain.ChainTwin().run(rec)
+        start, stop = 6000, 8000 - vn_snr.SEARCH
+        model_snr, _ = vn_snr.output_snr(model, sent, start, stop)
+        twin_snr, _ = vn_snr.output_snr(twin, sent, start, stop)
+        for value in model_snr:
+            self.assertGreater(value, 12.0)
+        for got, want in zip(model_snr, twin_snr):
+            self.assertAlmostEqual(got, want, delta=0.3)
+
+    def test_frequency_loop_in_steps_is_the_loop_in_one_pass(self):
+        # the loop carried across growing prefixes must give what one pass over the whole output
+        # gives, and the phase it reports must undo the derotation
+        rng = np.random.default_rng(6)
+        levels = 916 * ((2 * rng.integers(0, 4, (2, 800)) - 3) + 1j * (2 * rng.integers(0, 4, (2, 800)) - 3))
+        sym = levels * np.exp(2j * np.pi * 0.01 * np.arange(800))[None, :]
+        blk = vn_config.blk_settings(None, {"foe_closed": 1, "foe_gain_shift": 6})
+        whole = vn_twin.frequency_loop(sym, blk, 1)
+        loop = vn_twin_chain.FrequencyLoop(blk, 1)
+        for end in (100, 104, 400, 800):
+            out, turn = loop.extend(sym[:, :end])
+        self.assertLess(np.max(np.abs(out - whole)), 1e-6)
+        self.assertLess(np.max(np.abs(out * np.exp(1j * turn)[None, :] - sym)), 1e-6)
+        with self.assertRaises(ValueError):
+            loop.extend(sym[:, :800] * 1j)
+
+    def test_lock_point_is_the_start_of_the_last_locked_run(self):
+        symbol = np.arange(6) * 4
+        lock = np.array([[0, 0], [1, 1], [1, 0], [1, 1], [1, 1], [1, 1]], dtype=bool)
+        self.assertEqual(vn_targets.first_lock({"symbol": symbol, "lock": lock}), 12)
+        self.assertEqual(vn_targets.first_lock({"symbol": symbol, "lock": np.ones((6, 2), dtype=bool)}), 0)
+        lock[-1, 1] = False
+        self.assertIsNone(vn_targets.first_lock({"symbol": symbol, "lock": lock}))
+
+    def test_acquisition_cases_repeat(self):
+        self.assertEqual(vn_targets.random_case(17), vn_targets.random_case(17))
+        self.assertNotEqual(vn_targets.random_case(17), vn_targets.random_case(18))
+
+
+if __name__ == "__main__":
+    unittest.main()

@@ -1,0 +1,241 @@
+import argparse
+import json
+import os
+import subprocess
+import sys
+import time
+
+import numpy as np
+
+import vn_case
+import vn_pack
+import vn_snr
+import vn_twin_chain
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+ROOT = os.path.dirname(os.path.dirname(HERE))
+CASES = os.path.join(ROOT, "dv", "tests", "cases")
+
+SYMBOL_RATE = 64e9
+ACQ_SYMBOLS = 100_000
+ACQ_LIMIT = 100_000
+SNR_MARGIN = 0.3
+SETTLE = 1024
+TAIL = 64
+
+# equalizer and loop settings of every accuracy and acquisition record
+BLOCK = {
+    "timing_closed": 1, "timing_kp_shift": 10, "timing_ki_shift": 18, "timing_clamp": 65535,
+    "foe_closed": 1, "foe_gain_shift": 8, "phases": 32, "bps_window": 33,
+    "adapt_mode": 4, "adapt_interval": 88, "adapt_cma_updates": 30, "adapt_rde_updates": 60,
+    "adapt_mu_cma_shift": 3, "adapt_mu_rde_shift": 4, "adapt_mu_dd_shift": 3, "adapt_mu_mimo_shift": 9,
+}
+
+# modulation and channel SNR of the two accuracy points
+POINTS = (("qam16", 18.0), ("qam64", 24.0))
+
+
+def random_case(seed):
+    # one acquisition record: a random polarization state and impairment set at one of the two
+    # accuracy points, from center taps with both loops closed
+    rng = np.random.default_rng([0x5641, seed])
+    modulation, snr_db = POINTS[seed % 2]
+    channel = {
+        "modulation": modulation,
+        "snr_db": snr_db,
+        "symbols": ACQ_SYMBOLS,
+        "sps": 2.0,
+        "prbs_x": "prbs23",
+        "prbs_y": "prbs31",
+        "pol_theta": float(0.5 * np.arccos(rng.uniform(-1.0, 1.0))),
+        "pol_phi": float(rng.uniform(-np.pi, np.pi)),
+        "pol_theta_out": float(0.5 * np.arccos(rng.uniform(-1.0, 1.0))),
+        "pol_phi_out": float(rng.uniform(-np.pi, np.pi)),
+        "dgd": float(rng.uniform(0.0, 0.5)),
+        "skew": [float(value) for value in rng.uniform(-0.4, 0.4, 4)],
+        "iq_gain_db": [float(value) for value in rng.uniform(-1.0, 1.0, 2)],
+        "iq_phase_deg": [float(value) for value in rng.uniform(-8.0, 8.0, 2)],
+        "freq_offset": float(rng.uniform(-0.125, 0.125)),
+        "linewidth": 100e3 / SYMBOL_RATE,
+        "phase": float(rng.uniform(-np.pi, np.pi)),
+        "timing_offset": float(rng.uniform(-0.5, 0.5)),
+        "ppm": float(rng.uniform(-200.0, 200.0)),
+        "adc_bits": 8,
+        "pack": 8,
+    }
+    return {
+        "description": f"Acquisition case {seed}",
+        "seed": 7000 + seed,
+        "defaults": {"coef_init": "center", "blk": dict(BLOCK)},
+        "records": [{"channel": channel}],
+    }
+
+
+def simulate(case_path, out_dir, simulator, test, seed):
+    # the steps of the top-level test script for a case file anywhere: generate, simulate, compare
+    os.makedirs(out_dir, exist_ok=True)
+    model = [sys.executable, os.path.join(HERE, "vn_case.py")]
+    reasons = []
+    with open(os.path.join(out_dir, "gen.log"), "w") as log:
+        if subprocess.call(model + ["gen", "--case", case_path, "--out", out_dir], stdout=log,
+                           stderr=subprocess.STDOUT, cwd=ROOT):
+            return ["case generation failed"]
+    args = [f"+TEST={test}", f"+SEED={seed}", f"+OUT_DIR={out_dir}", f"+CASE_DIR={out_dir}",
+            f"+MON_DIR={out_dir}"]
+    sim_log = os.path.join(out_dir, "sim.log")
+    with open(sim_log, "w") as log:
+        status = subprocess.call(simulator + args, stdout=log, stderr=subprocess.STDOUT, cwd=ROOT)
+    with open(sim_log) as log:
+        text = log.read()
+    if status:
+        reasons.append(f"simulation exit {status}")
+    if not any(line.startswith(f"PASS {test}") for line in text.splitlines()):
+        reasons.append("no PASS line")
+    lowered = text.lower()
+    if "%error" in lowered or "error:" in lowered or "assertion failed" in lowered or "\nFAIL" in text:
+        reasons.append("error in the simulation log")
+    if reasons:
+        return reasons
+    monitors = "grp,rs,mimo,bfly,foe,bps,dec,outq"
+    with open(os.path.join(out_dir, "check.log"), "w") as log:
+        if subprocess.call(model + ["check", "--case", case_path, "--dir", out_dir, "--build", "mem",
+                                    "--monitors", monitors], stdout=log, stderr=subprocess.STDOUT, cwd=ROOT):
+            reasons.append("model comparison failed")
+    return reasons
+
+
+def rtl_symbols(out_dir, index):
+    # symbol region of a record as complex symbols per polarization
+    values = vn_case.read_region(os.path.join(out_dir, f"result_{index}_sym.hex"))
+    raw = np.array([value for value in values if value >= 0], dtype=np.uint8)
+    words = raw[:len(raw) // 8 * 8].view("<i2").astype(float).reshape(-1, 2, 2)
+    return (words[..., 0] + 1j * words[..., 1]).T
+
+
+def rtl_lock(out_dir):
+    # per record, the symbol index of every output vector and its two lock flags, from the
+    # output queue trace
+    with open(os.path.join(out_dir, "mon_outq.hex")) as handle:
+        lines = [line for line in handle if line.strip()]
+    fields = vn_pack.unpack_lines(lines, vn_pack.LAYOUTS["outq"])
+    records = []
+    for k in range(len(lines)):
+        if fields["sor"][k] or not records:
+            records.append({"symbol": [], "lock": [], "done": 0})
+        item = records[-1]
+        item["symbol"].append(item["done"])
+        item["lock"].append(fields["lock"][k].astype(bool))
+        item["done"] += (int(fields["nvalid"][k]) + 1) // 2
+    return [{"symbol": np.array(item["symbol"]), "lock": np.array(item["lock"]).reshape(-1, 2)}
+            for item in records]
+
+
+def first_lock(lock):
+    # first symbol from which both polarizations stay locked to the record's end, or None
+    both = lock["lock"].all(axis=1)
+    if not len(both) or not both[-1]:
+        return None
+    start = len(both) - int(np.argmin(both[::-1])) if not both.all() else 0
+    return int(lock["symbol"][start])
+
+
+def record_entry(case_path, index):
+    with open(case_path) as handle:
+        case = json.load(handle)
+    return vn_case.plan(case)[index]
+
+
+def accuracy(args):
+    simulator = args.simulator.split()
+    case_path = os.path.join(CASES, "accuracy.json")
+    out_dir = os.path.join(args.out, "accuracy")
+    started = time.time()
+    reasons = simulate(case_path, out_dir, simulator, args.test, args.seed)
+    print(f"simulation and model comparison: {'; '.join(reasons) or 'bit-exact'} "
+          f"({time.time() - started:.0f} s)")
+    if reasons:
+        return 1
+    locks = rtl_lock(out_dir)
+    failed = 0
+    for index, (modulation, snr_db) in enumerate(POINTS):
+        entry = record_entry(case_path, index)
+        data, generated = vn_case.record_bytes(entry)
+        record = vn_case.model_record(entry, data, [], False)
+        twin = vn_twin_chain.ChainTwin().run(record)
+        rtl = rtl_symbols(out_dir, index)
+        sent = generated["sent"]
+        lock = first_lock(locks[index])
+        name = f"{modulation} at {snr_db:g} dB"
+        if lock is None:
+            # not a result, only to show how far both got
+            half = min(rtl.shape[1], twin.shape[1]) // 2
+            rtl_snr, _ = vn_snr.output_snr(rtl, sent, half, 2 * half - TAIL)
+            twin_snr, _ = vn_snr.output_snr(twin, sent, half, 2 * half - TAIL)
+            print(f"FAIL {name}: no PRBS lock held to the record's end. Second half without lock: "
+                  f"RTL {rtl_snr[0]:.2f} / {rtl_snr[1]:.2f} dB, twin {twin_snr[0]:.2f} / {twin_snr[1]:.2f} dB")
+            failed += 1
+            continue
+        start = lock + SETTLE
+        stop = min(rtl.shape[1], twin.shape[1], sent.shape[1]) - TAIL
+        if stop - start < 4096:
+            print(f"{name}: locked at symbol {lock}, too few symbols left to measure")
+            failed += 1
+            continue
+        rtl_snr, _ = vn_snr.output_snr(rtl, sent, start, stop)
+        twin_snr, _ = vn_snr.output_snr(twin, sent, start, stop)
+        worst = max(t - r for r, t in zip(rtl_snr, twin_snr))
+        verdict = "PASS" if worst <= SNR_MARGIN else "FAIL"
+        failed += verdict == "FAIL"
+        print(f"{verdict} {name}: lock at symbol {lock}, symbols {start} to {stop}, "
+              f"RTL {rtl_snr[0]:.2f} / {rtl_snr[1]:.2f} dB, twin {twin_snr[0]:.2f} / {twin_snr[1]:.2f} dB "
+              f"(X / Y), RTL below twin by at most {worst:.2f} dB")
+    return 1 if failed else 0
+
+
+def acquisition(args):
+    simulator = args.simulator.split()
+    misses = []
+    passes = 0
+    for seed in range(args.first, args.first + args.cases):
+        out_dir = os.path.join(args.out, "acquisition", f"case_{seed}")
+        os.makedirs(out_dir, exist_ok=True)
+        case_path = os.path.join(out_dir, "case.json")
+        with open(case_path, "w") as handle:
+            json.dump(random_case(seed), handle, indent=1)
+        started = time.time()
+        reasons = simulate(case_path, out_dir, simulator, args.test, args.seed)
+        lock = None if reasons else first_lock(rtl_lock(out_dir)[0])
+        seconds = time.time() - started
+        if reasons:
+            misses.append((seed, "; ".join(reasons)))
+            print(f"case {seed}: FAIL ({'; '.join(reasons)}, {seconds:.0f} s)", flush=True)
+        elif lock is None or lock >= ACQ_LIMIT:
+            misses.append((seed, "no lock"))
+            print(f"case {seed}: no lock within {ACQ_LIMIT} symbols ({seconds:.0f} s)", flush=True)
+        else:
+            passes += 1
+            print(f"case {seed}: locked at symbol {lock} ({seconds:.0f} s)", flush=True)
+    print(f"{passes} of {args.cases} cases locked within {ACQ_LIMIT} symbols")
+    if misses:
+        print("misses:")
+        for seed, reason in misses:
+            print(f"  case {seed}: {reason}")
+    required = args.cases - args.cases * 4 // 200
+    return 0 if passes >= required else 1
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(prog="vn_targets.py")
+    parser.add_argument("target", choices=("accuracy", "acquisition"))
+    parser.add_argument("--simulator", required=True, help="command line of the memory build's simulation")
+    parser.add_argument("--test", required=True, help="top-level test that runs the records")
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--cases", type=int, default=4)
+    parser.add_argument("--first", type=int, default=0)
+    args = parser.parse_args(argv)
+    return accuracy(args) if args.target == "accuracy" else acquisition(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
