@@ -59,6 +59,14 @@ and flush slots included, in the order the hardware emits them.
      - Case files: generation of records and setup, and the comparison of simulation outputs.
    * - ``vn_twin.py``
      - The double-precision twin and the output SNR of the model and the twin for one record.
+   * - ``vn_twin_chain.py``
+     - The twin of the whole chain with adaptation and both loops closed, for the accuracy runs.
+   * - ``vn_snr.py``
+     - Output SNR against the transmitted symbols, after finding the polarization, the delay and
+       one complex gain.
+   * - ``vn_targets.py``
+     - The accuracy and acquisition runs: case generation, simulation, model check, lock point
+       and SNR.
 
 State that outlives a record (the coefficient registers, the frequency NCO, the checker counters)
 is held in the unit objects of one ``Model``, so records are run in the order the hardware ran
