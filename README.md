@@ -3,10 +3,11 @@
 Vantaa-EQ is a dual-polarization coherent receiver equalizer and carrier-recovery block for a
 modulation analyzer. Four real ADC tributaries (XI, XQ, YI, YQ) are unpacked, deskewed, cleared of
 DC, normalized in gain and low-pass filtered, resampled to 2 samples per symbol by a Farrow
-interpolator, filtered by a 4x4 real MIMO stage and a 2x2 complex butterfly, derotated in
-frequency and phase by blind phase search, and leave as symbols and Gray-demapped decisions with
-PRBS bit-error counts. It processes 8 samples per clock, 4 symbols per clock per polarization, at
-one 400 MHz clock.
+interpolator under a closed timing loop, filtered by a 4x4 real MIMO stage and a 2x2 complex
+butterfly that adapt by CMA, radius-directed and decision-directed LMS, derotated in frequency by a
+closed estimator and in phase by blind phase search, and leave as symbols and Gray-demapped
+decisions with PRBS bit-error counts and constellation statistics. It processes 8 samples per
+clock, 4 symbols per clock per polarization, at one 400 MHz clock.
 
 Two builds share one core:
 
@@ -21,26 +22,32 @@ Both have an AXI4-Lite register port and a level interrupt. The register map is 
 ## Block diagram
 
 ```
- AXI4-Lite ──► vn_ctrl: registers, descriptor queue (8), sequencer, block commit, interrupts ──► irq_o
+ AXI4-Lite ──► vn_ctrl: registers, descriptor queue (8), sequencer, block commit, interrupts,
+               readout windows ──► irq_o
                  │ record and block-class settings, commit marker, soft reset
                  ▼
- AXI4 read  ┌─────────┐  ┌──────────────┐  ┌───────────┐  ┌──────┐  ┌───────────┐
- or stream ►│ rdma /  ├─►│ vn_ingest    ├─►│ resampler ├─►│ MIMO ├─►│ butterfly ├─┐
-            │ sin     │  │ unpack       │  │ 256-sample│  │ 4x4  │  │ 2x2, 1 sps│ │
-            └─────────┘  │ deskew ±64   │  │ buffer,   │  │ real │  └───────────┘ │
-                         │ DC, gain     │  │ 32 Farrow │  └──────┘                │
-                         │ anti-alias   │  │ NCO       │                          │
-                         └──────▲───────┘  └───────────┘                          │
-                                │ sample and output credits                       │
- AXI4 write ┌─────────┐  ┌──────┴──┐  ┌──────────────┐  ┌──────────────┐  ┌──────▼──────┐
+ AXI4 read  ┌─────────┐  ┌──────────────┐  ┌────────────┐  ┌──────┐  ┌───────────┐
+ or stream ►│ rdma /  ├─►│ vn_ingest    ├─►│ resampler  ├─►│ MIMO ├─►│ butterfly ├──┐
+            │ sin     │  │ unpack       │  │ 256-sample │  │ 4x4  │  │ 2x2, 1 sps│  │
+            └─────────┘  │ deskew ±64   │  │ buffer,    │  │ real │  └─────▲─────┘  │
+                         │ DC, gain     │  │ 32 Farrow, │  └──▲───┘        │        │
+                         │ anti-alias   │  │ timing loop│     │ increments │        │
+                         └──────▲───────┘  └────────────┘  ┌──┴────────────┴──┐     │
+                                │                          │ vn_adapt         │◄─┐  │
+                                │ sample and output credits│ CMA, RDE, DD     │  │  │
+                                │                          └──────────────────┘  │  │
+ AXI4 write ┌─────────┐  ┌──────┴──┐  ┌──────────────┐  ┌──────────────┐  ┌─────┴──▼────┐
  or stream ◄┤ wdma /  │◄─┤ output  │◄─┤ decide, Gray │◄─┤ phase search │◄─┤ frequency   │
-            │ sout    │  │ queue   │  │ PRBS BER     │  │ 32 lanes     │  │ derotation  │
-            └─────────┘  └─────────┘  └──────────────┘  └──────────────┘  └─────────────┘
+            │ sout    │  │ queue   │  │ PRBS BER     │  │ 32 lanes     │  │ estimator,  │
+            └─────────┘  └─────────┘  └──────┬───────┘  └──────────────┘  │ derotation  │
+                                             ▼                            └─────────────┘
+                                  vn_stats: EVM, SNR, histograms, snapshot
 ```
 
 Nothing after ingest stalls. Ingest issues a beat only against sample credits for the resampler
 buffer and output credits for the output queue, so every vector in flight has room waiting at the
-output.
+output. The loops after the resampler (timing, frequency, adaptation) apply a result derived from
+vector n at a fixed later vector, so every output is a function of the record and the settings.
 
 ## Features
 
@@ -48,7 +55,8 @@ Built and checked at the top level of both builds against the bit-exact referenc
 
 - AXI4-Lite register file with shadow, pending and active block-class sets, an 8-entry descriptor
   queue that copies the record-class settings at push, block commit on a vector boundary with the
-  effective vector index readable, soft reset that drains every bus, and level interrupts.
+  effective vector index readable, soft reset that drains every bus, level interrupts, and
+  readback of every loop, adaptation and statistics register.
 - Memory build: 512-bit AXI4 reads in 16-beat bursts with up to 16 outstanding, a 256-beat
   landing buffer, and writes of symbols and decisions to two regions with byte-exact partial
   ends. SLVERR and DECERR end a record's input and halt the queue, BRESP errors mark the record.
@@ -58,24 +66,42 @@ Built and checked at the top level of both builds against the bit-exact referenc
   +64 samples, DC removal and gain normalization in sample time, and a linear-phase anti-alias
   filter chosen by the oversampling ratio, issued against sample and output credits.
 - Resampler: 256-sample buffer per tributary, 32 cubic interpolators, 32-bit NCO for 1.25 to 8
-  samples per symbol, flush vectors and the valid-sample count on the last vector.
+  samples per symbol, flush vectors and the valid-sample count on the last vector. The timing loop
+  takes its error from the phase of the determinant of the 2x2 timing-tone matrix (Godard type,
+  insensitive to polarization rotation and differential group delay), with a second-order loop
+  filter, a clamp that also sets the output credits, and corrections applied 32 vectors later.
 - 4x4 real MIMO filter (1 to 15 taps) and 2x2 complex butterfly (3 to 31 taps, three-multiplier
-  products), host coefficients, tap counts switched by commit on a vector boundary.
-- Frequency derotation with a fixed frequency word, and blind phase search with 8 to 64 test
-  phases (64 at half rate), windows of 9 to 65 symbols, unwrap and cycle-slip flags.
+  products), host or center-tap coefficients, tap counts switched by commit on a vector boundary.
+- Adaptation engine: CMA, radius-directed (16- and 64-QAM) and decision-directed errors, the last
+  formed after the phase search and rotated back into the butterfly frame, in a mode sequence by
+  update counts or forced by the host. Delayed LMS from one symbol per polarization per vector,
+  summed over at least 88 vectors and applied 96 vectors later. The first stage adapts from the
+  butterfly error mapped back through the conjugate transpose of the butterfly center taps, or is
+  frozen. A singularity guard mirrors the X filters into the Y filters for the first updates, a
+  center-tap determinant monitor raises an interrupt, and a coefficient snapshot is readable by the
+  host while the record runs.
+- Frequency estimator: differential fourth power over the QPSK-like rings, both polarizations,
+  range plus or minus one eighth of the baud rate, closing into the 4-phase derotation NCO 24
+  vectors later.
+- Blind phase search with 8 to 64 test phases (64 at half rate), windows of 9 to 65 symbols,
+  exact squared distances, window history in RAM, unwrap and cycle-slip flags.
 - Gray demapping of QPSK, 16- and 64-QAM, PRBS 7, 15, 23 and 31 checking with self-synchronization
   over 16 hypotheses, and 48-bit counters.
-
-The timing loop, the frequency estimator and the adaptation engine run open or are absent in this
-release, and the statistics unit is not built (see Known issues).
+- Statistics: error and reference power accumulators per polarization (48 bits, the host forms
+  EVM and SNR), a 64x64 constellation histogram per polarization in eight single-port RAM copies
+  that counts every symbol, and a 4,096-symbol snapshot triggered by record start, cycle slip, loss
+  of lock or the host. Interrupts for PRBS lock, loss of lock, cycle slip, snapshot and the
+  determinant monitor.
+- Every array over 4,096 bits is built from the ASAP7 SRAM and register-file macros through the
+  RAM wrappers, which carry their own simulation models of the macros.
 
 ## Documents
 
 | Document | Content |
 | --- | --- |
 | `doc/interface.rst` | Ports, registers, record lifecycle, layouts and the arithmetic of every unit |
-| `doc/design_review.rst` | Faults found in the plan, their fixes and the tests that cover them |
-| `doc/verification.rst` | Test plan |
+| `doc/design_review.rst` | Faults found in the plan and the design, their fixes and the tests that cover them |
+| `doc/verification.rst` | Test plan, mutant table outcome, accuracy and acquisition runs |
 | `doc/model.rst` | Reference model and case-file formats |
 | `doc/formal.rst` | Formal properties and results |
 | `syn/README.rst` | Constraints |
@@ -93,11 +119,13 @@ make -j6 lint elab && make -j6 test && make throughput formal mutants
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on both builds. Waivers are in `rtl/lint/waivers.vlt` and beside the lines they cover, each with its reason. |
 | `make elab` | Synthesis lint of both builds: no latch, combinational loop, undriven or multiply driven net |
-| `make test` | Model self-tests, the resampler and phase-search testbenches, and 29 top-level tests under Verilator and again under the simulator (listed in `doc/verification.rst`) |
-| `make mutants` | The mutant table's rows for units whose own tests pass, each fault on a copy of the tree (`dv/mutants/`) |
-| `make throughput` | The throughput run (memory build, one million symbols) |
+| `make test` | Model self-tests, the unit testbenches (resampler, phase search, adaptation engine), and 57 top-level tests under Verilator and again under the simulator (listed in `doc/verification.rst`) |
+| `make throughput` | The throughput run (memory build, one million symbols), with the loops open and again with both loops closed |
 | `make formal` | Formal proofs |
+| `make mutants` | Every row of the mutant table, each fault on a copy of the tree (`dv/mutants/`) |
 | `make synth` | Synthesis of every unit and of both builds at the ASAP7 slow corner |
+| `make accuracy` | The two accuracy records through the memory build, checked against the model, and their output SNR against the double-precision twin (outside CI) |
+| `make acquisition` | Seeded random acquisition cases through the memory build, each checked against the model, with the misses listed: 4 by default, `ACQ_CASES=200` for the full set (outside CI) |
 
 Build products go to `build/`. The tools and the commands for them are described in `tools/`.
 
@@ -105,53 +133,75 @@ Build products go to `build/`. The tools and the commands for them are described
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Throughput, memory build, 1,000,000 symbols, 2 samples per symbol, 8-bit samples, 200-clock read latency, 10% of R and W beats stalled | at least 3.8 symbols per clock per polarization | 3.99 (1,000,000 symbols in 250,496 clocks, results bit-exact with the model) | `make throughput` |
-| Setup slack at the ASAP7 slow corner, 2,500 ps clock, layout estimate of the synthesis tool | 0 ps or more | 9.2 ps (memory build), 34.9 ps (stream build), every unit positive | `make synth` |
-| Cells of the full-size memory build | | 2.79 million, 0.427 mm2 | `make synth` |
+| Throughput, memory build, 1,000,000 symbols, 2 samples per symbol, 8-bit samples, 200-clock read latency, 10% of R and W beats stalled | at least 3.8 symbols per clock per polarization | 3.99 with the loops open and 3.99 with the timing and frequency loops closed (1,000,000 symbols in 250,496 clocks each, results bit-exact with the model) | `make throughput` |
+| Accuracy: output SNR against the double-precision twin, 16-QAM at 18 dB and 64-QAM at 24 dB with the full impairment set | within 0.3 dB | Not met: neither record reaches PRBS lock from center taps, in the RTL or in the twin, so no SNR is measured. The RTL output is bit-exact with the model on both records. | `make accuracy` |
+| Acquisition: seeded random polarization states and impairment sets locked within 100,000 symbols from center taps | at least 196 of 200 | Not met: 0 of the 4 cases run locked, 196 cases not run (about 65 hours on one core, mostly the model) | `make acquisition ACQ_CASES=200` |
+| Setup slack at the ASAP7 slow corner, 2,500 ps clock, layout estimate of the synthesis tool, memory build | 0 ps or more | Missed by 0.8 ps: -0.8 ps on a path from the first-stage step shift of the adaptation engine into its rounding adders. The units synthesized alone after this release's changes (adaptation engine and its gradient engine, MIMO, butterfly, phase search, statistics, register file, resampler, frequency unit, output queue) meet it. The stream build has not been synthesized again since the adaptation engine and the statistics unit were added. | `make synth` |
+| Cells of the full-size memory build | | 3.39 million (0.498 million registers), 0.695 mm2 | `make synth` |
 | In-band SNR at 8 samples per symbol, 64-QAM, 24 dB channel SNR with white receiver noise | within 1 dB of 24 dB | 24.04 dB (X), 24.09 dB (Y); 18.03 dB with the anti-alias filter bypassed | `make test-model` |
-| Output SNR of the model and its double-precision twin, clean 16-QAM at 18 dB, center taps, loops open | | 14.99 dB and 15.01 dB (X) | `make test-model` |
+| Loss of the phase-search distance quantization against the unquantized twin, QPSK, 16-QAM at 18 dB, 64-QAM at 24 dB | at most 0.1 dB (asserted) | at most 0.04 dB | `make test-model` |
+| Loss of the closed timing and frequency loops of the model against the twin | at most 0.3 dB (asserted) | at most 0.1 dB | `make test-model` |
+| Output SNR of the model and its twin with CMA adaptation from center taps (X / Y) | within 0.3 dB | 16.57 / 16.42 dB against 16.56 / 16.42 dB | `make test-model` |
 | Formal proofs (read DMA, resampler buffer, FIFO, commit) | all pass | 11 of 11 tasks pass | `make formal` |
-| Mutants of the resampler and the phase search, against their own testbenches | every one killed | 6 of 6 killed | `make mutants` |
-
-The synthesis slack is the tool's estimate after placement-aware buffering. The same netlists
-timed with ideal clocks and no buffering show negative slack (down to -360 ps) on registers that
-fan out to many multipliers, which layout must buffer or the RTL must duplicate.
+| Mutant table, 30 one-line faults, each on a copy of the tree | every row killed or proved equivalent, at most two waived | 27 killed, 2 proved equivalent (M06, M08), 1 waived (M27) | `make mutants` |
 
 ## Known issues
 
-Each line is a feature not yet built, a target not yet measured or a weakness found so far.
+Each line is a target not met, a check not run or a weakness found so far.
 
-- The closed timing loop is not built. The resampler runs at the fixed step of the record's
-  ratio, so a sample-clock offset is not tracked. The planned detector (Godard type, phase of the
-  determinant of the 2x2 timing-tone matrix) is specified but not built.
-- The frequency-offset estimator is not built. Derotation uses the fixed frequency word only.
-- The adaptation engine (CMA, radius-directed and decision-directed LMS, singularity guard,
-  first-stage error mapping, coefficient readout) is not built. Coefficients come from the host
-  or from center-tap initialization.
-- The statistics unit (EVM and SNR accumulators, constellation histograms, snapshot buffer) is not
-  built.
-- Registers of the missing units read as zero: TIMING_STEP, TIMING_INTEG, FOE_EST, ADAPT_STATUS,
-  ADAPT_UPDATES, ADAPT_DET, every STATS register and STATS_STATUS, the MIMO_COEF_RD and
-  BFLY_COEF_RD readout windows, and the SNAP and HIST windows (which must answer SLVERR while
-  capturing or counting once statistics exist). Interrupt status bits 16 to 23 are never set.
-- The accuracy target (0.3 dB against the double-precision twin under the full impairment set)
-  and the acquisition target (196 of 200 cases locked within 100,000 symbols) need the adaptation
-  engine and the closed loops, and are not measured.
-- Line and branch coverage is not measured yet.
-- Layout, routing and equivalence checking of the netlists have not been run. Hold timing and
-  the fast corner are not checked.
-- The phase search quantizes its distances to floor(e^2 / 64), which is zero for errors under 8
-  and leaves ties that go to the lowest test phase. On clean QPSK with a small constant phase the
-  estimate can sit several degrees off. The accuracy target will show whether this matters.
+- Accuracy and acquisition targets are not met. Blind acquisition from center taps fails at
+  general polarization states in the twin as well as in the RTL, even with the loops open, so the
+  adaptation settings or the algorithm, not the fixed-point arithmetic, limit it. A milder state
+  converges (CMA reaches 17 dB after about 12,000 symbols in the twin). The adaptation settings of
+  both runs were chosen by the test, not by the specification.
+- The acquisition run takes 8 to 20 minutes per case, almost all in the Python model, whose
+  decision-directed path reruns the frequency unit and the phase search from the record start at
+  every update, so its cost grows with the square of the record length.
+- With the timing loop still acquiring, a record can end up to 9 symbols away from samples in
+  divided by the sampled ratio (acquisition cases 0, 1 and 3, in the model and the RTL alike). The
+  specification does not yet say what the count invariant allows during acquisition.
+- No accuracy is specified for skew and imbalance derived from the first-stage taps, so the
+  readout is compared with the model only, not with the channel generator's skew and imbalance.
+- Adaptation updates come at most every 88 vectors and apply 96 vectors late, because the engine
+  holds one set of increments at a time. The center taps used by the first-stage mapping and the
+  determinant monitor are captured every 64 vectors, and the guard mirrors the X filters as they
+  stood 8 vectors before the update, so a host load of the X filters inside those 8 vectors is
+  mirrored only at the next guarded update. A snapshot request that sees no further data vector
+  of its record waits for the next record.
+- The top-level adaptation tests check bit-exactness, not convergence. In their short records the
+  64-QAM radius-directed and the 16-QAM decision-directed cases do not reach PRBS lock.
+- The frequency loop is slow and noisy on QAM: 64-QAM needs about 4,000 vectors to settle at a
+  gain shift of 8, and the settled frequency moves by 1e-3 to 4e-3 turn per symbol at shifts of 6
+  to 8, which makes the phase search slip. It is clean with a preset frequency and a shift of 10 or
+  more, and unstable below 5. QPSK started near minus one eighth of the baud rate can settle a
+  quarter turn away, which the phase search cannot see.
+- At exactly 1.25 and 8 samples per symbol the timing step can only move inwards, so only one sign
+  of sample-clock offset is tracked there. The tracking range is the clamp divided by the step
+  (244 ppm at 2 samples per symbol with the largest clamp).
+- A statistics clear takes 4,096 clocks, and symbols that arrive meanwhile are not counted. At most
+  one snapshot capture starts per record, and one that runs past the record end continues into the
+  next record. The power accumulators round once per vector, in units of 16 LSB squared.
+- The memory build misses the clock by 0.8 ps on the layout estimate, and its netlist timed with
+  ideal clocks and no buffering shows -2,834 ps on the same path: the step-shift register of the
+  first-stage gradient drives the rounding bias and the shift of every lane of its scaling stage.
+  That register must be duplicated per lane group, like the broadcast registers of the phase
+  search. The stream build has not been synthesized again.
+- Netlists timed with ideal clocks and no buffering still show negative slack on broadcast nets
+  outside the phase search and the MIMO window: the timing detector (-220 ps), the frequency unit
+  (-159 ps), the statistics unit (-250 ps, a net of fan-out 71 to 112) and the MIMO host
+  coefficient inputs (-218 ps). The layout estimate meets the clock in every unit, and two paths
+  are tight there (the tone smoothing of the timing detector with 3 ps, the arctangent).
+- Layout, routing, equivalence of the netlists, hold timing and the fast corner have not been run.
+  The RAM tiling follows least macro area, which gives 38 small macros for each write-DMA buffer
+  and 192 register files for the phase-search window, and layout may prefer fewer, larger tiles.
+- Line and branch coverage is not measured.
 - With the same PRBS polynomial on X and Y the hypotheses with and without polarization swap
-  both verify, and the checker reports the lower one.
-- The phase search keeps its window history in flops (about 92,000 bits) rather than a RAM.
-- Only the mutant rows of the resampler and the phase search run in CI. The other 24 rows were
-  run once under the simulator against the top-level tests named in the table: 14 were killed
-  (M20 only by an elaboration check, which is closer to a build failure than a kill), M06 was not
-  applied because its line had moved, and 9 survived: M07 (write DMA clear on start), M08 (RAM
-  wrapper assertion reset), M09 (butterfly coefficient shadow byte write), M11 (butterfly
-  readout window range), M12 (stream input stop), M18 (PRBS block error sum), M21 (PRBS triple
-  count), M22 (negative saturation of the DC estimate) and M27 (ingest record-start flag reset
-  value). Each survivor still needs a test that kills it or a proof that it is equivalent, so
-  these rows have not joined CI.
+  both verify, and the checker reports the lower one. The model's PRBS generator refuses an
+  all-zero seed, which the specification allows, so a constant QPSK record cannot be modelled.
+- Mutant M12 (stream input stop) is killed only by the stream-input unit testbench, because no
+  top-level stream test drives a stop. M11 is killed only by the response time of a refused
+  readout word. M27 is waived with the reason given in `dv/mutants/waivers.tsv`. M20 left the
+  table because its copy does not elaborate, and M31 was drawn in its place.
+- The resampler's own testbench has no closed-loop records, and the gradient engine of the
+  adaptation has no testbench of its own. Both are checked through the adaptation unit testbench
+  and the top level.
