@@ -55,3 +55,4 @@ include dv/formal/formal.mk
 include tools/synth.mk
 include dv/tb.mk
 include dv/accuracy.mk
+include dv/coverage.mk

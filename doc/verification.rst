@@ -581,6 +581,18 @@ A test whose behaviour the design does not meet yet stays in the list and is nam
 in ``dv/tests/known_failures.txt``. It is then reported but does not fail the run. A listed test
 that passes is reported so that its line can be removed.
 
+Coverage
+--------
+
+``make coverage`` builds both top levels under Verilator with line coverage, runs every
+top-level test of ``make test`` on them, merges the data with ``verilator_coverage`` and counts
+the lines and branches of every file under ``rtl/`` (``dv/tb/coverage.py``). The target is 90% of
+the lines and 90% of the branches. Lines listed in ``dv/coverage_exclusions.txt`` count neither
+way, and each needs a reason there (none is listed). A test that fails under coverage fails the
+run, and so does a missed target, unless ``coverage`` is listed as a known failure. Files with no
+statement of their own (packages and the top levels, which only connect units) have no lines to
+count. The per-file figures are written to ``build/cov/report.txt``.
+
 Mutants
 -------
 

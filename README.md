@@ -112,7 +112,7 @@ Built and checked at the top level of both builds against the bit-exact referenc
 The test command, run by CI on a clean clone, is:
 
 ```
-make -j6 lint elab && make -j6 test && make throughput formal mutants
+make -j6 lint elab && make -j6 test && make throughput formal mutants && make -j6 coverage
 ```
 
 | Target | What it runs |
@@ -123,6 +123,7 @@ make -j6 lint elab && make -j6 test && make throughput formal mutants
 | `make throughput` | The throughput run (memory build, one million symbols), with the loops open and again with both loops closed |
 | `make formal` | Formal proofs |
 | `make mutants` | Every row of the mutant table, each fault on a copy of the tree (`dv/mutants/`) |
+| `make coverage` | Line and branch coverage of the RTL over the top-level tests under Verilator, against 90%, with exclusions and their reasons in `dv/coverage_exclusions.txt` (none so far) |
 | `make synth` | Synthesis of every unit and of both builds at the ASAP7 slow corner |
 | `make accuracy` | The two accuracy records through the memory build, checked against the model, and their output SNR against the double-precision twin (outside CI) |
 | `make acquisition` | Seeded random acquisition cases through the memory build, each checked against the model, with the misses listed: 4 by default, `ACQ_CASES=200` for the full set (outside CI) |
@@ -143,6 +144,7 @@ Build products go to `build/`. The tools and the commands for them are described
 | Loss of the closed timing and frequency loops of the model against the twin | at most 0.3 dB (asserted) | at most 0.1 dB | `make test-model` |
 | Output SNR of the model and its twin with CMA adaptation from center taps (X / Y) | within 0.3 dB | 16.57 / 16.42 dB against 16.56 / 16.42 dB | `make test-model` |
 | Formal proofs (read DMA, resampler buffer, FIFO, commit) | all pass | 11 of 11 tasks pass | `make formal` |
+| Line and branch coverage of the RTL over the 57 top-level tests, both builds | 90% of lines and of branches | 96.6% of 4,854 lines, 96.1% of 5,333 branches | `make coverage` |
 | Mutant table, 30 one-line faults, each on a copy of the tree | every row killed or proved equivalent, at most two waived | 27 killed, 2 proved equivalent (M06, M08), 1 waived (M27) | `make mutants` |
 
 ## Known issues
@@ -194,7 +196,9 @@ Each line is a target not met, a check not run or a weakness found so far.
 - Layout, routing, equivalence of the netlists, hold timing and the fast corner have not been run.
   The RAM tiling follows least macro area, which gives 38 small macros for each write-DMA buffer
   and 192 register files for the phase-search window, and layout may prefer fewer, larger tiles.
-- Line and branch coverage is not measured.
+- Coverage counts lines and branches as Verilator defines them. The cover points of a test plan
+  are not collected, and the per-file figures (`build/cov/report.txt`) show the lowest coverage in
+  the adder tree (64% of lines) and the stream input (87% of lines).
 - With the same PRBS polynomial on X and Y the hypotheses with and without polarization swap
   both verify, and the checker reports the lower one. The model's PRBS generator refuses an
   all-zero seed, which the specification allows, so a constant QPSK record cannot be modelled.
