@@ -137,8 +137,8 @@ Build products go to `build/`. The tools and the commands for them are described
 | Throughput, memory build, 1,000,000 symbols, 2 samples per symbol, 8-bit samples, 200-clock read latency, 10% of R and W beats stalled | at least 3.8 symbols per clock per polarization | 3.99 with the loops open and 3.99 with the timing and frequency loops closed (1,000,000 symbols in 250,496 clocks each, results bit-exact with the model) | `make throughput` |
 | Accuracy: output SNR against the double-precision twin, 16-QAM at 18 dB and 64-QAM at 24 dB with the full impairment set | within 0.3 dB | Not met: neither record reaches PRBS lock from center taps, in the RTL or in the twin, so no SNR is measured. The RTL output is bit-exact with the model on both records. | `make accuracy` |
 | Acquisition: seeded random polarization states and impairment sets locked within 100,000 symbols from center taps | at least 196 of 200 | Not met: 0 of the 4 cases run locked, 196 cases not run (about 65 hours on one core, mostly the model) | `make acquisition ACQ_CASES=200` |
-| Setup slack at the ASAP7 slow corner, 2,500 ps clock, layout estimate of the synthesis tool, memory build | 0 ps or more | Missed by 0.8 ps: -0.8 ps on a path from the first-stage step shift of the adaptation engine into its rounding adders. The units synthesized alone after this release's changes (adaptation engine and its gradient engine, MIMO, butterfly, phase search, statistics, register file, resampler, frequency unit, output queue) meet it. The stream build has not been synthesized again since the adaptation engine and the statistics unit were added. | `make synth` |
-| Cells of the full-size memory build | | 3.39 million (0.498 million registers), 0.695 mm2 | `make synth` |
+| Setup slack at the ASAP7 slow corner, 2,500 ps clock, layout estimate of the synthesis tool, memory build | 0 ps or more | Missed by 0.8 ps: -0.8 ps on a path from the first-stage step shift of the adaptation engine into its rounding adders. The units synthesized alone after this release's changes (adaptation engine and its gradient engine, MIMO, butterfly, phase search, statistics, register file, resampler, frequency unit, output queue) meet it. The stream build meets it with 79.2 ps. | `make synth` |
+| Cells of the full-size builds | | memory build 3.39 million (0.498 million registers), 0.695 mm2; stream build 3.30 million, 0.668 mm2 | `make synth` |
 | In-band SNR at 8 samples per symbol, 64-QAM, 24 dB channel SNR with white receiver noise | within 1 dB of 24 dB | 24.04 dB (X), 24.09 dB (Y); 18.03 dB with the anti-alias filter bypassed | `make test-model` |
 | Loss of the phase-search distance quantization against the unquantized twin, QPSK, 16-QAM at 18 dB, 64-QAM at 24 dB | at most 0.1 dB (asserted) | at most 0.04 dB | `make test-model` |
 | Loss of the closed timing and frequency loops of the model against the twin | at most 0.3 dB (asserted) | at most 0.1 dB | `make test-model` |
@@ -187,7 +187,8 @@ Each line is a target not met, a check not run or a weakness found so far.
   ideal clocks and no buffering shows -2,834 ps on the same path: the step-shift register of the
   first-stage gradient drives the rounding bias and the shift of every lane of its scaling stage.
   That register must be duplicated per lane group, like the broadcast registers of the phase
-  search. The stream build has not been synthesized again.
+  search. The stream build meets the estimate but shows -2,831 ps on the butterfly's twin of
+  that path.
 - Netlists timed with ideal clocks and no buffering still show negative slack on broadcast nets
   outside the phase search and the MIMO window: the timing detector (-220 ps), the frequency unit
   (-159 ps), the statistics unit (-250 ps, a net of fan-out 71 to 112) and the MIMO host
