@@ -4,6 +4,7 @@ import numpy as np
 
 import vn_channel
 import vn_config
+import vn_ingest
 import vn_model
 import vn_snr
 import vn_twin
@@ -26,6 +27,42 @@ def record(channel, blk):
     return vn_model.Record(data, rec, 1, [vn_config.blk_settings(None, blk)], [None]), generated["sent"]
 
 
+def reference_cma(x, data_vectors, blk, modulation):
+    # butterfly CMA of the adaptation section with the first stage frozen at center taps, written
+    # apart from the model: one slot per data vector, sums over K vectors, increments applied
+    # D = 96 vectors after the interval end and kept only when the butterfly input reaches m + 98
+    level = {"qam16": 916, "qam64": 447}[modulation]
+    energy = {"qam16": 13.2, "qam64": 58.0}[modulation] * level**2
+    X = 2 * (x[0] + 1j * x[1])
+    Y = 2 * (x[2] + 1j * x[3])
+    pad = np.zeros(vn_twin.BFLY_TAPS)
+    X = np.concatenate([pad, X, pad])
+    Y = np.concatenate([pad, Y, pad])
+    taps = np.zeros((2, 2, vn_twin.BFLY_TAPS), dtype=complex)
+    taps[0, 0, vn_twin.BFLY_CENTER] = 1.0
+    taps[1, 1, vn_twin.BFLY_CENTER] = 1.0
+    interval = max(blk["adapt_interval"], 88)
+    lag = vn_twin.BFLY_TAPS + vn_twin.BFLY_CENTER - np.arange(vn_twin.BFLY_TAPS)
+    sums = np.zeros_like(taps)
+    pending = []
+    for v in range(data_vectors):
+        while pending and pending[0][0] <= v:
+            taps += pending.pop(0)[1]
+        n = 8 * v + 2 * (v % 4)
+        wx, wy = X[n + lag], Y[n + lag]
+        y = taps[:, 0] @ wx + taps[:, 1] @ wy
+        e = y * (energy - np.abs(y) ** 2) / 2**23
+        sums[:, 0] += e[:, None] * np.conj(wx)[None, :]
+        sums[:, 1] += e[:, None] * np.conj(wy)[None, :]
+        if (v + 1) % interval == 0:
+            if v + 98 <= data_vectors + 9:
+                pending.append((v + 96, sums / 2.0 ** (blk["adapt_mu_cma_shift"] + 30)))
+            sums = np.zeros_like(taps)
+    for _, increment in pending:
+        taps += increment
+    return taps
+
+
 class TwinChainTest(unittest.TestCase):
     def test_alignment_finds_swap_delay_and_quarter_turn(self):
         rng = np.random.default_rng(4)
@@ -44,6 +81,24 @@ class TwinChainTest(unittest.TestCase):
         first = vn_twin.Twin().run(rec)
         chain = vn_twin_chain.ChainTwin().run(rec)
         self.assertLess(np.max(np.abs(first - chain)), 1e-6)
+
+    def test_butterfly_cma_follows_the_adaptation_section(self):
+        # the twin's butterfly registers after a CMA record against the reference above
+        channel = {"modulation": "qam16", "snr_db": 30, "symbols": 3600, "sps": 2.0, "prbs_x": "prbs23",
+                   "prbs_y": "prbs31", "pol_theta": 0.7, "pol_phi": 0.4, "pol_theta_out": 0.3, "seed": 3}
+        blk = {"adapt_mode": 1, "adapt_interval": 88, "adapt_mu_cma_shift": 3, "adapt_mimo_frozen": 1,
+               "phases": 32, "bps_window": 33}
+        rec, _ = record(channel, blk)
+        twin = vn_twin_chain.ChainTwin()
+        twin.run(rec)
+        samples, _ = vn_ingest.unpack(rec.data, int(rec.rec_cfg["pack"]), rec.rec_cfg["adc_bits"])
+        x, outputs = vn_twin.resample(vn_twin.antialias(samples.astype(float), rec.rec_cfg["ratio"]),
+                                      rec.rec_cfg["ratio"])
+        self.assertEqual(outputs % 8, 0)
+        expected = reference_cma(x, outputs // 8, rec.blk_sets[0], channel["modulation"])
+        got = twin.bfly.reshape(2, 2, -1)
+        self.assertGreater(np.max(np.abs(expected[:, :, 15] - [[1, 0], [0, 1]])), 0.05)
+        self.assertLess(np.max(np.abs(got - expected)), 1e-7)
 
     def test_adaptation_follows_the_model(self):
         # a record that the bit-exact model acquires: the twin must end within 0.3 dB of it
