@@ -3,7 +3,10 @@ rtl/pkg/vn_eq_pkg.sv
 rtl/ingest/vn_aaf_tab_pkg.sv
 rtl/pkg/vn_eq_regs_pkg.sv
 rtl/carrier/vn_carrier_tab_pkg.sv
+rtl/common/vn_ram_pkg.sv
 rtl/common/vn_rst_sync.sv
+rtl/common/macros/vn_sram_model.sv
+rtl/common/macros/vn_regfile_model.sv
 rtl/common/macros/fakeram7_64x28.sv
 rtl/common/macros/fakeram7_128x64.sv
 rtl/common/macros/fakeram7_256x256.sv

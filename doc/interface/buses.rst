@@ -454,7 +454,8 @@ Register-file tiles are used even for the 16-word banks of the phase search wind
 bank in flops would take 17,408 flops.
 
 The simulation models of the macros are in ``rtl/common/macros`` and keep the names and pins of
-the platform's LEF views. A write leaves ``rd_out`` unchanged, and a register-file read of the
+the platform's LEF views, and each instantiates one of two parameterized bodies (``vn_sram_model``
+or ``vn_regfile_model``). A write leaves ``rd_out`` unchanged, and a register-file read of the
 word written at the same edge returns the old word. Synthesis reads the macros as Liberty cells
 and leaves the models out.
 

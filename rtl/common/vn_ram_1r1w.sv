@@ -13,67 +13,13 @@ module vn_ram_1r1w #(
     input  logic [        WIDTH-1:0] wdata_i
 );
 
-  localparam int unsigned FLOPS = 0;
-  localparam int unsigned REGFILE_32X46 = 1;
-  localparam int unsigned REGFILE_64X64 = 2;
-  localparam int unsigned REGFILE_128X64 = 3;
-  localparam int unsigned KINDS = 4;
+  localparam bit USE_MACROS = vn_ram_pkg::use_macros(WIDTH, DEPTH);
+  localparam vn_ram_pkg::vn_ram_macro_e KIND = vn_ram_pkg::pick_macro(
+      vn_ram_pkg::PORTS_1R1W, WIDTH, DEPTH
+  );
 
-  localparam int unsigned MAX_FLOP_BITS = 4096;
-  localparam int unsigned TILE_OVERHEAD = 100;
-
-  function automatic int unsigned tile_depth(int unsigned kind);
-    case (kind)
-      REGFILE_32X46: return 32;
-      REGFILE_64X64: return 64;
-      REGFILE_128X64: return 128;
-      default: return DEPTH;
-    endcase
-  endfunction
-
-  function automatic int unsigned tile_width(int unsigned kind);
-    case (kind)
-      REGFILE_32X46: return 46;
-      REGFILE_64X64: return 64;
-      REGFILE_128X64: return 64;
-      default: return WIDTH;
-    endcase
-  endfunction
-
-  // Liberty cell area in um2, rounded up
-  function automatic int unsigned tile_area(int unsigned kind);
-    case (kind)
-      REGFILE_32X46: return 83;
-      REGFILE_64X64: return 230;
-      REGFILE_128X64: return 276;
-      default: return 0;
-    endcase
-  endfunction
-
-  function automatic int unsigned tile_count(int unsigned kind);
-    return ((DEPTH + tile_depth(kind) - 1) / tile_depth(kind)) *
-        ((WIDTH + tile_width(kind) - 1) / tile_width(kind));
-  endfunction
-
-  // arrays over 4,096 bits take the one macro type of least total area, counting 100 um2 a tile
-  // for halo and pin access, and the earlier type on a tie; smaller arrays stay flops
-  function automatic int unsigned pick_kind();
-    int unsigned best = FLOPS;
-    int unsigned best_cost = 0;
-    if (WIDTH * DEPTH <= MAX_FLOP_BITS) return FLOPS;
-    for (int unsigned kind = 1; kind < KINDS; kind++) begin
-      int unsigned cost = tile_count(kind) * (tile_area(kind) + TILE_OVERHEAD);
-      if (best == FLOPS || cost < best_cost) begin
-        best = kind;
-        best_cost = cost;
-      end
-    end
-    return best;
-  endfunction
-
-  localparam int unsigned KIND = pick_kind();
-
-  if (KIND == FLOPS) begin : g_flops
+  // arrays of 4,096 bits or less stay flops
+  if (!USE_MACROS) begin : g_flops
     logic [WIDTH-1:0] mem_q[DEPTH];
     logic [WIDTH-1:0] rdata_q;
 
@@ -93,8 +39,8 @@ module vn_ram_1r1w #(
     assign rdata_o = rdata_q;
 
   end else begin : g_macros
-    localparam int unsigned TILE_DEPTH = tile_depth(KIND);
-    localparam int unsigned TILE_WIDTH = tile_width(KIND);
+    localparam int unsigned TILE_DEPTH = vn_ram_pkg::MACROS[KIND].depth;
+    localparam int unsigned TILE_WIDTH = vn_ram_pkg::MACROS[KIND].width;
     localparam int unsigned TILE_AW = $clog2(TILE_DEPTH);
     localparam int unsigned BANKS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
     localparam int unsigned COLUMNS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
@@ -139,7 +85,7 @@ module vn_ram_1r1w #(
       assign write_select = we_i && write_bank == BANK_W'(b);
 
       for (genvar c = 0; c < COLUMNS; c++) begin : g_column
-        if (KIND == REGFILE_32X46) begin : g_32x46
+        if (KIND == vn_ram_pkg::REGFILE_32X46) begin : g_32x46
           fakeregfile_32x46 u_macro (
               .rdata_out(bank_rdata[b][c*TILE_WIDTH+:TILE_WIDTH]),
               .wdata_in (wdata_pad[c*TILE_WIDTH+:TILE_WIDTH]),
@@ -151,7 +97,7 @@ module vn_ram_1r1w #(
               .wclk     (clk_i),
               .rclk     (clk_i)
           );
-        end else if (KIND == REGFILE_64X64) begin : g_64x64
+        end else if (KIND == vn_ram_pkg::REGFILE_64X64) begin : g_64x64
           fakeregfile_64x64 u_macro (
               .rdata_out(bank_rdata[b][c*TILE_WIDTH+:TILE_WIDTH]),
               .wdata_in (wdata_pad[c*TILE_WIDTH+:TILE_WIDTH]),

@@ -12,71 +12,13 @@ module vn_ram_1rw #(
     output logic [        WIDTH-1:0] rdata_o
 );
 
-  localparam int unsigned FLOPS = 0;
-  localparam int unsigned RAM_64X28 = 1;
-  localparam int unsigned RAM_128X64 = 2;
-  localparam int unsigned RAM_256X256 = 3;
-  localparam int unsigned RAM_2048X39 = 4;
-  localparam int unsigned KINDS = 5;
+  localparam bit USE_MACROS = vn_ram_pkg::use_macros(WIDTH, DEPTH);
+  localparam vn_ram_pkg::vn_ram_macro_e KIND = vn_ram_pkg::pick_macro(
+      vn_ram_pkg::PORTS_1RW, WIDTH, DEPTH
+  );
 
-  localparam int unsigned MAX_FLOP_BITS = 4096;
-  localparam int unsigned TILE_OVERHEAD = 100;
-
-  function automatic int unsigned tile_depth(int unsigned kind);
-    case (kind)
-      RAM_64X28: return 64;
-      RAM_128X64: return 128;
-      RAM_256X256: return 256;
-      RAM_2048X39: return 2048;
-      default: return DEPTH;
-    endcase
-  endfunction
-
-  function automatic int unsigned tile_width(int unsigned kind);
-    case (kind)
-      RAM_64X28: return 28;
-      RAM_128X64: return 64;
-      RAM_256X256: return 256;
-      RAM_2048X39: return 39;
-      default: return WIDTH;
-    endcase
-  endfunction
-
-  // Liberty cell area in um2, rounded up
-  function automatic int unsigned tile_area(int unsigned kind);
-    case (kind)
-      RAM_64X28: return 76;
-      RAM_128X64: return 344;
-      RAM_256X256: return 2752;
-      RAM_2048X39: return 3354;
-      default: return 0;
-    endcase
-  endfunction
-
-  function automatic int unsigned tile_count(int unsigned kind);
-    return ((DEPTH + tile_depth(kind) - 1) / tile_depth(kind)) *
-        ((WIDTH + tile_width(kind) - 1) / tile_width(kind));
-  endfunction
-
-  // arrays over 4,096 bits take the one macro type of least total area, counting 100 um2 a tile
-  // for halo and pin access, and the earlier type on a tie; smaller arrays stay flops
-  function automatic int unsigned pick_kind();
-    int unsigned best = FLOPS;
-    int unsigned best_cost = 0;
-    if (WIDTH * DEPTH <= MAX_FLOP_BITS) return FLOPS;
-    for (int unsigned kind = 1; kind < KINDS; kind++) begin
-      int unsigned cost = tile_count(kind) * (tile_area(kind) + TILE_OVERHEAD);
-      if (best == FLOPS || cost < best_cost) begin
-        best = kind;
-        best_cost = cost;
-      end
-    end
-    return best;
-  endfunction
-
-  localparam int unsigned KIND = pick_kind();
-
-  if (KIND == FLOPS) begin : g_flops
+  // arrays of 4,096 bits or less stay flops
+  if (!USE_MACROS) begin : g_flops
     logic [WIDTH-1:0] mem_q[DEPTH];
     logic [WIDTH-1:0] rdata_q;
 
@@ -93,8 +35,8 @@ module vn_ram_1rw #(
     assign rdata_o = rdata_q;
 
   end else begin : g_macros
-    localparam int unsigned TILE_DEPTH = tile_depth(KIND);
-    localparam int unsigned TILE_WIDTH = tile_width(KIND);
+    localparam int unsigned TILE_DEPTH = vn_ram_pkg::MACROS[KIND].depth;
+    localparam int unsigned TILE_WIDTH = vn_ram_pkg::MACROS[KIND].width;
     localparam int unsigned TILE_AW = $clog2(TILE_DEPTH);
     localparam int unsigned BANKS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
     localparam int unsigned COLUMNS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
@@ -135,7 +77,7 @@ module vn_ram_1rw #(
       assign select = en_i && bank == BANK_W'(b);
 
       for (genvar c = 0; c < COLUMNS; c++) begin : g_column
-        if (KIND == RAM_64X28) begin : g_64x28
+        if (KIND == vn_ram_pkg::RAM_64X28) begin : g_64x28
           fakeram7_64x28 u_macro (
               .rd_out (bank_rdata[b][c*TILE_WIDTH+:TILE_WIDTH]),
               .wd_in  (wdata_pad[c*TILE_WIDTH+:TILE_WIDTH]),
@@ -144,7 +86,7 @@ module vn_ram_1rw #(
               .ce_in  (select),
               .clk    (clk_i)
           );
-        end else if (KIND == RAM_128X64) begin : g_128x64
+        end else if (KIND == vn_ram_pkg::RAM_128X64) begin : g_128x64
           fakeram7_128x64 u_macro (
               .rd_out (bank_rdata[b][c*TILE_WIDTH+:TILE_WIDTH]),
               .wd_in  (wdata_pad[c*TILE_WIDTH+:TILE_WIDTH]),
@@ -153,7 +95,7 @@ module vn_ram_1rw #(
               .ce_in  (select),
               .clk    (clk_i)
           );
-        end else if (KIND == RAM_256X256) begin : g_256x256
+        end else if (KIND == vn_ram_pkg::RAM_256X256) begin : g_256x256
           fakeram7_256x256 u_macro (
               .rd_out (bank_rdata[b][c*TILE_WIDTH+:TILE_WIDTH]),
               .wd_in  (wdata_pad[c*TILE_WIDTH+:TILE_WIDTH]),

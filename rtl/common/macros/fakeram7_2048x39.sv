@@ -1,5 +1,3 @@
-`include "vn_assert.svh"
-
 module fakeram7_2048x39 (
     output logic [38:0] rd_out,
     input  logic [38:0] wd_in,
@@ -9,24 +7,16 @@ module fakeram7_2048x39 (
     input  logic        clk
 );
 
-  logic [38:0] mem_q[2048];
-
-  // a write leaves rd_out unchanged
-  always_ff @(posedge clk) begin
-    if (ce_in) begin
-      if (we_in) begin
-        mem_q[addr_in] <= wd_in;
-      end else begin
-        rd_out <= mem_q[addr_in];
-      end
-    end
-  end
-
-`ifndef SYNTHESIS
-  wire clk_i = clk;
-  wire rst_ni = 1'b1;
-
-  `VN_ASSERT(access_known, ce_in |-> !$isunknown(we_in) && !$isunknown(addr_in))
-`endif
+  vn_sram_model #(
+      .WIDTH(39),
+      .DEPTH(2048)
+  ) u_model (
+      .clk_i  (clk),
+      .ce_i   (ce_in),
+      .we_i   (we_in),
+      .addr_i (addr_in),
+      .wdata_i(wd_in),
+      .rdata_o(rd_out)
+  );
 
 endmodule
