@@ -530,14 +530,19 @@ end. The misses are printed as a list with their reason. The draws of case n dep
      - 100 kHz at 64 GBd, 8 bits
 
 ``ACQ_CASES`` sets the number of cases (4 by default, 200 for the full set) and ``ACQ_FIRST`` the
-first case number, so a long set can be split into runs. The full set passes when at least 196 of
-200 cases lock, and a smaller set when no more than 2 % of its cases miss.
+first case number, so a long set can be split into runs. ``ACQ_JOBS`` sets how many cases run at
+once (1 by default). Each case runs in its own folder, ``targets/acquisition/case_N`` in the build
+folder, and the case lines, the summary and the list of misses are printed in case order. The full
+set passes when at least 196 of 200 cases lock, and a smaller set when no more than 2 % of its
+cases miss.
 
-One case takes 8 to 11 minutes on one core when the simulation fails and about 20 minutes when
-it passes. The reference model runs over the 100,000 symbols once to write the expected counts
-and once for the comparison, about 10 minutes each, because in decision-directed mode the model
-reruns its frequency unit and phase search from the record start at every update. The simulation
-takes about 30 seconds. The full 200 cases therefore take about 65 hours on one core.
+The reference model runs once per case, in the comparison, and takes about 20 seconds over the
+100,000 symbols. The case is generated without the expected counts, which the flow does not
+read, and a case whose simulation fails skips the comparison. In decision-directed mode the model
+keeps the state of its frequency unit and phase search between updates and extends it with the
+new vectors only, so its time grows linearly with the record length. One case takes 40 to 60
+seconds with two cases running at once on a shared machine, so the full 200 cases would take about
+1.5 hours with ``ACQ_JOBS=2``.
 
 The testbench checks the symbol count of every record against the nominal ratio. Every
 acquisition case whose clock offset moves the count by more than one symbol over the record fails

@@ -5,6 +5,7 @@ TARGETS_SIM = $(TB_OUT)/verilator/mem/V$(TB_TOP_mem) $(TB_VL_RUN_FLAGS)
 TARGETS_TEST ?= accuracy
 ACQ_CASES ?= 4
 ACQ_FIRST ?= 0
+ACQ_JOBS ?= 1
 
 .PHONY: accuracy acquisition
 
@@ -14,4 +15,5 @@ accuracy: $(TB_OUT)/verilator/mem/stamp
 
 acquisition: $(TB_OUT)/verilator/mem/stamp
 	$(PYTHON) dv/model/vn_targets.py acquisition --simulator "$(TARGETS_SIM)" --test $(TARGETS_TEST) \
-	  --out $(TARGETS_OUT) --seed $(SEED) --cases $(ACQ_CASES) --first $(ACQ_FIRST)
+	  --out $(TARGETS_OUT) --seed $(SEED) --cases $(ACQ_CASES) --first $(ACQ_FIRST) \
+	  --jobs $(ACQ_JOBS)

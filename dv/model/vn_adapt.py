@@ -324,11 +324,9 @@ class Adapt:
     def dd_error(engine, v, slot, pol):
         carrier = engine.carrier
         position = engine.bfly_run.front + v
-        bps = carrier["bps"]
-        start = int(np.argmax(bps.side["sor"]))
-        z = [int(part) for part in bps.data["sym"][start + v, pol, slot]]
-        phase_b = int(bps.data["phase"][start + v, pol, slot])
-        phase_f = int(carrier["foe"].data["phase"][position, slot]) >> 16
+        z = [int(part) for part in carrier.bps_sym[carrier.start + v, pol, slot]]
+        phase_b = int(carrier.bps_phase[carrier.start + v, pol, slot])
+        phase_f = int(carrier.foe_phase[position, slot]) >> 16
         return decision_error(z, (phase_f + phase_b) & 0xFFFF, engine.modulation)
 
     def status(self):

@@ -45,6 +45,45 @@ def distances(re, im, modulation):
     return out
 
 
+def estimates(re, im, mod, phases, halves, start, stop):
+    # test phase of least distance for symbols start to stop - 1, windows cut at the end of re
+    total = len(re)
+    low = max(0, start - 32)
+    high = min(total, stop + 32)
+    dist = distances(re[low:high], im[low:high], mod)
+    narrow = phases[low:high] != 64
+    dist[1::2, narrow] = dist[0::2, narrow]
+    cum = np.zeros((64, high - low + 1), dtype=np.int64)
+    np.cumsum(dist, axis=1, out=cum[:, 1:])
+    span = np.arange(start, stop)
+    h = halves[span]
+    upper = np.minimum(span + h + 1, high) - low
+    lower = np.maximum(span - h, 0) - low
+    sums = cum[:, upper] - cum[:, lower]
+    chosen = np.zeros(stop - start, dtype=np.int64)
+    for b in np.unique(phases[span]):
+        stride = 64 // b
+        pick = phases[span] == b
+        chosen[pick] = stride * np.argmin(sums[::stride][:, pick], axis=0)
+    return chosen
+
+
+def unwrap(estimate, previous, accumulated):
+    # P mod 64 follows the estimate, so only the quarter count accumulates
+    before = np.concatenate([[previous], estimate[:-1]])
+    step = ((estimate - before + 32) & 63) - 32
+    return step, (accumulated + np.cumsum(step)) & 255
+
+
+def derotate(re, im, unwrapped):
+    quadrant = unwrapped >> 6
+    fine = unwrapped & 63
+    u_re, u_im = quarter_turn(re, im, quadrant)
+    y_re = vn_fixed.sat(vn_fixed.round_shift(u_re * DEROT_COS[fine] + u_im * DEROT_SIN[fine], 14), 16)
+    y_im = vn_fixed.sat(vn_fixed.round_shift(u_im * DEROT_COS[fine] - u_re * DEROT_SIN[fine], 14), 16)
+    return y_re, y_im
+
+
 def phases_of(code):
     return 8 << (int(code) & 3)
 
@@ -78,7 +117,6 @@ class Bps:
         phases = np.array([phases_of(sets[w]["bps_phases"]) for w in which])
         halves = np.array([half_window(sets[w]["bps_window"]) for w in which])
         symbols = vin.data["sym"][incoming:]
-        total = 4 * len(which)
         per_symbol_phases = np.repeat(phases, 4)
         per_symbol_half = np.repeat(halves, 4)
         out_symbols = 4 * leaving
@@ -95,34 +133,9 @@ class Bps:
             estimate = np.zeros(out_symbols, dtype=np.int64)
             for start in range(0, out_symbols, CHUNK):
                 stop = min(start + CHUNK, out_symbols)
-                low = max(0, start - 32)
-                high = min(total, stop + 32)
-                dist = distances(re[low:high], im[low:high], mod)
-                narrow = per_symbol_phases[low:high] != 64
-                dist[1::2, narrow] = dist[0::2, narrow]
-                cum = np.zeros((64, high - low + 1), dtype=np.int64)
-                np.cumsum(dist, axis=1, out=cum[:, 1:])
-                span = np.arange(start, stop)
-                h = per_symbol_half[span]
-                upper = np.minimum(span + h + 1, high) - low
-                lower = np.maximum(span - h, 0) - low
-                sums = cum[:, upper] - cum[:, lower]
-                chosen = np.zeros(stop - start, dtype=np.int64)
-                for b in np.unique(per_symbol_phases[span]):
-                    stride = 64 // b
-                    pick = per_symbol_phases[span] == b
-                    chosen[pick] = stride * np.argmin(sums[::stride][:, pick], axis=0)
-                estimate[start:stop] = chosen
-
-            # unwrap: P mod 64 follows the estimate, so only the quarter count accumulates
-            previous = np.concatenate([[0], estimate[:-1]])
-            step = ((estimate - previous + 32) & 63) - 32
-            unwrapped = np.cumsum(step) & 255
-            quadrant = unwrapped >> 6
-            fine = unwrapped & 63
-            u_re, u_im = quarter_turn(re[:out_symbols], im[:out_symbols], quadrant)
-            y_re = vn_fixed.sat(vn_fixed.round_shift(u_re * DEROT_COS[fine] + u_im * DEROT_SIN[fine], 14), 16)
-            y_im = vn_fixed.sat(vn_fixed.round_shift(u_im * DEROT_COS[fine] - u_re * DEROT_SIN[fine], 14), 16)
+                estimate[start:stop] = estimates(re, im, mod, per_symbol_phases, per_symbol_half, start, stop)
+            step, unwrapped = unwrap(estimate, 0, 0)
+            y_re, y_im = derotate(re[:out_symbols], im[:out_symbols], unwrapped)
             slip = (np.abs(step) >= 16) & (t > 0)
             slip = slip.reshape(leaving, 4) & valid_slot
 

@@ -218,7 +218,7 @@ def setup_script(setup):
     return "\n".join(lines) + "\n"
 
 
-def gen(case_path, out_dir):
+def gen(case_path, out_dir, expect=True):
     with open(case_path) as handle:
         case = json.load(handle)
     os.makedirs(out_dir, exist_ok=True)
@@ -229,7 +229,7 @@ def gen(case_path, out_dir):
         with open(os.path.join(out_dir, f"record_{entry['index']}.bin"), "wb") as handle:
             handle.write(data)
         expected = {}
-        if not entry["commits"]:
+        if expect and not entry["commits"]:
             result = replay_one(entry, data, [], False)
             expected = {"vectors": int(len(result.entries["sor"])), "symbols": result.symbols(),
                         "sym_bytes": 8 * result.symbols(), "dec_bytes": 2 * result.symbols()}
@@ -761,6 +761,7 @@ def main(argv=None):
     gen_parser = sub.add_parser("gen", help="write the records and the setup of a case")
     gen_parser.add_argument("--case", required=True)
     gen_parser.add_argument("--out", required=True)
+    gen_parser.add_argument("--no-expect", action="store_true", help="leave out the expected counts and the model run")
     check_parser = sub.add_parser("check", help="compare simulation outputs with the model")
     check_parser.add_argument("--case", required=True)
     check_parser.add_argument("--dir", required=True)
@@ -769,7 +770,7 @@ def main(argv=None):
     check_parser.add_argument("--limit", type=int, default=50, help="mismatches printed")
     args = parser.parse_args(argv)
     if args.command == "gen":
-        return gen(args.case, args.out)
+        return gen(args.case, args.out, not args.no_expect)
     units = [unit for unit in args.monitors.split(",") if unit]
     for unit in units:
         if unit not in vn_pack.LAYOUTS:

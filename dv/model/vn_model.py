@@ -2,6 +2,7 @@ import copy
 
 import numpy as np
 
+import vn_bps
 import vn_ingest
 import vn_resampler
 from vn_adapt import Adapt
@@ -11,7 +12,7 @@ from vn_decide import Decide
 from vn_foe import Foe
 from vn_mimo import Mimo
 from vn_stats import Stats
-from vn_vectors import Vectors
+from vn_vectors import Vectors, config_index
 
 UNITS = ("rs", "mimo", "bfly", "foe", "bps", "dec")
 
@@ -61,7 +62,8 @@ class Model:
                                              record.commit_vidx, record.error, record.blk_sets)
         mimo_run = self.mimo.start(streams["rs"], ctx)
         bfly_run = self.bfly.start(mimo_run.out, ctx)
-        equalize(self.adapt, ctx, mimo_run, bfly_run, self.carrier_prefix)
+        carrier = Carrier(self.foe, bfly_run.out, ctx)
+        equalize(self.adapt, ctx, mimo_run, bfly_run, carrier.extend)
         streams["mimo"] = mimo_run.finish()
         streams["bfly"] = bfly_run.finish()
         streams["foe"] = self.foe.process(streams["bfly"], ctx)
@@ -74,17 +76,74 @@ class Model:
         result.stats = self.stats.process(streams["dec"], ctx)
         return result
 
-    def carrier_prefix(self, bfly_out, vectors, ctx):
-        # frequency unit and phase search over the first vectors of the butterfly output, on copies
-        # of the units so that their state is left for the full run
-        head = Vectors(0)
+
+class Carrier:
+    # frequency unit and phase search over the butterfly output computed so far, for the decision
+    # errors. Neither output depends on a later vector, so every call runs only the vectors added
+    # since the last one, on a copy of the frequency unit taken at the record start.
+
+    def __init__(self, foe, bfly_out, ctx):
+        self.foe = copy.deepcopy(foe)
+        self.foe_done = 0
+        self.foe_sym = np.zeros_like(bfly_out.data["sym"])
+        self.foe_phase = np.zeros((len(bfly_out), 4), dtype=np.int64)
+
+        # settings of the phase search per record symbol
+        side = bfly_out.side
+        self.incoming = int(np.sum(side["leadin"]))
+        record = {name: value[self.incoming:] for name, value in side.items()}
+        sets = ctx["blk_sets"]
+        which = config_index(record, len(sets))
+        self.phases = np.repeat([vn_bps.phases_of(sets[w]["bps_phases"]) for w in which], 4)
+        self.halves = np.repeat([vn_bps.half_window(sets[w]["bps_window"]) for w in which], 4)
+        self.modulation = vn_bps.modulation_code(ctx["rec_cfg"]["modulation"])
+        marks = np.flatnonzero(record["sor"])
+        self.first_sor = int(marks[0]) if len(marks) else len(record["sor"])
+
+        self.bps_done = 0
+        self.previous = [0, 0]
+        self.accumulated = [0, 0]
+        self.bps_sym = np.zeros((len(bfly_out), 2, 4, 2), dtype=np.int64)
+        self.bps_phase = np.zeros((len(bfly_out), 2, 4), dtype=np.int64)
+        self.start = 0
+
+    def extend(self, bfly_out, vectors, ctx):
         count = min(len(bfly_out), vectors)
-        head.side = {name: value[:count].copy() for name, value in bfly_out.side.items()}
-        head.data = {name: value[:count].copy() for name, value in bfly_out.data.items()}
-        out = {"bfly": head}
-        out["foe"] = copy.deepcopy(self.foe).process(head, ctx)
-        out["bps"] = copy.deepcopy(self.bps).process(out["foe"], ctx)
-        return out
+        if count > self.foe_done:
+            part = Vectors(0)
+            part.side = {name: value[self.foe_done:count] for name, value in bfly_out.side.items()}
+            part.data = {"sym": bfly_out.data["sym"][self.foe_done:count]}
+            out = self.foe.process(part, ctx)
+            self.foe_sym[self.foe_done:count] = out.data["sym"]
+            self.foe_phase[self.foe_done:count] = out.data["phase"]
+            self.foe_done = count
+
+        # the phase search emits record vector v once vector v + LOOKAHEAD has arrived
+        incoming = min(count, self.incoming)
+        front = min(count, incoming + vn_bps.LOOKAHEAD)
+        leaving = count - front
+        for start in range(4 * self.bps_done, 4 * leaving, vn_bps.CHUNK):
+            self.search(incoming, front, start, min(start + vn_bps.CHUNK, 4 * leaving), 4 * (count - incoming))
+        self.bps_done = max(self.bps_done, leaving)
+        self.start = front + self.first_sor if self.first_sor < leaving else 0
+        return self
+
+    def search(self, incoming, front, start, stop, total):
+        low = max(0, start - 32)
+        for pol in range(2):
+            symbols = self.foe_sym[incoming + low // 4:incoming + total // 4, pol].reshape(-1, 2)
+            re = symbols[:, 0]
+            im = symbols[:, 1]
+            estimate = vn_bps.estimates(re, im, self.modulation, self.phases[low:total], self.halves[low:total],
+                                        start - low, stop - low)
+            _, unwrapped = vn_bps.unwrap(estimate, self.previous[pol], self.accumulated[pol])
+            self.previous[pol] = int(estimate[-1])
+            self.accumulated[pol] = int(unwrapped[-1])
+            y_re, y_im = vn_bps.derotate(re[start - low:stop - low], im[start - low:stop - low], unwrapped)
+            first, last = front + start // 4, front + stop // 4
+            self.bps_sym[first:last, pol, :, 0] = y_re.reshape(-1, 4)
+            self.bps_sym[first:last, pol, :, 1] = y_im.reshape(-1, 4)
+            self.bps_phase[first:last, pol] = (256 * unwrapped).reshape(-1, 4)
 
 
 def equalize(adapt, ctx, mimo_run, bfly_run, carrier_prefix):

@@ -1,4 +1,5 @@
 import argparse
+import concurrent.futures
 import json
 import os
 import subprocess
@@ -73,11 +74,12 @@ def random_case(seed):
 
 def simulate(case_path, out_dir, simulator, test, seed):
     # the steps of the top-level test script for a case file anywhere: generate, simulate, compare
+    # the case leaves out the expected counts, which nothing here reads, so the model runs once
     os.makedirs(out_dir, exist_ok=True)
     model = [sys.executable, os.path.join(HERE, "vn_case.py")]
     reasons = []
     with open(os.path.join(out_dir, "gen.log"), "w") as log:
-        if subprocess.call(model + ["gen", "--case", case_path, "--out", out_dir], stdout=log,
+        if subprocess.call(model + ["gen", "--case", case_path, "--out", out_dir, "--no-expect"], stdout=log,
                            stderr=subprocess.STDOUT, cwd=ROOT):
             return ["case generation failed"]
     args = [f"+TEST={test}", f"+SEED={seed}", f"+OUT_DIR={out_dir}", f"+CASE_DIR={out_dir}",
@@ -192,29 +194,34 @@ def accuracy(args):
     return 1 if failed else 0
 
 
+def acquisition_case(seed, args):
+    out_dir = os.path.join(args.out, "acquisition", f"case_{seed}")
+    os.makedirs(out_dir, exist_ok=True)
+    case_path = os.path.join(out_dir, "case.json")
+    with open(case_path, "w") as handle:
+        json.dump(random_case(seed), handle, indent=1)
+    started = time.time()
+    reasons = simulate(case_path, out_dir, args.simulator.split(), args.test, args.seed)
+    lock = None if reasons else first_lock(rtl_lock(out_dir)[0])
+    return reasons, lock, time.time() - started
+
+
 def acquisition(args):
-    simulator = args.simulator.split()
     misses = []
     passes = 0
-    for seed in range(args.first, args.first + args.cases):
-        out_dir = os.path.join(args.out, "acquisition", f"case_{seed}")
-        os.makedirs(out_dir, exist_ok=True)
-        case_path = os.path.join(out_dir, "case.json")
-        with open(case_path, "w") as handle:
-            json.dump(random_case(seed), handle, indent=1)
-        started = time.time()
-        reasons = simulate(case_path, out_dir, simulator, args.test, args.seed)
-        lock = None if reasons else first_lock(rtl_lock(out_dir)[0])
-        seconds = time.time() - started
-        if reasons:
-            misses.append((seed, "; ".join(reasons)))
-            print(f"case {seed}: FAIL ({'; '.join(reasons)}, {seconds:.0f} s)", flush=True)
-        elif lock is None or lock >= ACQ_LIMIT:
-            misses.append((seed, "no lock"))
-            print(f"case {seed}: no lock within {ACQ_LIMIT} symbols ({seconds:.0f} s)", flush=True)
-        else:
-            passes += 1
-            print(f"case {seed}: locked at symbol {lock} ({seconds:.0f} s)", flush=True)
+    seeds = range(args.first, args.first + args.cases)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        outcomes = pool.map(lambda seed: acquisition_case(seed, args), seeds)
+        for seed, (reasons, lock, seconds) in zip(seeds, outcomes):
+            if reasons:
+                misses.append((seed, "; ".join(reasons)))
+                print(f"case {seed}: FAIL ({'; '.join(reasons)}, {seconds:.0f} s)", flush=True)
+            elif lock is None or lock >= ACQ_LIMIT:
+                misses.append((seed, "no lock"))
+                print(f"case {seed}: no lock within {ACQ_LIMIT} symbols ({seconds:.0f} s)", flush=True)
+            else:
+                passes += 1
+                print(f"case {seed}: locked at symbol {lock} ({seconds:.0f} s)", flush=True)
     print(f"{passes} of {args.cases} cases locked within {ACQ_LIMIT} symbols")
     if misses:
         print("misses:")
@@ -233,6 +240,7 @@ def main(argv=None):
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--cases", type=int, default=4)
     parser.add_argument("--first", type=int, default=0)
+    parser.add_argument("--jobs", type=int, default=1, help="acquisition cases run at once")
     args = parser.parse_args(argv)
     return accuracy(args) if args.target == "accuracy" else acquisition(args)
 
