@@ -88,8 +88,9 @@ values)`` is the guard write of ``h_yx`` and ``h_yy``. The chain advances both f
 horizon that the engine allows, hands it the new butterfly outputs and repeats. Because an update
 from the interval that ends at vector m lands at vector m + 96, the horizon is the first vector
 whose error the engine has not yet formed, plus 96. In decision-directed mode the engine also
-needs the phase search output, and the chain runs copies of the frequency unit and the phase
-search over the butterfly output computed so far. With every mode frozen the horizon is the end
+needs the phase search output. The chain copies the frequency unit at the record start and extends
+that copy and the phase search with the butterfly outputs added since the engine last asked,
+because neither output depends on a later vector. With every mode frozen the horizon is the end
 of the record and the filters run as before. ``RecordResult.events`` holds the events each filter
 took and ``RecordResult.coef_log`` the registers after every change, from which
 ``vn_adapt.snapshot`` gives the readout copy of any vector. ``RecordResult.adapt`` holds what the
@@ -394,7 +395,8 @@ Generated files
      - Per record: index, file, length in bytes, beats, the three region addresses, the register
        writes before the record (``shadow_writes``), the descriptor writes (``desc_writes``), the
        writes of each mid-record commit, the expected vector and symbol counts when the record
-       has no commit, and the settings by field name.
+       has no commit, and the settings by field name. ``gen --no-expect`` leaves the expected
+       counts out and does not run the model.
    * - ``setup.txt``
      - The same sequence as one command a line, listed below.
 
