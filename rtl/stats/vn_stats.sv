@@ -84,8 +84,18 @@ module vn_stats
   logic [NUM_POL-1:0] lock_q;
   vn_stats_cfg_t cfg_q;
   logic open_q;
+  logic [NSYM_W-1:0] nsym;
+  logic [VEC_SYMBOLS-1:0] slot_valid;
+  logic [VEC_SYMBOLS-1:0] slot_valid_q;
 
   assign data_in = vec_i.valid && !vec_i.side.leadin && !vec_i.side.flush;
+  assign nsym = NSYM_W'((vec_i.side.nvalid + NVALID_W'(1)) >> 1);
+
+  always_comb begin
+    for (int s = 0; s < VEC_SYMBOLS; s++) begin
+      slot_valid[s] = NSYM_W'(s) < nsym;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -109,17 +119,18 @@ module vn_stats
     end
   end
 
+  // The slot mask is decoded before its register, so that the decode stays off its wide
+  // fan-out.
   always_ff @(posedge clk_i) begin
-    side_q <= vec_i.side;
-    sym_q  <= vec_i.sym;
-    dec_q  <= vec_i.dec;
-    slip_q <= vec_i.slip;
-    lock_q <= vec_i.lock;
+    side_q       <= vec_i.side;
+    slot_valid_q <= slot_valid;
+    sym_q        <= vec_i.sym;
+    dec_q        <= vec_i.dec;
+    slip_q       <= vec_i.slip;
+    lock_q       <= vec_i.lock;
   end
 
   // valid slots, events and triggers
-  logic [NSYM_W-1:0] nsym;
-  logic [VEC_SYMBOLS-1:0] slot_valid;
   logic [NUM_POL-1:0] lock_prev_q;
   logic [NUM_POL-1:0] lock_prev;
   logic [NUM_POL-1:0] lock_rise;
@@ -130,18 +141,14 @@ module vn_stats
   logic host_pend_q;
   logic trigger;
 
-  assign nsym = NSYM_W'((side_q.nvalid + NVALID_W'(1)) >> 1);
   assign lock_prev = side_q.sor ? '0 : lock_prev_q;
   assign lock_rise = lock_q & ~lock_prev;
   assign lock_fall = ~lock_q & lock_prev;
   assign vidx = side_q.sor ? '0 : vidx_q;
 
   always_comb begin
-    for (int s = 0; s < VEC_SYMBOLS; s++) begin
-      slot_valid[s] = NSYM_W'(s) < nsym;
-    end
     for (int p = 0; p < NUM_POL; p++) begin
-      slip_seen[p] = |(slip_q[p] & slot_valid);
+      slip_seen[p] = |(slip_q[p] & slot_valid_q);
     end
     unique case (cfg_q.snap_trig)
       SNAP_TRIG_SOR:  trigger = side_q.sor;
@@ -211,7 +218,7 @@ module vn_stats
       .stats_clear_i(stats_clear_i),
       .valid_i      (data_q),
       .sor_i        (side_q.sor),
-      .slot_valid_i (slot_valid),
+      .slot_valid_i (slot_valid_q),
       .modulation_i (rec_cfg_i.modulation),
       .sym_i        (sym_q),
       .dec_i        (dec_q),
@@ -236,7 +243,7 @@ module vn_stats
       .rst_ni      (rst_ni),
       .clear_i     (clear_i),
       .count_i     (hist_count),
-      .slot_valid_i(slot_valid),
+      .slot_valid_i(slot_valid_q),
       .sym_i       (sym_q),
       .sweep_i     (clearing_q),
       .sweep_addr_i(sweep_addr_q),
@@ -270,7 +277,7 @@ module vn_stats
     for (int s = 0; s < VEC_SYMBOLS; s++) begin
       for (int p = 0; p < NUM_POL; p++) begin
         snap_word[AXIL_DATA_W*(NUM_POL*s+p)+:AXIL_DATA_W] =
-            slot_valid[s] ? {sym_q[p][s].im, sym_q[p][s].re} : '0;
+            slot_valid_q[s] ? {sym_q[p][s].im, sym_q[p][s].re} : '0;
       end
     end
   end

@@ -49,24 +49,18 @@ module vn_stats_acc
     endcase
   endfunction
 
-  // verilator lint_off UNUSEDSIGNAL
-  // each modulation uses its own bits of the decision byte
-  function automatic logic [2:0] code_i(logic [7:0] dec, vn_mod_e modulation);
+  // each modulation uses its own bits of the decision byte, the in-phase code above the quadrature
+  function automatic logic [2:0] axis_code(logic [7:0] dec, vn_mod_e modulation, bit quadrature);
+    int unsigned bits;
+    logic [7:0] field;
     unique case (modulation)
-      MOD_QAM16: return {1'b0, dec[3:2]};
-      MOD_QAM64: return dec[5:3];
-      default:   return {2'b0, dec[1]};
+      MOD_QAM16: bits = 2;
+      MOD_QAM64: bits = 3;
+      default:   bits = 1;
     endcase
+    field = quadrature ? dec : dec >> bits;
+    return 3'(field & ((8'(1) << bits) - 8'(1)));
   endfunction
-
-  function automatic logic [2:0] code_q(logic [7:0] dec, vn_mod_e modulation);
-    unique case (modulation)
-      MOD_QAM16: return {1'b0, dec[1:0]};
-      MOD_QAM64: return dec[2:0];
-      default:   return {2'b0, dec[0]};
-    endcase
-  endfunction
-  // verilator lint_on UNUSEDSIGNAL
 
   // error and reference
   logic                                        a_valid_q;
@@ -85,8 +79,8 @@ module vn_stats_acc
     end
     for (int p = 0; p < NUM_POL; p++) begin
       for (int s = 0; s < VEC_SYMBOLS; s++) begin
-        refs[p][s][0] = ref_level(code_i(dec_i[p][s], modulation_i), modulation_i);
-        refs[p][s][1] = ref_level(code_q(dec_i[p][s], modulation_i), modulation_i);
+        refs[p][s][0] = ref_level(axis_code(dec_i[p][s], modulation_i, 1'b0), modulation_i);
+        refs[p][s][1] = ref_level(axis_code(dec_i[p][s], modulation_i, 1'b1), modulation_i);
         err[p][s][0]  = vn_err_t'(sym_i[p][s].re) - vn_err_t'(refs[p][s][0]);
         err[p][s][1]  = vn_err_t'(sym_i[p][s].im) - vn_err_t'(refs[p][s][1]);
         if (!slot_valid_i[s]) begin

@@ -34,7 +34,7 @@ module vn_stats_hist
   localparam int unsigned COPIES = 2 * VEC_SYMBOLS;
   localparam int unsigned AXIS_BITS = BIN_W / 2;
   localparam int unsigned BIN_SHIFT = 7;
-  localparam int unsigned PAIR_W = COUNT_W + 1;
+  localparam int unsigned HALF_W = COUNT_W + $clog2(COPIES / 2);
   localparam int unsigned SUM_W = COUNT_W + $clog2(COPIES);
 
   typedef logic signed [SYM_W-BIN_SHIFT-1:0] vn_coarse_t;
@@ -155,12 +155,12 @@ module vn_stats_hist
   end
 
   // host read, eight copies summed in three steps
-  logic                                            host_q;
-  logic                                            host_pol_q;
-  logic [VEC_SYMBOLS-1:0][PAIR_W-1:0]              pair_q;
-  logic [            1:0][  PAIR_W:0]              half_q;
-  logic [    NUM_POL-1:0][COPIES-1:0][COUNT_W-1:0] copy_word;
-  logic [      SUM_W-1:0]                          sum;
+  logic                                         host_q;
+  logic                                         host_pol_q;
+  logic [ COPIES-1:0][COUNT_W-1:0]              word_q;
+  logic [        1:0][ HALF_W-1:0]              half_q;
+  logic [NUM_POL-1:0][ COPIES-1:0][COUNT_W-1:0] copy_word;
+  logic [  SUM_W-1:0]                           sum;
 
   always_comb begin
     for (int p = 0; p < NUM_POL; p++) begin
@@ -182,12 +182,13 @@ module vn_stats_hist
     end
   end
 
+  // The read words are registered before the adders, which keeps the macros' bank select off
+  // the adder path. The four-word sums then take the clock that the pair sums took.
   always_ff @(posedge clk_i) begin
-    for (int h = 0; h < VEC_SYMBOLS; h++) begin
-      pair_q[h] <= PAIR_W'(copy_word[host_pol_q][2*h]) + PAIR_W'(copy_word[host_pol_q][2*h+1]);
-    end
+    word_q <= copy_word[host_pol_q];
     for (int h = 0; h < 2; h++) begin
-      half_q[h] <= (PAIR_W + 1)'(pair_q[2*h]) + (PAIR_W + 1)'(pair_q[2*h+1]);
+      half_q[h] <= HALF_W'(word_q[4*h]) + HALF_W'(word_q[4*h+1]) + HALF_W'(word_q[4*h+2]) +
+                   HALF_W'(word_q[4*h+3]);
     end
   end
 
