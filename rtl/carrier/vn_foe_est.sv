@@ -32,8 +32,20 @@ module vn_foe_est
   localparam int unsigned SUM_W = W2_W + 3;
   localparam int unsigned TOP_W = $clog2(Z1_W);
   localparam int unsigned ATAN_LATENCY = 7;
-  localparam int unsigned TAIL = 8 + ATAN_LATENCY;
+  localparam int unsigned TAIL = 9 + ATAN_LATENCY;
   localparam int unsigned RESIDUAL_SHIFT = 14;
+
+  // factor copies of the first stage and of the squaring stages
+  localparam int unsigned RR = 0;
+  localparam int unsigned II = 1;
+  localparam int unsigned IR = 2;
+  localparam int unsigned RI = 3;
+  localparam int unsigned PRODUCTS = 4;
+  localparam int unsigned SQ_RE = 0;
+  localparam int unsigned SQ_IM = 1;
+  localparam int unsigned AB_RE = 2;
+  localparam int unsigned AB_IM = 3;
+  localparam int unsigned SQ_COPIES = 4;
 
   // ring limits, 6, 14, 22 and 86 times the squared level unit
   localparam logic [ENERGY_W-1:0] QAM16_LOW = ENERGY_W'(5_034_336);
@@ -159,6 +171,37 @@ module vn_foe_est
     end
   end
 
+  // factor copies
+  // Each product has its own copy of both factors and each square its own copy of its factor,
+  // so a symbol bit drives one multiplier. The keep attribute stops synthesis from merging the
+  // copies. A square keeps a single copy, so synthesis still sees the square.
+  logic sor0_q;
+  logic [VEC_SYMBOLS-1:0] ok0_q;
+  (* keep *) vn_eq_t factor_a0_q[NUM_POL][VEC_SYMBOLS][PRODUCTS];
+  (* keep *) vn_eq_t factor_b0_q[NUM_POL][VEC_SYMBOLS][PRODUCTS];
+  (* keep *) vn_ceq_t square0_q[NUM_POL][VEC_SYMBOLS];
+
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < NUM_POL; p++) begin
+      for (int s = 0; s < VEC_SYMBOLS; s++) begin
+        vn_ceq_t now, prior;
+        now   = vec_i.sym[p][s];
+        prior = (s == 0) ? last_q[p] : vec_i.sym[p][s-1];
+        square0_q[p][s]       <= now;
+        factor_a0_q[p][s][RR] <= now.re;
+        factor_b0_q[p][s][RR] <= prior.re;
+        factor_a0_q[p][s][II] <= now.im;
+        factor_b0_q[p][s][II] <= prior.im;
+        factor_a0_q[p][s][IR] <= now.im;
+        factor_b0_q[p][s][IR] <= prior.re;
+        factor_a0_q[p][s][RI] <= now.re;
+        factor_b0_q[p][s][RI] <= prior.im;
+      end
+    end
+    ok0_q  <= slot_ok;
+    sor0_q <= vec_i.side.sor;
+  end
+
   // energy and differential products
   logic sor1_q;
   slot_mask_t ok1_q;
@@ -168,19 +211,16 @@ module vn_foe_est
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < NUM_POL; p++) begin
       for (int s = 0; s < VEC_SYMBOLS; s++) begin
-        vn_ceq_t now, prior;
-        now = vec_i.sym[p][s];
-        prior = (s == 0) ? last_q[p] : vec_i.sym[p][s-1];
-        ok1_q[p][s]    <= slot_ok[s];
-        sq_re1_q[p][s] <= ENERGY_W'(now.re * now.re);
-        sq_im1_q[p][s] <= ENERGY_W'(now.im * now.im);
-        rr1_q[p][s]    <= ENERGY_W'(now.re * prior.re);
-        ii1_q[p][s]    <= ENERGY_W'(now.im * prior.im);
-        ir1_q[p][s]    <= ENERGY_W'(now.im * prior.re);
-        ri1_q[p][s]    <= ENERGY_W'(now.re * prior.im);
+        ok1_q[p][s]    <= ok0_q[s];
+        sq_re1_q[p][s] <= ENERGY_W'(square0_q[p][s].re * square0_q[p][s].re);
+        sq_im1_q[p][s] <= ENERGY_W'(square0_q[p][s].im * square0_q[p][s].im);
+        rr1_q[p][s]    <= ENERGY_W'(factor_a0_q[p][s][RR] * factor_b0_q[p][s][RR]);
+        ii1_q[p][s]    <= ENERGY_W'(factor_a0_q[p][s][II] * factor_b0_q[p][s][II]);
+        ir1_q[p][s]    <= ENERGY_W'(factor_a0_q[p][s][IR] * factor_b0_q[p][s][IR]);
+        ri1_q[p][s]    <= ENERGY_W'(factor_a0_q[p][s][RI] * factor_b0_q[p][s][RI]);
       end
     end
-    sor1_q <= vec_i.side.sor;
+    sor1_q <= sor0_q;
   end
 
   // energy sums and the first product
@@ -205,13 +245,16 @@ module vn_foe_est
   logic valid3_q;
   logic sor3_q;
   slot_mask_t kept3_q;
-  cword_t [NUM_POL-1:0][VEC_SYMBOLS-1:0] w1_3_q;
+  // copies for the squares and for both factors of the cross product, as above
+  (* keep *) word_t w1_3_q[NUM_POL][VEC_SYMBOLS][SQ_COPIES];
 
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < NUM_POL; p++) begin
       for (int s = 0; s < VEC_SYMBOLS; s++) begin
+        cword_t w1;
+        w1 = normalize(z1_re2_q[p][s], z1_im2_q[p][s]);
         kept3_q[p][s] <= ok2_q[p][s] && kept_ring(modulation_i, energy2_q[p][s]);
-        w1_3_q[p][s]  <= normalize(z1_re2_q[p][s], z1_im2_q[p][s]);
+        w1_3_q[p][s]  <= '{w1.re, w1.im, w1.re, w1.im};
       end
     end
     sor3_q <= sor2_q;
@@ -242,22 +285,24 @@ module vn_foe_est
         end else begin
           pair4_q[p][s] <= kept3_q[p][s] && kept3_q[p][s-1];
         end
-        aa4_q[p][s] <= SQ_W'(w1_3_q[p][s].re * w1_3_q[p][s].re);
-        bb4_q[p][s] <= SQ_W'(w1_3_q[p][s].im * w1_3_q[p][s].im);
-        ab4_q[p][s] <= SQ_W'(w1_3_q[p][s].re * w1_3_q[p][s].im);
+        aa4_q[p][s] <= SQ_W'(w1_3_q[p][s][SQ_RE] * w1_3_q[p][s][SQ_RE]);
+        bb4_q[p][s] <= SQ_W'(w1_3_q[p][s][SQ_IM] * w1_3_q[p][s][SQ_IM]);
+        ab4_q[p][s] <= SQ_W'(w1_3_q[p][s][AB_RE] * w1_3_q[p][s][AB_IM]);
       end
     end
   end
 
   // second power
   slot_mask_t pair5_q;
-  cword2_t [NUM_POL-1:0][VEC_SYMBOLS-1:0] w2_5_q;
+  (* keep *) word2_t w2_5_q[NUM_POL][VEC_SYMBOLS][SQ_COPIES];
 
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < NUM_POL; p++) begin
       for (int s = 0; s < VEC_SYMBOLS; s++) begin
-        w2_5_q[p][s].re <= round_second(aa4_q[p][s] - bb4_q[p][s]);
-        w2_5_q[p][s].im <= round_second(ab4_q[p][s] <<< 1);
+        cword2_t w2;
+        w2.re = round_second(aa4_q[p][s] - bb4_q[p][s]);
+        w2.im = round_second(ab4_q[p][s] <<< 1);
+        w2_5_q[p][s] <= '{w2.re, w2.im, w2.re, w2.im};
       end
     end
     pair5_q <= pair4_q;
@@ -270,9 +315,9 @@ module vn_foe_est
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < NUM_POL; p++) begin
       for (int s = 0; s < VEC_SYMBOLS; s++) begin
-        aa6_q[p][s] <= SQ2_W'(w2_5_q[p][s].re * w2_5_q[p][s].re);
-        bb6_q[p][s] <= SQ2_W'(w2_5_q[p][s].im * w2_5_q[p][s].im);
-        ab6_q[p][s] <= SQ2_W'(w2_5_q[p][s].re * w2_5_q[p][s].im);
+        aa6_q[p][s] <= SQ2_W'(w2_5_q[p][s][SQ_RE] * w2_5_q[p][s][SQ_RE]);
+        bb6_q[p][s] <= SQ2_W'(w2_5_q[p][s][SQ_IM] * w2_5_q[p][s][SQ_IM]);
+        ab6_q[p][s] <= SQ2_W'(w2_5_q[p][s][AB_RE] * w2_5_q[p][s][AB_IM]);
       end
     end
     pair6_q <= pair5_q;
@@ -325,7 +370,7 @@ module vn_foe_est
     tag_pipe_q <= {tag_pipe_q[TAIL-2:0], tag_d};
   end
 
-  assign valid3_q = valid_q[2];
+  assign valid3_q = valid_q[3];
 
   // residual phase
   logic atan_valid;
@@ -337,7 +382,7 @@ module vn_foe_est
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .clear_i(clear_i),
-      .valid_i(valid_q[7]),
+      .valid_i(valid_q[8]),
       .x_i    (sum_re_q),
       .y_i    (sum_im_q),
       .valid_o(atan_valid),
@@ -353,19 +398,10 @@ module vn_foe_est
   assign residual = FREQ_W'(phase) <<< RESIDUAL_SHIFT;
   assign scaled   = residual >>> tag_out.gain_shift;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      push_o <= 1'b0;
-    end else if (clear_i) begin
-      push_o <= 1'b0;
-    end else begin
-      push_o <= atan_valid;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    delta_o <= (tag_out.data && tag_out.closed) ? scaled : '0;
-  end
+  // The correction goes to the delay queue without a register of its own. The queue entry is
+  // the register, which leaves a clock for the factor copies.
+  assign push_o   = atan_valid;
+  assign delta_o  = (tag_out.data && tag_out.closed) ? scaled : '0;
 
   `VN_ASSERT(foe_est_aligned, atan_valid == valid_q[TAIL-1])
   `VN_ASSERT_KNOWN(foe_est_push_known, push_o)

@@ -95,31 +95,42 @@ module vn_atan #(
   end
 
   // cordic, two iterations per stage
+  // Both directions of the second iteration are formed from the first one's result, and the
+  // sign of y picks one afterwards. The keep attribute stops synthesis from sharing one adder
+  // between the directions, which would put the sign ahead of the carry chain. The angle of
+  // both iterations is one sum whose constant depends only on the sign at the stage input.
   logic   [STAGES:0] valid_q;
   point_t [STAGES:0] point_q;
   point_t [STAGES-1:0] next;
+  (* keep *) point_t [STAGES-1:0] up, down;
 
   always_comb begin
     for (int stage = 0; stage < STAGES; stage++) begin
-      point_t p;
-      p = point_q[stage];
-      for (int k = 0; k < 2; k++) begin
-        logic signed [WORK_W-1:0] dx, dy;
-        int unsigned i;
-        i = 2 * stage + k;
-        dx = p.y >>> i;
-        dy = p.x >>> i;
-        if (!p.y[WORK_W-1]) begin
-          p.x = p.x + dx;
-          p.y = p.y - dy;
-          p.z = p.z + step_angle(i);
-        end else begin
-          p.x = p.x - dx;
-          p.y = p.y + dy;
-          p.z = p.z - step_angle(i);
-        end
+      int unsigned first, second;
+      logic signed [WORK_W-1:0] x1, y1;
+      first  = 2 * stage;
+      second = first + 1;
+
+      if (!point_q[stage].y[WORK_W-1]) begin
+        x1 = point_q[stage].x + (point_q[stage].y >>> first);
+        y1 = point_q[stage].y - (point_q[stage].x >>> first);
+        up[stage].z = point_q[stage].z + (step_angle(first) + step_angle(second));
+        down[stage].z = point_q[stage].z + (step_angle(first) - step_angle(second));
+      end else begin
+        x1 = point_q[stage].x - (point_q[stage].y >>> first);
+        y1 = point_q[stage].y + (point_q[stage].x >>> first);
+        up[stage].z = point_q[stage].z + (step_angle(second) - step_angle(first));
+        down[stage].z = point_q[stage].z - (step_angle(first) + step_angle(second));
       end
-      next[stage] = p;
+
+      up[stage].x = x1 + (y1 >>> second);
+      up[stage].y = y1 - (x1 >>> second);
+      up[stage].zero = point_q[stage].zero;
+      down[stage].x = x1 - (y1 >>> second);
+      down[stage].y = y1 + (x1 >>> second);
+      down[stage].zero = point_q[stage].zero;
+
+      next[stage] = y1[WORK_W-1] ? down[stage] : up[stage];
     end
   end
 

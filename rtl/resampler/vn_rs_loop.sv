@@ -146,12 +146,13 @@ module vn_rs_loop
   end
 
   // step within the record limits
+  // The step goes to the queue of the NCO without a register of its own. The queue entry is
+  // the register, which leaves the detector a clock for its tone sum.
   localparam wide_t MAX7 = wide_t'(7) * wide_t'({1'b0, RATIO_MAX});
 
   wide_t step_sum;
   logic [STEP7_W-1:0] step7_sum;
   logic [STEP7_W-1:0] low7_q;
-  logic valid3_q;
 
   assign step_sum  = wide_t'({1'b0, step_rec_i}) + wide_t'(correction_q);
   assign step7_sum = STEP7_W'(wide_t'({1'b0, step7_rec_i}) + correction7_q);
@@ -160,16 +161,16 @@ module vn_rs_loop
     low7_q <= STEP7_W'((wide_t'({1'b0, step_low_i}) <<< 3) - wide_t'({1'b0, step_low_i}));
   end
 
-  always_ff @(posedge clk_i) begin
+  always_comb begin
     if (step_sum < wide_t'({1'b0, step_low_i})) begin
-      step_o  <= step_low_i;
-      step7_o <= low7_q;
+      step_o  = step_low_i;
+      step7_o = low7_q;
     end else if (step_sum > wide_t'({1'b0, RATIO_MAX})) begin
-      step_o  <= RATIO_MAX;
-      step7_o <= STEP7_W'(MAX7);
+      step_o  = RATIO_MAX;
+      step7_o = STEP7_W'(MAX7);
     end else begin
-      step_o  <= RATIO_W'(step_sum);
-      step7_o <= step7_sum;
+      step_o  = RATIO_W'(step_sum);
+      step7_o = step7_sum;
     end
   end
 
@@ -178,21 +179,18 @@ module vn_rs_loop
       valid0_q <= 1'b0;
       valid1_q <= 1'b0;
       valid2_q <= 1'b0;
-      valid3_q <= 1'b0;
     end else if (clear_i) begin
       valid0_q <= 1'b0;
       valid1_q <= 1'b0;
       valid2_q <= 1'b0;
-      valid3_q <= 1'b0;
     end else begin
       valid0_q <= valid_i;
       valid1_q <= valid0_q;
       valid2_q <= valid1_q;
-      valid3_q <= valid2_q;
     end
   end
 
-  assign push_o = valid3_q;
+  assign push_o = valid2_q;
 
   assign integ_o = integ_q;
 

@@ -25,6 +25,7 @@ module vn_ted
   localparam int unsigned EDGE_W = SAMP_W + 3;
   localparam int unsigned PROD_W = 2 * EDGE_W - 1;
   localparam int unsigned PART_W = PROD_W + 1;
+  localparam int unsigned TERM_W = PART_W + 2;
   localparam int unsigned TONE_W = 36;
   localparam int unsigned NORM_W = 16;
   localparam int unsigned DET_PROD_W = 2 * NORM_W;
@@ -36,6 +37,7 @@ module vn_ted
   typedef logic signed [EDGE_W-1:0] edge_t;
   typedef logic signed [PROD_W-1:0] prod_t;
   typedef logic signed [PART_W-1:0] part_t;
+  typedef logic signed [TERM_W-1:0] term_t;
   typedef logic signed [TONE_W-1:0] tone_t;
   typedef logic signed [NORM_W-1:0] norm_t;
   typedef logic signed [DET_PROD_W-1:0] det_prod_t;
@@ -142,22 +144,83 @@ module vn_ted
     end
   end
 
+  // tone term of each vector
+  tag_t tag_term_q;
+  term_t [PAIRS-1:0] term_re_q, term_im_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int pair = 0; pair < PAIRS; pair++) begin
+      term_t sum_re, sum_im;
+      sum_re = '0;
+      sum_im = '0;
+      for (int h = 0; h < HALVES; h++) begin
+        sum_re = sum_re + TERM_W'(part_re_q[pair][h]);
+        sum_im = sum_im + TERM_W'(part_im_q[pair][h]);
+      end
+      term_re_q[pair] <= sum_re;
+      term_im_q[pair] <= sum_im;
+    end
+  end
+
+  // Each tone register has its own copy of the start and update flags, which would otherwise
+  // drive all 576 tone bits. The keep attribute stops synthesis from merging the copies.
+  (* keep *) logic [PAIRS-1:0][1:0] fresh_q;
+  (* keep *) logic [PAIRS-1:0][1:0] update_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fresh_q  <= '0;
+      update_q <= '0;
+    end else if (clear_i) begin
+      fresh_q  <= '0;
+      update_q <= '0;
+    end else begin
+      fresh_q  <= {(2 * PAIRS) {tag_part_q.sor}};
+      update_q <= {(2 * PAIRS) {tag_part_q.valid}};
+    end
+  end
+
   // smoothed tones, leaking a sixteenth per vector
+  // The update is one carry-save step and an add split in halves, with the upper half formed
+  // for both carries. The keep attribute stops synthesis from joining the halves again into
+  // one 36-bit carry chain, which does not fit the clock.
+  localparam int unsigned LOW_W = TONE_W / 2;
+  localparam int unsigned HIGH_W = TONE_W - LOW_W;
+
   tag_t tag_tone_q;
   tone_t [PAIRS-1:0] tone_re_q, tone_im_q;
   tone_t [PAIRS-1:0] tone_re_d, tone_im_d;
+  (* keep *) logic [PAIRS-1:0][1:0][LOW_W:0] low_sum;
+  (* keep *) logic [PAIRS-1:0][1:0][HIGH_W-1:0] high_sum, high_sum_carry;
 
   always_comb begin
     for (int pair = 0; pair < PAIRS; pair++) begin
-      tone_t base_re, base_im;
-      base_re = tag_part_q.sor ? '0 : tone_re_q[pair];
-      base_im = tag_part_q.sor ? '0 : tone_im_q[pair];
-      tone_re_d[pair] = base_re - (base_re >>> 4);
-      tone_im_d[pair] = base_im - (base_im >>> 4);
-      for (int h = 0; h < HALVES; h++) begin
-        tone_re_d[pair] = tone_re_d[pair] + TONE_W'(part_re_q[pair][h]);
-        tone_im_d[pair] = tone_im_d[pair] + TONE_W'(part_im_q[pair][h]);
+      for (int part = 0; part < 2; part++) begin
+        tone_t current, leak, term, save_sum, save_carry;
+        current = (part == 0) ? tone_re_q[pair] : tone_im_q[pair];
+        current = fresh_q[pair][part] ? '0 : current;
+        term = TONE_W'((part == 0) ? term_re_q[pair] : term_im_q[pair]);
+
+        // current - (current >>> 4) + term, the one of the negation entering at bit 0
+        leak = ~(current >>> 4);
+        save_sum = current ^ leak ^ term;
+        save_carry = (((current & leak) | (current & term) | (leak & term)) << 1) | TONE_W'(1);
+
+        low_sum[pair][part] = (LOW_W + 1)'(save_sum[LOW_W-1:0]) +
+                              (LOW_W + 1)'(save_carry[LOW_W-1:0]);
+        high_sum[pair][part] = save_sum[TONE_W-1:LOW_W] + save_carry[TONE_W-1:LOW_W];
+        high_sum_carry[pair][part] = save_sum[TONE_W-1:LOW_W] + save_carry[TONE_W-1:LOW_W] +
+                                     HIGH_W'(1);
       end
+
+      tone_re_d[pair] = {
+        low_sum[pair][0][LOW_W] ? high_sum_carry[pair][0] : high_sum[pair][0],
+        low_sum[pair][0][LOW_W-1:0]
+      };
+      tone_im_d[pair] = {
+        low_sum[pair][1][LOW_W] ? high_sum_carry[pair][1] : high_sum[pair][1],
+        low_sum[pair][1][LOW_W-1:0]
+      };
     end
   end
 
@@ -168,9 +231,11 @@ module vn_ted
     end else if (clear_i) begin
       tone_re_q <= '0;
       tone_im_q <= '0;
-    end else if (tag_part_q.valid) begin
-      tone_re_q <= tone_re_d;
-      tone_im_q <= tone_im_d;
+    end else begin
+      for (int pair = 0; pair < PAIRS; pair++) begin
+        if (update_q[pair][0]) tone_re_q[pair] <= tone_re_d[pair];
+        if (update_q[pair][1]) tone_im_q[pair] <= tone_im_d[pair];
+      end
     end
   end
 
@@ -244,6 +309,7 @@ module vn_ted
       tag_edge_q <= '0;
       tag_prod_q <= '0;
       tag_part_q <= '0;
+      tag_term_q <= '0;
       tag_tone_q <= '0;
       tag_norm_q <= '0;
       tag_det_q  <= '0;
@@ -252,6 +318,7 @@ module vn_ted
       tag_edge_q <= '0;
       tag_prod_q <= '0;
       tag_part_q <= '0;
+      tag_term_q <= '0;
       tag_tone_q <= '0;
       tag_norm_q <= '0;
       tag_det_q  <= '0;
@@ -260,7 +327,8 @@ module vn_ted
       tag_edge_q <= '{valid: used, sor: vec_i.side.sor, commit: vec_i.side.commit};
       tag_prod_q <= tag_edge_q;
       tag_part_q <= tag_prod_q;
-      tag_tone_q <= tag_part_q;
+      tag_term_q <= tag_part_q;
+      tag_tone_q <= tag_term_q;
       tag_norm_q <= tag_tone_q;
       tag_det_q  <= tag_norm_q;
       tag_sum_q  <= tag_det_q;
