@@ -59,6 +59,7 @@ rtl/bus/vn_outq.sv
 rtl/adapt/vn_adapt_pkg.sv
 rtl/adapt/vn_adapt_hist.sv
 rtl/adapt/vn_adapt_grad_scale.sv
+rtl/adapt/vn_adapt_grad_drain.sv
 rtl/adapt/vn_adapt_grad_bfly.sv
 rtl/adapt/vn_adapt_grad_mimo.sv
 rtl/adapt/vn_adapt_grad.sv

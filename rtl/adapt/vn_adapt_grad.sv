@@ -39,8 +39,6 @@ module vn_adapt_grad
   logic     [ VIDX_W-1:0] vidx1_q;
   vn_cerr_t [NUM_POL-1:0] err1_q;
   vn_ctap_t               ctap1_q;
-  logic     [SHIFT_W-1:0] bfly_shift_q;
-  logic     [SHIFT_W-1:0] mimo_shift_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -67,16 +65,10 @@ module vn_adapt_grad
     ctap1_q <= ctap_i;
   end
 
-  // step shifts of the update in progress
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bfly_shift_q <= '0;
-      mimo_shift_q <= '0;
-    end else if (err_valid_i && int_end_i && upd_i) begin
-      bfly_shift_q <= bfly_shift_i;
-      mimo_shift_q <= mimo_shift_i;
-    end
-  end
+  // step shifts, taken by the engines at the end of an interval that makes an update
+  logic step_load;
+
+  assign step_load = err_valid_i && int_end_i && upd_i;
 
   // engines
   logic held;
@@ -98,8 +90,9 @@ module vn_adapt_grad
       .end_i       (end1_q),
       .upd_i       (upd1_q),
       .err_i       (err1_q),
+      .step_load_i (step_load),
+      .step_i      (bfly_shift_i),
       .scan_i      (scan_q),
-      .shift_i     (bfly_shift_q),
       .inc_o       (bfly_inc_o)
   );
 
@@ -107,21 +100,22 @@ module vn_adapt_grad
       .CHUNKS(CHUNKS),
       .DEPTH (MIMO_DEPTH)
   ) u_mimo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .clear_i(clear_i),
-      .vec_i  (rs_vec_i),
-      .valid_i(valid1_q),
-      .vidx_i (vidx1_q),
-      .first_i(first1_q),
-      .end_i  (end1_q),
-      .upd_i  (upd1_q),
-      .err_i  (err1_q),
-      .ctap_i (ctap1_q),
-      .held_o (held),
-      .scan_i (scan_q),
-      .shift_i(mimo_shift_q),
-      .inc_o  (mimo_inc_o)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .vec_i      (rs_vec_i),
+      .valid_i    (valid1_q),
+      .vidx_i     (vidx1_q),
+      .first_i    (first1_q),
+      .end_i      (end1_q),
+      .upd_i      (upd1_q),
+      .err_i      (err1_q),
+      .ctap_i     (ctap1_q),
+      .held_o     (held),
+      .step_load_i(step_load),
+      .step_i     (mimo_shift_i),
+      .scan_i     (scan_q),
+      .inc_o      (mimo_inc_o)
   );
 
   // chunk scan once both sums are held, then the strobe after the last chunk lands

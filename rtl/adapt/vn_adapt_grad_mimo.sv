@@ -22,8 +22,9 @@ module vn_adapt_grad_mimo
     input  vn_cerr_t     [NUM_POL-1:0] err_i,
     input  vn_ctap_t                   ctap_i,
     output logic                       held_o,
+    input  logic                       step_load_i,
+    input  logic         [SHIFT_W-1:0] step_i,
     input  logic                       scan_i,
-    input  logic         [SHIFT_W-1:0] shift_i,
     output vn_mimo_acc_t               inc_o
 );
 
@@ -35,8 +36,9 @@ module vn_adapt_grad_mimo
   // sums over intervals of up to 255 vectors
   localparam int unsigned INTERVAL_W = 8;
   localparam int unsigned SUM_W = PROD_W + INTERVAL_W;
+  localparam int unsigned LOW_W = SUM_W / 2;
+  localparam int unsigned HIGH_W = SUM_W - LOW_W;
   localparam int unsigned WORDS = MIMO_FILTERS * TAPS;
-  localparam int unsigned LANES = WORDS / CHUNKS;
 
   typedef logic signed [MAP_PROD_W-1:0] vn_map_prod_t;
   typedef logic signed [MAP_SUM_W-1:0] vn_map_sum_t;
@@ -191,6 +193,18 @@ module vn_adapt_grad_mimo
     end
   end
 
+  // Synthesis builds these sums as ripple-carry adders. The upper half is added for both carries
+  // and picked by the carry out of the lower half, which halves the carry chain.
+  function automatic vn_sum_t add2(vn_sum_t a, vn_sum_t b);
+    logic [   LOW_W:0] low;
+    logic [HIGH_W-1:0] high;
+    logic [HIGH_W-1:0] high_carry;
+    low        = (LOW_W + 1)'(a[LOW_W-1:0]) + (LOW_W + 1)'(b[LOW_W-1:0]);
+    high       = a[SUM_W-1:LOW_W] + b[SUM_W-1:LOW_W];
+    high_carry = a[SUM_W-1:LOW_W] + b[SUM_W-1:LOW_W] + 1'b1;
+    return {low[LOW_W] ? high_carry : high, low[LOW_W-1:0]};
+  endfunction
+
   // Interval sums, handed to the hold register at the interval end. A record's first error clears
   // them on entry, so the adders need no select. No other error is in flight at that point.
   vn_sum_t [MIMO_FILTERS-1:0][TAPS-1:0] acc_q;
@@ -199,7 +213,7 @@ module vn_adapt_grad_mimo
   always_comb begin
     for (int f = 0; f < MIMO_FILTERS; f++) begin
       for (int k = 0; k < TAPS; k++) begin
-        sum[f][k] = acc_q[f][k] + SUM_W'(prod5_q[f][k]);
+        sum[f][k] = add2(acc_q[f][k], SUM_W'(prod5_q[f][k]));
       end
     end
   end
@@ -222,55 +236,25 @@ module vn_adapt_grad_mimo
 
   assign held_o = flags5_q.valid && flags5_q.last && flags5_q.upd;
 
-  // hold and scan out one chunk a clock, lowest words first
-  logic    [WORDS-1:0][SUM_W-1:0] hold_q;
-  logic    [LANES-1:0][SUM_W-1:0] chunk;
-  logic                           scaled_valid;
-  vn_acc_t [LANES-1:0]            scaled;
-  vn_acc_t [WORDS-1:0]            inc_q;
-
-  assign chunk = hold_q[LANES-1:0];
-
-  always_ff @(posedge clk_i) begin
-    if (held_o) begin
-      hold_q <= sum;
-    end else if (scan_i) begin
-      hold_q <= {{(LANES * SUM_W) {1'b0}}, hold_q[WORDS-1:LANES]};
-    end
-  end
-
-  vn_adapt_grad_scale #(
-      .LANES  (LANES),
-      .IN_W   (SUM_W),
-      .SHIFT_W(SHIFT_W)
-  ) u_scale (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .clear_i(clear_i),
-      .valid_i(scan_i),
-      .shift_i(shift_i),
-      .value_i(chunk),
-      .valid_o(scaled_valid),
-      .value_o(scaled)
+  // hold, scale and shift out
+  vn_adapt_grad_drain #(
+      .WORDS (WORDS),
+      .CHUNKS(CHUNKS),
+      .SUM_W (SUM_W)
+  ) u_drain (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .step_load_i(step_load_i),
+      .step_i     (step_i),
+      .load_i     (held_o),
+      .sum_i      (sum),
+      .scan_i     (scan_i),
+      .inc_o      (inc_o)
   );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      inc_q <= '0;
-    end else if (scaled_valid) begin
-      inc_q <= {scaled, inc_q[WORDS-1:LANES]};
-    end
-  end
-
-  assign inc_o = inc_q;
-
-  if (WORDS % CHUNKS != 0) begin : g_chunk_check
-    $error("vn_adapt_grad_mimo: CHUNKS must divide the word count");
-  end
 
   `VN_ASSERT(
       first_alone_a,
       valid_i && first_i |-> !flags2_q.valid && !flags3_q.valid && !flags4_q.valid && !flags5_q.valid)
-  `VN_ASSERT(scan_after_hold_a, held_o |-> !scan_i)
 
 endmodule
