@@ -135,18 +135,21 @@ data symbols of each polarization, in the units of the model's 16-bit symbols.
 ``vn_twin.output_snr(channel, rec, blk, coef_init, host_coef)`` generates one record, runs it
 through a fresh model and a fresh twin, and returns the output SNR of each per polarization. The
 SNR is data-aided: the output symbols are compared with the symbols the generator sent, after the
-complex gain that fits them best, and the first and last 64 symbols are left out.
+complex gain that fits them best, and the first and last 64 symbols are left out. Its test runs a
+16-QAM record at 18 dB with center taps and prints both figures. There the noise of the whole band
+at 2 samples per symbol reaches the symbols, and both figures must lie within 0.3 dB of 18 dB less
+3.01 dB.
 
 With the timing loop closed the twin's detector keeps its tones unrounded, takes the exact angle
 of the determinant and moves real positions, and with the frequency loop closed it sums the
 fourth powers of the kept pairs after the power-of-two scaling of the specification, unrounded,
 and corrects a real frequency, each with the delay, the clamps and the ring limits of the
-specification. With adaptation the twin runs the model's
-filter runs and engine on real numbers: no rounding or saturation in the errors, the center-tap
+specification. With adaptation the twin runs the model's filter runs and engine on real numbers: no rounding or saturation in the errors, the center-tap
 mapping, the increments or the registers, the determinant taken exactly, and the decision error
-turned back by the exact phase of its derotation and phase search. This path covers open loops
-only. Commits within a record are not in the twin. ``test_adapt.py`` runs two QPSK records at
-20 dB from center taps over 16,000 symbols and requires the output SNR of the model over the
+turned back by the exact phase of its derotation and phase search. Commits within a record are
+followed as in the model, except commits that load coefficients or change the timing loop or the
+phase search, which the twin refuses. ``test_adapt.py`` runs two QPSK records at 20 dB from center
+taps over 16,000 symbols and requires the output SNR of the model over the
 second half to lie within 0.3 dB of the twin's.
 
 .. list-table:: Output SNR after adaptation, X / Y, in dB
@@ -162,9 +165,7 @@ second half to lie within 0.3 dB of the twin's.
    * - CMA for 15 updates, then DD, with a linewidth of 1e-5 and a frequency offset of 0.0005 of
        the symbol rate removed by ``foe_freq``
      - 15.99 / 15.98
-     - 15.99 / 15.99 Its test runs a 16-QAM record at
-18 dB with center taps and prints both figures. There the noise of the whole band at 2 samples per
-symbol reaches the symbols, and both figures must lie within 0.3 dB of 18 dB less 3.01 dB.
+     - 15.99 / 15.99
 
 Phase-search quantization
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -4,12 +4,14 @@ import numpy as np
 
 import vn_channel
 import vn_config
+import vn_foe
 import vn_ingest
 import vn_model
 import vn_snr
 import vn_twin
 import vn_twin_chain
 import vn_targets
+import vn_vectors
 
 CHANNEL = {"modulation": "qam16", "snr_db": 24, "symbols": 8000, "sps": 2.0, "prbs_x": "prbs23",
            "prbs_y": "prbs31", "pol_theta": 0.4, "pol_phi": 0.3, "dgd": 0.2, "seed": 5}
@@ -128,6 +130,33 @@ class TwinChainTest(unittest.TestCase):
         self.assertLess(np.max(np.abs(out * np.exp(1j * turn)[None, :] - sym)), 1e-6)
         with self.assertRaises(ValueError):
             loop.extend(sym[:, :800] * 1j)
+
+    def test_frequency_loop_follows_a_commit_as_the_model_does(self):
+        # a commit reloads the frequency word and drops the corrections in flight, in the twin as
+        # in the bit-exact frequency unit
+        rng = np.random.default_rng(8)
+        count, commit = 200, 96
+        parts = 2 * rng.integers(0, 4, (2, 2, 4 * count)) - 3
+        levels = 916 * (parts[0] + 1j * parts[1])
+        sym = np.round(levels * np.exp(2j * np.pi * 0.01 * np.arange(4 * count))[None, :])
+        sets = [vn_config.blk_settings(None, {"foe_closed": 1, "foe_gain_shift": 5}),
+                vn_config.blk_settings(None, {"foe_closed": 1, "foe_gain_shift": 6, "foe_freq": 1 << 25})]
+        vin = vn_vectors.Vectors(count, sym=np.stack([sym.real, sym.imag], axis=-1).astype(np.int64)
+                                 .reshape(2, count, 4, 2).transpose(1, 0, 2, 3))
+        vin.side["sor"][0] = 1
+        vin.side["nvalid"][:] = 8
+        vin.side["commit"][commit] = 1
+        ctx = {"blk_sets": sets, "rec_cfg": {"modulation": 1}}
+        model = vn_foe.Foe().process(vin, ctx).data["freq"] / 2.0**32
+        loop = vn_twin_chain.FrequencyLoop(sets[0], 1, sets, [commit])
+        _, turn = loop.extend(sym)
+        twin = (turn[1::4] - turn[0::4]) / (2 * np.pi)
+        reload = slice(commit, commit + vn_foe.DELAY)
+        self.assertTrue(np.all(model[reload] == 2.0**-7))
+        self.assertLess(np.max(np.abs(twin[reload] - 2.0**-7)), 1e-9)
+        self.assertGreater(np.max(np.abs(model[commit - 40:commit] - 2.0**-7)), 1e-3)
+        self.assertLess(np.max(np.abs(model - twin)), 2e-4)
+        self.assertLess(abs(twin[-1] - 0.01), 1e-3)
 
     def test_lock_point_is_the_start_of_the_last_locked_run(self):
         symbol = np.arange(6) * 4
