@@ -75,6 +75,11 @@ either the simulation or the comparison fails. The testbench checks the followin
   while an enabled status bit is set, and the bytes that entered ingest match the expected input
   length and error flag.
 
+The model comparison checks every unit trace and result region, and the PRBS lock, hypothesis
+and 48-bit counters of both polarizations, which the testbench reads after every record that it
+waits for alone (a record queued behind another is read only at the end of the queue). A counter
+that was due and is missing from the status file fails the comparison.
+
 A test passes only when the simulation exits with 0, prints its PASS line and logs no error, and
 the model comparison passes.
 

@@ -345,13 +345,17 @@ STATUS_FIELDS = [("lock", "lock"), ("hypothesis", "hypothesis"), ("bits", "bits"
 
 
 def compare_status(report, record, result, status):
+    # the testbench reads the PRBS counters after every record but those it queued behind another
+    required = bool(status.get("counters", [1])[-1])
     for pol, name in enumerate(("x", "y")):
         for key, field in STATUS_FIELDS:
             label = f"ber_{name}_{key}"
+            expected = int(result.ber[pol][field])
             if label in status:
-                expected = int(result.ber[pol][field])
                 if status[label][-1] != expected:
                     report.mismatch(record, "status", label, expected, status[label][-1])
+            elif required:
+                report.mismatch(record, "status", label, expected, "not read")
     words = {
         "dc_est0": result.ingest["dc_est"][0] | (result.ingest["dc_est"][1] << 16),
         "dc_est1": result.ingest["dc_est"][2] | (result.ingest["dc_est"][3] << 16),

@@ -591,6 +591,7 @@ package vn_tb_env_pkg;
         $fdisplay(fd, "input_bytes %0d", expects[k].input_bytes);
         $fdisplay(fd, "input_error %0d", expects[k].input_error);
       end
+      $fdisplay(fd, "counters %0d", !quiet);
       if (!quiet) write_counters(fd);
       $fclose(fd);
 
