@@ -24,13 +24,17 @@ SNR_MARGIN = 0.3
 SETTLE = 1024
 TAIL = 64
 
-# equalizer and loop settings of every accuracy and acquisition record
+# equalizer and loop settings of every accuracy and acquisition record: a short butterfly during
+# acquisition, CMA then decision-directed adaptation, and the frequency loop open until a commit
+# closes it at vector 4,096
 BLOCK = {
     "timing_closed": 1, "timing_kp_shift": 10, "timing_ki_shift": 18, "timing_clamp": 65535,
-    "foe_closed": 1, "foe_gain_shift": 8, "phases": 32, "bps_window": 33,
-    "adapt_mode": 4, "adapt_interval": 88, "adapt_cma_updates": 30, "adapt_rde_updates": 60,
-    "adapt_mu_cma_shift": 3, "adapt_mu_rde_shift": 4, "adapt_mu_dd_shift": 3, "adapt_mu_mimo_shift": 9,
+    "foe_closed": 0, "foe_gain_shift": 9, "phases": 32, "bps_window": 33,
+    "adapt_mode": 4, "adapt_interval": 88, "adapt_cma_updates": 80, "adapt_rde_updates": 0,
+    "adapt_mu_cma_shift": 3, "adapt_mu_rde_shift": 4, "adapt_mu_dd_shift": 7, "adapt_mu_mimo_shift": 3,
 }
+BFLY_TAPS = {"qam16": 9, "qam64": 7}
+COMMITS = [{"blk": {"foe_closed": 1, "foe_gain_shift": 9}, "block_log2": 12}]
 
 # modulation and channel SNR of the two accuracy points
 POINTS = (("qam16", 18.0), ("qam64", 24.0))
@@ -67,8 +71,8 @@ def random_case(seed):
     return {
         "description": f"Acquisition case {seed}",
         "seed": 7000 + seed,
-        "defaults": {"coef_init": "center", "blk": dict(BLOCK)},
-        "records": [{"channel": channel}],
+        "defaults": {"coef_init": "center", "blk": dict(BLOCK, bfly_taps=BFLY_TAPS[modulation])},
+        "records": [{"channel": channel, "commits": COMMITS}],
     }
 
 
@@ -162,7 +166,9 @@ def accuracy(args):
     for index, (modulation, snr_db) in enumerate(POINTS):
         entry = record_entry(case_path, index)
         data, generated = vn_case.record_bytes(entry)
-        record = vn_case.model_record(entry, data, [], False)
+        status = vn_case.read_status(os.path.join(out_dir, f"result_{index}_status.txt"))
+        placed = [vidx for vidx in status.get("commit_vidx", []) if vidx != 0xFFFFFFFF]
+        record = vn_case.model_record(entry, data, placed, False)
         twin = vn_twin_chain.ChainTwin().run(record)
         rtl = rtl_symbols(out_dir, index)
         sent = generated["sent"]
