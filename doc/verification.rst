@@ -396,8 +396,8 @@ the memory build under Verilator in the normal case flow, one record at a time w
 registers read after each (the sequence of ``loop_dgd``), so the outputs of every unit must first
 be bit-exact with the reference model. The twin then runs the same records.
 
-Both records start from center taps with both loops closed and the adaptation engine in automatic
-mode. The channel of each is listed below. The frequency offset, linewidth and symbol rate are
+Both records start from center taps with the timing loop closed, the frequency loop open and the
+adaptation engine in automatic mode, and one commit closes the frequency loop at vector 4,096. The channel of each is listed below. The frequency offset, linewidth and symbol rate are
 those of the specification's point (2 GHz and 100 kHz at 64 GBd), expressed per symbol.
 
 .. list-table::
@@ -411,8 +411,8 @@ those of the specification's point (2 GHz and 100 kHz at 64 GBd), expressed per 
      - 16-QAM, 18 dB
      - 64-QAM, 24 dB
    * - Symbols, samples per symbol, pulse
-     - 32,000, 2, RRC 0.1
-     - 32,000, 2, RRC 0.1
+     - 64,000, 2, RRC 0.1
+     - 64,000, 2, RRC 0.1
    * - Skew (symbols, XI XQ YI YQ)
      - 0.4, 0, 0, 0
      - 0.4, 0, 0, 0
@@ -438,12 +438,28 @@ those of the specification's point (2 GHz and 100 kHz at 64 GBd), expressed per 
    * - Timing loop
      - closed, ``timing_kp_shift`` 10, ``timing_ki_shift`` 18, ``timing_clamp`` 65,535
    * - Frequency estimator
-     - closed from a zero word, ``foe_gain_shift`` 8
+     - open with a zero word, then closed from a zero word by a commit at vector 4,096
+       (``block_log2`` 12), ``foe_gain_shift`` 9
    * - Phase search
      - 32 test phases, window 33
+   * - Butterfly
+     - 9 taps for 16-QAM, 7 for 64-QAM
    * - Adaptation
-     - automatic mode, interval 88, 30 CMA updates at shift 3, 60 radius-directed updates at
-       shift 4, then decision-directed at shift 3, MIMO shift 9, no guard
+     - automatic mode, interval 88, 80 CMA updates at shift 3, no radius-directed updates, then
+       decision-directed at shift 7, MIMO shift 3, no guard
+
+The settings follow from a study of the twin. With PRBS data every bit obeys the recursion of its
+polynomial (for PRBS23, b[n] = b[n-18] xor b[n-23]), so each 16-QAM symbol is fixed by the symbols
+5 and 6 places earlier, and each 64-QAM symbol by those 3 and 4 places earlier. Lags inside the
+span of the butterfly leave the CMA cost nearly flat in some directions: over 15 taps its
+smallest Hessian eigenvalue is 0.019 with the PRBS23 symbols and 2.55 with the same symbols
+shuffled. With 31 taps CMA on 16-QAM stalls near 11.5 dB where the least-squares limit is 28.9 dB,
+and the frequency loop, closed from the start, runs away to 0.055 to 0.070 of the symbol rate
+while CMA wanders. A butterfly shorter than those lags, a first stage fast enough to remove the
+skew, and a frequency loop closed only after CMA has settled avoid the three effects. The
+radius-directed stage did not help in the twin and is left out. The butterfly CMA arithmetic of
+the twin is checked against a separate NumPy form of the adaptation section in
+``test_twin_chain.py``.
 
 The twin (``dv/model/vn_twin_chain.py``, built on ``vn_twin.py``) runs every stage on real numbers
 without rounding, saturation or table lookups. Its ingest loops and anti-alias filter are
@@ -480,25 +496,29 @@ or leaves fewer than 4,096 symbols to measure, fails the target.
      - ``make accuracy``
    * - Output SNR of 16-QAM at 18 dB, block against twin
      - at most 0.3 dB below
-     - not measured, no PRBS lock within the record (target missed)
+     - 0.32 dB below (target missed): block 13.95 / 14.53 dB, twin 14.26 / 14.72 dB (X / Y), block
+       locked from symbol 58,396, measured over symbols 59,420 to 63,936
      - ``make accuracy``
    * - Output SNR of 64-QAM at 24 dB, block against twin
      - at most 0.3 dB below
-     - not measured, no PRBS lock within the record (target missed)
+     - not measured, no PRBS lock held to the record's end (target missed)
      - ``make accuracy``
 
-Neither record locks, so the target is missed and no figure exists. The twin does not converge
-on these records either. Over the second half of each record, without lock and only as an
-indication, the RTL gives -32.6 and -34.6 dB (16-QAM) and -33.3 and -33.9 dB (64-QAM) and the twin
--24.4 and -31.0 dB and -35.0 and -35.0 dB, which is no equalization at all. The failure is
-therefore one of acquisition by the algorithms at these settings and not a loss of the fixed-point
-arithmetic. With both loops open and no skew, imbalance or frequency offset, the same adaptation
-still fails at this polarization state (``pol_theta`` 0.7 and ``pol_theta_out`` 0.3), while at a
-milder one (``pol_theta`` 0.4, ``pol_phi`` 0.3, no output rotation) CMA reaches 17 dB at 24 dB
-channel SNR on 16-QAM after about 12,000 symbols. On a record of that milder state that the model
-acquires with loops open, the twin ends within 0.3 dB of the bit-exact model, which
-``dv/model/test_twin_chain.py`` checks (14.01 and 14.33 dB for the model, 14.01 and 14.34 dB for
-the twin).
+The 16-QAM record locks in the block and in the twin (the twin from symbol 43,292), and the block
+falls short of the twin by 0.32 dB on X and 0.19 dB on Y over the 4,516 symbols after the block's
+lock, so the target is missed by 0.02 dB on a short measurement. The same record run to 100,000
+symbols, outside ``make accuracy``, loses the lock again and holds it only from symbol 98,180, too
+late to measure, so the lock at these settings is not stable. The 64-QAM record locks in neither:
+CMA with 7 taps reaches only 14 to 16 dB (measured in the twin with the true frequency removed),
+and at that quality the frequency loop either does not pull in or jitters around the offset. In
+the twin that record locks only when ``foe_freq`` is preset to the channel's exact offset with the
+frequency loop open (from symbol 77,704, 18.29 / 18.62 dB), which is not a blind acquisition and
+leaves the frequency estimator out, so it is not used here.
+
+Before these settings both records ran with 31 butterfly taps, both loops closed from the start,
+30 CMA updates, 60 radius-directed updates and a MIMO shift of 9, and neither locked in the block
+or in the twin. Twelve other combinations of tap count, update counts and step shifts, tried in the
+twin, did not lock both records either.
 
 Acquisition
 -----------

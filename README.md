@@ -135,10 +135,10 @@ Build products go to `build/`. The tools and the commands for them are described
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Throughput, memory build, 1,000,000 symbols, 2 samples per symbol, 8-bit samples, 200-clock read latency, 10% of R and W beats stalled | at least 3.8 symbols per clock per polarization | 3.99 with the loops open and 3.99 with the timing and frequency loops closed (1,000,000 symbols in 250,496 clocks each, results bit-exact with the model) | `make throughput` |
-| Accuracy: output SNR against the double-precision twin, 16-QAM at 18 dB and 64-QAM at 24 dB with the full impairment set | within 0.3 dB | Not met: neither record reaches PRBS lock from center taps, in the RTL or in the twin, so no SNR is measured. The RTL output is bit-exact with the model on both records. | `make accuracy` |
+| Accuracy: output SNR against the double-precision twin, 16-QAM at 18 dB and 64-QAM at 24 dB with the full impairment set | within 0.3 dB | Not met. 16-QAM: 0.32 dB below the twin (13.95 / 14.53 dB against 14.26 / 14.72 dB, X / Y, over the 4,516 symbols after the lock at symbol 58,396 of 64,000). 64-QAM: no PRBS lock held to the record's end, in the RTL or in the twin. The RTL output is bit-exact with the model on both records. | `make accuracy` |
 | Acquisition: seeded random polarization states and impairment sets locked within 100,000 symbols from center taps | at least 196 of 200 | Not met: 0 of the 4 cases run locked, 196 cases not run (about 65 hours on one core, mostly the model) | `make acquisition ACQ_CASES=200` |
-| Setup slack at the ASAP7 slow corner, 2,500 ps clock, layout estimate of the synthesis tool, memory build | 0 ps or more | Missed by 0.8 ps: -0.8 ps on a path from the first-stage step shift of the adaptation engine into its rounding adders. The units synthesized alone after this release's changes (adaptation engine and its gradient engine, MIMO, butterfly, phase search, statistics, register file, resampler, frequency unit, output queue) meet it. The stream build meets it with 79.2 ps. | `make synth` |
-| Cells of the full-size builds | | memory build 3.39 million (0.498 million registers), 0.695 mm2; stream build 3.30 million, 0.668 mm2 | `make synth` |
+| Setup slack at the ASAP7 slow corner, 2,500 ps clock, layout estimate of the synthesis tool | 0 ps or more | memory build 12.3 ps (butterfly adder tree), stream build 50.8 ps (butterfly gradient products); every unit synthesized alone meets it, the least being the adaptation engine with 3.1 ps and the resampler with 6.4 ps | `make synth` |
+| Cells of the full-size builds | | memory build 3.37 million (0.495 million registers), 0.691 mm2; stream build 3.28 million (0.479 million registers), 0.667 mm2 | `make synth` |
 | In-band SNR at 8 samples per symbol, 64-QAM, 24 dB channel SNR with white receiver noise | within 1 dB of 24 dB | 24.04 dB (X), 24.09 dB (Y); 18.03 dB with the anti-alias filter bypassed | `make test-model` |
 | Loss of the phase-search distance quantization against the unquantized twin, QPSK, 16-QAM at 18 dB, 64-QAM at 24 dB | at most 0.1 dB (asserted) | at most 0.04 dB | `make test-model` |
 | Loss of the closed timing and frequency loops of the model against the twin | at most 0.3 dB (asserted) | at most 0.1 dB | `make test-model` |
@@ -183,17 +183,19 @@ Each line is a target not met, a check not run or a weakness found so far.
 - A statistics clear takes 4,096 clocks, and symbols that arrive meanwhile are not counted. At most
   one snapshot capture starts per record, and one that runs past the record end continues into the
   next record. The power accumulators round once per vector, in units of 16 LSB squared.
-- The memory build misses the clock by 0.8 ps on the layout estimate, and its netlist timed with
-  ideal clocks and no buffering shows -2,834 ps on the same path: the step-shift register of the
-  first-stage gradient drives the rounding bias and the shift of every lane of its scaling stage.
-  That register must be duplicated per lane group, like the broadcast registers of the phase
-  search. The stream build meets the estimate but shows -2,831 ps on the butterfly's twin of
-  that path.
-- Netlists timed with ideal clocks and no buffering still show negative slack on broadcast nets
-  outside the phase search and the MIMO window: the timing detector (-220 ps), the frequency unit
-  (-159 ps), the statistics unit (-250 ps, a net of fan-out 71 to 112) and the MIMO host
-  coefficient inputs (-218 ps). The layout estimate meets the clock in every unit, and two paths
-  are tight there (the tone smoothing of the timing detector with 3 ps, the arctangent).
+- Both builds meet the clock on the layout estimate, which counts the buffers that layout will
+  add, but not by much (12.3 ps in the memory build). Their netlists timed with ideal clocks and
+  no buffering show -2,827 ps (memory build) and -2,831 ps (stream build) on the read address of
+  the adaptation engine's butterfly history RAM, one unbuffered net into the address pins of 28
+  macros. Synthesis still reports 28 nets that drive many register pins, the largest 274 pins in
+  the phase search's distance lanes, and leaves their buffers to layout. Units alone show negative
+  netlist slack in the phase search (-2,391 ps, lane inputs into the rotation products), the write
+  DMA (-1,370 ps, buffer read into its output stage), the MIMO filter (-218 ps, window into the
+  products), the butterfly (-256 ps, adder tree), the ingest (-188 ps, settings into the gain
+  products), the statistics unit (-185 ps, the error square), the frequency unit (-168 ps, the
+  arctangent) and the resampler (-142 ps, the interpolator fraction into its products). A version
+  of the MIMO filter that registers its host coefficients on entry removed its -218 ps path but
+  missed the estimate by 14 ps in its adder tree, so it was not taken.
 - Layout, routing, equivalence of the netlists, hold timing and the fast corner have not been run.
   The RAM tiling follows least macro area, which gives 38 small macros for each write-DMA buffer
   and 192 register files for the phase-search window, and layout may prefer fewer, larger tiles.
