@@ -200,6 +200,19 @@ def active(taps, length, center):
     return (np.abs(np.arange(length) - center) <= int(taps) // 2).astype(float)
 
 
+def record_vectors(x, outputs):
+    # the resampler output of one record as vectors, data first and flush after
+    count = x.shape[1] // 8
+    data_vectors = max(1, -(-outputs // 8))
+    vin = Vectors(count, samp=x.reshape(4, count, 8).transpose(1, 0, 2))
+    vin.side["sor"][0] = 1
+    vin.side["nvalid"][:data_vectors] = 8
+    vin.side["nvalid"][data_vectors - 1] = outputs - 8 * (data_vectors - 1)
+    vin.side["eor"][data_vectors - 1] = 1
+    vin.side["flush"][data_vectors:] = 1
+    return vin, count, data_vectors
+
+
 class Twin:
     # coefficient registers as real numbers, carried from record to record
 
@@ -231,14 +244,7 @@ class Twin:
         blk = record.blk_sets[0]
         if blk["foe_closed"] or blk["timing_closed"]:
             raise ValueError("the twin adapts with open loops only")
-        count = x.shape[1] // 8
-        data_vectors = max(1, -(-outputs // 8))
-        vin = Vectors(count, samp=x.reshape(4, count, 8).transpose(1, 0, 2))
-        vin.side["sor"][0] = 1
-        vin.side["nvalid"][:data_vectors] = 8
-        vin.side["nvalid"][data_vectors - 1] = outputs - 8 * (data_vectors - 1)
-        vin.side["eor"][data_vectors - 1] = 1
-        vin.side["flush"][data_vectors:] = 1
+        vin, count, data_vectors = record_vectors(x, outputs)
         ctx = record.context()
         mimo, bfly = TwinMimo(), TwinButterfly()
         mimo.regs = self.mimo * 2.0**30

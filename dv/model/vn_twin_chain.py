@@ -4,7 +4,6 @@ import vn_foe
 import vn_model
 import vn_resampler
 import vn_twin
-from vn_vectors import Vectors
 
 # settings that the twin takes from the record-start set only
 FIXED_FIELDS = ("timing_closed", "timing_kp_shift", "timing_ki_shift", "timing_clamp", "bps_phases",
@@ -104,14 +103,7 @@ class ChainTwin(vn_twin.Twin):
 
     def adaptive(self, record, x, outputs, mod):
         blk = record.blk_sets[0]
-        count = x.shape[1] // 8
-        data_vectors = max(1, -(-outputs // 8))
-        vin = Vectors(count, samp=x.reshape(4, count, 8).transpose(1, 0, 2))
-        vin.side["sor"][0] = 1
-        vin.side["nvalid"][:data_vectors] = 8
-        vin.side["nvalid"][data_vectors - 1] = outputs - 8 * (data_vectors - 1)
-        vin.side["eor"][data_vectors - 1] = 1
-        vin.side["flush"][data_vectors:] = 1
+        vin, count, data_vectors = vn_twin.record_vectors(x, outputs)
         for index in record.commit_vidx:
             if not 0 <= index < data_vectors:
                 raise ValueError(f"commit vector {index} outside the data vectors 0..{data_vectors - 1}")
