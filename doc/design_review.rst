@@ -142,3 +142,15 @@ RTL was changed. The tests are described in the verification plan. A top-level t
        both directions, for the frequency estimator and the timing detector alike.
      - loop_foe (QPSK, 16-QAM and 64-QAM with 2 GHz at 64 GBd and offsets near plus and minus one
        eighth of the baud rate), test_loops in the model tests
+   * - 16
+     - CMA from center taps with 31 butterfly taps on PRBS-driven 16-QAM stalled near 11.5 dB where
+       the least-squares limit is 28.9 dB, because the PRBS recursion ties each symbol to symbols
+       inside the filter span, and the frequency loop closed from the start ran away while CMA
+       wandered. Neither accuracy record locked in the block or in the twin.
+     - Acquisition and accuracy targets missed
+     - Partial. The accuracy and acquisition records now adapt with a short butterfly (9 taps for
+       16-QAM, 7 for 64-QAM), CMA then decision-directed, a faster first stage, and the frequency
+       loop closed by a commit at vector 4,096. The 16-QAM record locks, the 64-QAM record and
+       most acquisition draws still do not.
+     - test_twin_chain in the model tests (butterfly CMA of the twin against a separate NumPy
+       form), make accuracy, make acquisition
