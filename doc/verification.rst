@@ -565,21 +565,16 @@ The reference model runs once per case, in the comparison, and takes about 20 se
 100,000 symbols. The case is generated without the expected counts, which the flow does not
 read, and a case whose simulation fails skips the comparison. In decision-directed mode the model
 keeps the state of its frequency unit and phase search between updates and extends it with the
-new vectors only, so its time grows linearly with the record length. One case takes 40 to 60
-seconds with two cases running at once on a shared machine, so the full 200 cases would take about
-1.5 hours with ``ACQ_JOBS=2``.
+new vectors only, so its time grows linearly with the record length. One case takes 35 to 80
+seconds, and the full 200 cases took about 65 minutes with ``ACQ_JOBS=3`` on a machine shared
+with other runs.
 
-The testbench checks the symbol count of every record against the nominal ratio. Every
-acquisition case whose clock offset moves the count by more than one symbol over the record fails
-that check, so the simulation ends with an error before the model comparison. Note also that the
-count can miss the channel's own ratio by more than one symbol while the timing loop acquires. In
-cases 0 and 1 (+169 and +173 ppm, no lock) the block wrote 100,002 symbols where the channel's
-clock gives 99,999.6 and 99,999.7. The model comparison, run by hand on the output of those two
-simulations, found every unit trace and both result regions bit-exact, so the model produces the
-same count and the case checker reports the count as its one mismatch. Case 2 (-87 ppm) passes
-that comparison in full, and fails only the testbench's count. Case 3 (-24 ppm) wrote
-100,009 symbols where the channel's clock gives 99,999.9, so there the timing loop itself did
-not settle on the channel's clock.
+With the timing loop closed the testbench leaves the symbol count to the model comparison, which
+checks it against the channel's own clock (samples in divided by the sampled ratio, within one).
+That check fails in many cases: the count misses the channel's ratio by 1 to 31 symbols
+(median 2.6) while the timing loop is still acquiring, although every unit trace, both result
+regions and the PRBS counters are bit-exact with the model, so the model makes the same count. The
+specification does not say what the count invariant allows while the loop acquires.
 
 .. list-table::
    :header-rows: 1
@@ -589,12 +584,23 @@ not settle on the channel's clock.
      - Target
      - Measured
      - Make target
-   * - Cases locked within 100,000 symbols
+   * - Cases locked within 100,000 symbols, settings of the accuracy records
      - at least 196 of 200
-     - 0 of 4 (cases 0 to 3: no lock of either polarization in any, and every simulation
-       failed on the symbol count). Cases 4 to 199 not run.
+     - 30 of 200, all of them 16-QAM (30 of the 100 16-QAM cases, none of the 100 64-QAM
+       cases); 82 cases failed the comparison on the symbol count alone (5 of these locked), 88
+       did not lock
      - ``make acquisition ACQ_CASES=200``
+   * - Cases locked within 100,000 symbols, the earlier settings (31 butterfly taps, both
+       loops closed from the start, 30 CMA and 60 radius-directed updates, MIMO shift 9)
+     - at least 196 of 200
+     - 4 of 200 (cases 42, 96, 126 and 148, locked from symbols 99,540, 98,636, 99,532 and
+       93,812); 82 cases failed the comparison on the symbol count alone, 114 did not lock
+     - ``make acquisition ACQ_CASES=200`` with those settings in ``BLOCK``
 
+Both runs miss the target by far, and most locks come late in the record (18 of the 30 after
+symbol 92,000). The twin, run on the first eight draws with the current settings, locks one of
+them (case 4, which the block also locks), so the algorithms at these settings and not the
+fixed-point arithmetic limit acquisition.
 
 Running
 -------

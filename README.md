@@ -136,7 +136,7 @@ Build products go to `build/`. The tools and the commands for them are described
 | --- | --- | --- | --- |
 | Throughput, memory build, 1,000,000 symbols, 2 samples per symbol, 8-bit samples, 200-clock read latency, 10% of R and W beats stalled | at least 3.8 symbols per clock per polarization | 3.99 with the loops open and 3.99 with the timing and frequency loops closed (1,000,000 symbols in 250,496 clocks each, results bit-exact with the model) | `make throughput` |
 | Accuracy: output SNR against the double-precision twin, 16-QAM at 18 dB and 64-QAM at 24 dB with the full impairment set | within 0.3 dB | Not met. 16-QAM: 0.32 dB below the twin (13.95 / 14.53 dB against 14.26 / 14.72 dB, X / Y, over the 4,516 symbols after the lock at symbol 58,396 of 64,000). 64-QAM: no PRBS lock held to the record's end, in the RTL or in the twin. The RTL output is bit-exact with the model on both records. | `make accuracy` |
-| Acquisition: seeded random polarization states and impairment sets locked within 100,000 symbols from center taps | at least 196 of 200 | Not met: 0 of the 4 cases run locked, 196 cases not run (about 65 hours on one core, mostly the model) | `make acquisition ACQ_CASES=200` |
+| Acquisition: seeded random polarization states and impairment sets locked within 100,000 symbols from center taps | at least 196 of 200 | Not met: 30 of 200 with the settings of the accuracy records (30 of the 100 16-QAM cases, none of the 64-QAM cases), 4 of 200 with the earlier settings; the full set takes about an hour with `ACQ_JOBS=3` | `make acquisition ACQ_CASES=200` |
 | Setup slack at the ASAP7 slow corner, 2,500 ps clock, layout estimate of the synthesis tool | 0 ps or more | memory build 12.3 ps (butterfly adder tree), stream build 50.8 ps (butterfly gradient products); every unit synthesized alone meets it, the least being the adaptation engine with 3.1 ps and the resampler with 6.4 ps | `make synth` |
 | Cells of the full-size builds | | memory build 3.37 million (0.495 million registers), 0.691 mm2; stream build 3.28 million (0.479 million registers), 0.667 mm2 | `make synth` |
 | In-band SNR at 8 samples per symbol, 64-QAM, 24 dB channel SNR with white receiver noise | within 1 dB of 24 dB | 24.04 dB (X), 24.09 dB (Y); 18.03 dB with the anti-alias filter bypassed | `make test-model` |
@@ -151,17 +151,21 @@ Build products go to `build/`. The tools and the commands for them are described
 
 Each line is a target not met, a check not run or a weakness found so far.
 
-- Accuracy and acquisition targets are not met. Blind acquisition from center taps fails at
-  general polarization states in the twin as well as in the RTL, even with the loops open, so the
-  adaptation settings or the algorithm, not the fixed-point arithmetic, limit it. A milder state
-  converges (CMA reaches 17 dB after about 12,000 symbols in the twin). The adaptation settings of
-  both runs were chosen by the test, not by the specification.
-- The acquisition run takes 8 to 20 minutes per case, almost all in the Python model, whose
-  decision-directed path reruns the frequency unit and the phase search from the record start at
-  every update, so its cost grows with the square of the record length.
-- With the timing loop still acquiring, a record can end up to 9 symbols away from samples in
-  divided by the sampled ratio (acquisition cases 0, 1 and 3, in the model and the RTL alike). The
-  specification does not yet say what the count invariant allows during acquisition.
+- Accuracy and acquisition targets are not met. With PRBS data each QAM symbol is tied by the
+  PRBS recursion to symbols a few places earlier, which leaves the CMA cost nearly flat over a
+  31-tap butterfly, and the frequency loop runs away while CMA wanders. The accuracy and
+  acquisition records therefore acquire with 9 or 7 butterfly taps and close the frequency loop by
+  a commit at vector 4,096. The 16-QAM accuracy record then locks and falls 0.32 dB short of the
+  twin over the 4,516 symbols left after its lock, against 0.3 dB allowed, and loses its lock again
+  when the record runs on to 100,000 symbols. The 64-QAM record locks in neither the block nor the
+  twin, and 30 of the 200 acquisition cases lock, every one of them 16-QAM (4 of 200 with the
+  earlier settings).
+  The twin fails the same way, so the algorithms, not the fixed-point arithmetic, limit it. These
+  settings were chosen by the test, not by the specification.
+- With the timing loop still acquiring, a record can end 1 to 31 symbols away from samples in
+  divided by the channel's sampled ratio, in the model and the RTL alike, and the model comparison
+  then fails on the count alone. The specification does not say what the count invariant allows
+  during acquisition.
 - No accuracy is specified for skew and imbalance derived from the first-stage taps, so the
   readout is compared with the model only, not with the channel generator's skew and imbalance.
 - Adaptation updates come at most every 88 vectors and apply 96 vectors late, because the engine
