@@ -144,7 +144,7 @@ Build products go to `build/`. The tools and the commands for them are described
 | Loss of the closed timing and frequency loops of the model against the twin | at most 0.3 dB (asserted) | at most 0.1 dB | `make test-model` |
 | Output SNR of the model and its twin with CMA adaptation from center taps (X / Y) | within 0.3 dB | 16.57 / 16.42 dB against 16.56 / 16.42 dB | `make test-model` |
 | Formal proofs (read DMA, resampler buffer, FIFO, commit) | all pass | 11 of 11 tasks pass | `make formal` |
-| Line and branch coverage of the RTL over the 57 top-level tests, both builds | 90% of lines and of branches | 96.6% of 4,854 lines, 96.1% of 5,333 branches | `make coverage` |
+| Line and branch coverage of the RTL over the 57 top-level tests, both builds | 90% of lines and of branches | 98.0% of 4,833 lines, 97.5% of 5,309 branches | `make coverage` |
 | Mutant table, 30 one-line faults, each on a copy of the tree | every row killed or proved equivalent, at most two waived | 27 killed, 2 proved equivalent (M06, M08), 1 waived (M27) | `make mutants` |
 
 ## Known issues
@@ -205,7 +205,7 @@ Each line is a target not met, a check not run or a weakness found so far.
   and 192 register files for the phase-search window, and layout may prefer fewer, larger tiles.
 - Coverage counts lines and branches as Verilator defines them. The cover points of a test plan
   are not collected, and the per-file figures (`build/cov/report.txt`) show the lowest coverage in
-  the adder tree (64% of lines) and the stream input (87% of lines).
+  the adder tree (64% of lines), the arctangent (83%) and the stream input (87%).
 - With the same PRBS polynomial on X and Y the hypotheses with and without polarization swap
   both verify, and the checker reports the lower one. The model's PRBS generator refuses an
   all-zero seed, which the specification allows, so a constant QPSK record cannot be modelled.
