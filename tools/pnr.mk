@@ -1,0 +1,62 @@
+# layout of each unit: gatesyn netlist, then the stock flow on laypnr
+PNR_DIR = $(BUILD)/pnr
+PNR_CONFIG = syn/layout/config.mk
+PNR_UNIT_LIST = syn/layout/units.txt
+PNR_UNITS = $(shell sed -e 's/#.*//' $(PNR_UNIT_LIST))
+PNR_CORES ?= 2
+PNR_SYNTH_THREADS ?= 2
+PNR_EXE = $(shell command -v laypnr)
+
+PNR_DEPS = $(wildcard rtl/*/*.sv rtl/include/*.svh) syn/vn_eq.sdc tools/pnr.mk
+PNR_FLOW_DEPS = $(PNR_CONFIG) syn/vn_eq.sdc syn/layout/corner_report.tcl
+
+# The same libraries and cells as make synth, with registers kept at their own polarity so
+# that the routed netlist can be proved against the RTL.
+PNR_SYNTH_ARGS = --sdc syn/vn_eq.sdc --reset rst_ni --same-polarity --threads $(PNR_SYNTH_THREADS) \
+  $(addprefix --lib ,$(SYNTH_LIBS) $(SYNTH_MACRO_LIBS)) \
+  $(foreach cell,$(SYNTH_DONT_USE),--dont-use '$(cell)')
+
+PNR_FLOW_ARGS = -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
+  FLOW_VARIANT=base OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES)
+
+.PHONY: pnr pnr-runs pnr-summary pnr-clean
+.PRECIOUS: $(PNR_DIR)/%/synth/files.f $(PNR_DIR)/%/synth/netlist.v
+
+# The summary is printed even when a run fails.
+pnr:
+	status=0; \
+	$(MAKE) -f $(firstword $(MAKEFILE_LIST)) -k --no-print-directory pnr-runs || status=1; \
+	$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory pnr-summary || status=1; \
+	exit $$status
+
+pnr-runs: $(foreach name,$(PNR_UNITS),$(PNR_DIR)/$(name)/flow.log)
+
+pnr-summary:
+	$(PYTHON) syn/layout/pnr_report.py --out $(PNR_DIR)/summary.txt $(PNR_DIR) $(PNR_UNITS)
+
+pnr-%: $(PNR_DIR)/%/flow.log
+	$(PYTHON) syn/layout/pnr_report.py $(PNR_DIR) $*
+
+$(PNR_DIR)/%/synth/files.f: $(PNR_DEPS)
+	mkdir -p $(@D)
+	{ echo "+incdir+rtl/include"; \
+	  printf '%s\n' $(SYNTH_PKGS); \
+	  printf -- '-y %s\n' $(SYNTH_LIB_DIRS:/=); \
+	  ls rtl/*/$*.sv; } > $@.part
+	mv $@.part $@
+
+$(PNR_DIR)/%/synth/netlist.v: $(PNR_DIR)/%/synth/files.f
+	rm -rf $@ $(@D)/stages
+	gatesyn --top $* $(PNR_SYNTH_ARGS) --stages $(@D)/stages -o $@.part -f $< > $(@D)/synth.log 2>&1
+	mv $@.part $@
+
+# Each run starts from empty folders, because the flow would otherwise copy the netlist again
+# and redo every step anyway.
+$(PNR_DIR)/%/flow.log: $(PNR_DIR)/%/synth/netlist.v $(PNR_FLOW_DEPS)
+	rm -rf $(addprefix $(PNR_DIR)/$*/,results logs reports objects) $@
+	$(MAKE) --no-print-directory $(PNR_FLOW_ARGS) WORK_HOME=$(abspath $(PNR_DIR)/$*) \
+	  LAYOUT_UNIT=$* LAYOUT_NETLIST=$(abspath $<) finish > $@.part 2>&1
+	mv $@.part $@
+
+pnr-clean:
+	rm -rf $(PNR_DIR)
