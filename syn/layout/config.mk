@@ -1,0 +1,33 @@
+# one configuration for every unit, with the unit and its netlist given on the command line
+LAYOUT_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(LAYOUT_UNIT)
+export DESIGN_NICKNAME = $(LAYOUT_UNIT)
+export SYNTH_NETLIST_FILES = $(LAYOUT_NETLIST)
+export VERILOG_FILES = $(LAYOUT_NETLIST)
+export SDC_FILE = $(LAYOUT_DIR)/../vn_eq.sdc
+
+# RAM macros that the netlist instantiates
+LAYOUT_MACROS := $(sort $(shell grep -ohE '\<fake(ram7|regfile)_[0-9x]+\>' $(LAYOUT_NETLIST) 2>/dev/null))
+export ADDITIONAL_LEFS = $(foreach macro,$(LAYOUT_MACROS),$(FLOW_HOME)/platforms/asap7/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(LAYOUT_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# setup at the slow corner, hold at both
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export CORE_UTILIZATION ?= 45
+export PLACE_DENSITY_LB_ADDON ?= 0.10
+export TNS_END_PERCENT = 100
+
+# per-corner slack, wiring and size after extraction
+export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)/corner_report.tcl
+
+# The bus units have more ports than a die of their cell area has pin slots at every second
+# track, so pins may take every track.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
