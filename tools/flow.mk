@@ -8,3 +8,4 @@ elab-%:
 	gatesyn lint --top $(TOP_$*) --rules chip --no-latches --check-all \
 	  --lists $(ELAB_DIR)/$*/ -f $(FLIST_$*) 2>&1 | tee $(ELAB_DIR)/$*/lint.log
 include tools/pnr.mk
+include tools/signoff.mk

@@ -1,0 +1,147 @@
+# sign-off around layout: routed netlists against the RTL, and gate-level runs of both builds
+SIGNOFF_DIR = $(BUILD)/signoff
+PNR_EQUIV_DIR = $(SIGNOFF_DIR)/equiv
+PNR_EQUIV_THREADS ?= 2
+PNR_EQUIV_WALL ?= 3600
+GATE_DIR = $(SIGNOFF_DIR)/gate
+GATE_SYNTH_THREADS ?= 3
+GATE_TEST = short_records
+GATE_CASE = tb_short_records
+GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_CELLS = $(wildcard $(GATE_CELL_DIR)/asap7sc7p5t_*_RVT_TT_*.v)
+signoff_comma := ,
+signoff_space := $(subst ,, )
+
+pnr_final = $(PNR_DIR)/$(1)/results/asap7/$(1)/base/6_final.v
+signoff_quoted = [$(subst $(signoff_space),$(signoff_comma)$(signoff_space),$(strip $(patsubst %,'%',$(1))))]
+
+.PHONY: pnr-equiv gate $(addprefix pnr-equiv-,$(PNR_UNITS))
+
+# The units run one after another so that each proof keeps its threads. A unit without a routed
+# netlist is listed as not run and fails the target.
+pnr-equiv:
+	test -n "$(strip $(PNR_UNITS))"
+	mkdir -p $(PNR_EQUIV_DIR)
+	status=0; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory pnr-equiv-$$unit || status=1; \
+	done; \
+	for unit in $(PNR_UNITS); do \
+	  printf '%-14s %s\n' $$unit "$$(cat $(PNR_EQUIV_DIR)/$$unit/verdict 2> /dev/null || echo 'no verdict')"; \
+	done | tee $(PNR_EQUIV_DIR)/summary.txt; \
+	exit $$status
+
+# The reference is the unit's RTL with the RAM macros as black boxes, which the macros' Liberty
+# files then define, so the proof compares them at their pins. The stages of the layout's own
+# synthesis go along as hints, which eqcheck uses to pair registers and does not trust.
+# eqcheck wants its inputs one folder below the folder it runs in, and no links on the way.
+$(addprefix pnr-equiv-,$(PNR_UNITS)): pnr-equiv-%:
+	rm -rf $(PNR_EQUIV_DIR)/$*
+	mkdir -p $(PNR_EQUIV_DIR)/$*/in
+	if ! test -s $(call pnr_final,$*); then \
+	  echo "not run: no routed netlist $(call pnr_final,$*)" | tee $(PNR_EQUIV_DIR)/$*/verdict; \
+	  exit 1; \
+	fi
+	cp $(call pnr_final,$*) $(PNR_EQUIV_DIR)/$*/in/net.v
+	if test -d $(PNR_DIR)/$*/synth/stages; then cp -r $(PNR_DIR)/$*/synth/stages $(PNR_EQUIV_DIR)/$*/in/stages; fi
+	{ echo "+incdir+$(abspath rtl/include)"; \
+	  echo $(abspath rtl/pkg/vn_eq_pkg.sv); \
+	  ls $(abspath rtl)/*/*_pkg.sv | grep -v /vn_eq_pkg.sv; \
+	  ls $(abspath rtl)/*/*.sv | grep -v '_pkg.sv$$'; \
+	  ls $(abspath rtl/common/macros)/*.sv; } > $(PNR_EQUIV_DIR)/$*/in/files.f
+	gatesyn ref --top $* -o $(PNR_EQUIV_DIR)/$*/in/ref.v $(addprefix --blackbox ,$(SYNTH_MACROS)) \
+	  --findings $(PNR_EQUIV_DIR)/$*/in/findings.txt -f $(PNR_EQUIV_DIR)/$*/in/files.f \
+	  > $(PNR_EQUIV_DIR)/$*/in/ref.log 2>&1 \
+	  || { echo "not run: the reference was not written" | tee $(PNR_EQUIV_DIR)/$*/verdict; exit 1; }
+	{ echo "input_paths: ['in/ref.v', 'in/net.v']"; \
+	  echo "verilog_design1_top: '$*'"; \
+	  echo "verilog_design2_top: '$*'"; \
+	  echo "liberty_files: $(call signoff_quoted,$(SYNTH_LIBS) $(SYNTH_MACRO_LIBS))"; \
+	  echo "clock: ['clk_i']"; \
+	  echo "mode: replace"; \
+	  echo "golden_x: free"; \
+	  echo "coarse_cells: true"; \
+	  if test -d $(PNR_EQUIV_DIR)/$*/in/stages; then echo "hints: ['in/stages']"; fi; \
+	  echo "report_json: report.json"; \
+	  echo "threads: $(PNR_EQUIV_THREADS)"; \
+	  echo "budget_wall_s: $(PNR_EQUIV_WALL)"; } > $(PNR_EQUIV_DIR)/$*/job.yaml
+	cd $(PNR_EQUIV_DIR)/$* && start=$$(date +%s) && status=0 && \
+	eqcheck --config job.yaml > eqcheck.log 2>&1 || status=$$?; \
+	seconds=$$(( $$(date +%s) - start )); \
+	case $$status in \
+	  0) word=equivalent ;; \
+	  1) word=different ;; \
+	  2) word=undecided ;; \
+	  3) word="refused: the routed netlist" ;; \
+	  4) word="refused: the job, a library or the reference" ;; \
+	  *) word="not run: eqcheck exit $$status" ;; \
+	esac; \
+	echo "$$word in $$seconds s" | tee verdict; \
+	grep -m 1 'Verdict:' eqcheck.log | sed 's/.*Verdict: /  /' | cut -c1-400; \
+	exit $$status
+
+# gate-level runs, one build after the other because each synthesis takes about 10 GB
+gate:
+	status=0; \
+	for build in $(BUILDS); do \
+	  for step in test xstart; do \
+	    $(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory gate-$$step-$$build || status=1; \
+	  done; \
+	done; \
+	for build in $(BUILDS); do \
+	  for step in test xstart; do \
+	    printf '%-8s %-7s %s\n' $$build $$step "$$(cat $(GATE_DIR)/$$build/$$step/verdict 2> /dev/null || echo 'no verdict')"; \
+	  done; \
+	done | tee $(GATE_DIR)/summary.txt; \
+	exit $$status
+
+# The netlist of make synth. The core is not synthesized for this, because only the two builds
+# are simulated.
+gate-netlist-%:
+	$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory SYNTH_THREADS=$(GATE_SYNTH_THREADS) \
+	  -o $(SYNTH_DIR)/vn_eq_core/synth.log $(SYNTH_DIR)/$(TOP_$*)/synth.log
+	test -s $(SYNTH_DIR)/$(TOP_$*)/$(TOP_$*).v
+
+# The cells' specify blocks are left out, because the netlist is checked for function alone.
+# The netlist reads the RTL packages for the testbench's types, and no RTL module.
+gate-list-%: gate-netlist-%
+	mkdir -p $(GATE_DIR)/$*
+	{ echo "+incdir+rtl/include"; \
+	  printf '%s\n' $(SYNTH_PKGS); \
+	  printf -- '-v %s\n' $(GATE_CELLS); \
+	  ls rtl/common/macros/*.sv; \
+	  echo $(SYNTH_DIR)/$(TOP_$*)/$(TOP_$*).v; \
+	  echo "-f $(TB_LIST)"; } > $(GATE_DIR)/$*/files.f
+	test -n "$(strip $(GATE_CELLS))"
+
+# The bound monitors reach into RTL modules that the netlist no longer has, so the gate-level
+# copy of the testbench top drops their include line and the test runs with monitors none.
+gate-test-%: gate-list-%
+	rm -rf $(GATE_DIR)/$*/test
+	mkdir -p $(GATE_DIR)/$*/cache
+	test $$(grep -c '^ *`include "vn_tb_binds.svh"' dv/tb/vn_tb_$*_top.sv) -eq 1
+	sed '/^ *`include "vn_tb_binds.svh"/d' dv/tb/vn_tb_$*_top.sv > $(GATE_DIR)/$*/vn_tb_$*_top.sv
+	{ cat $(GATE_DIR)/$*/files.f; echo $(GATE_DIR)/$*/vn_tb_$*_top.sv; } > $(GATE_DIR)/$*/test.f
+	start=$$(date +%s); status=0; \
+	dv/tb/run_test.sh $(GATE_DIR)/$*/test $(GATE_TEST) $* $(GATE_CASE) none -- \
+	  poppy sim --timescale 1ns/1ps -nospecify --cache $(GATE_DIR)/$*/cache --top $(TB_TOP_$*) \
+	  -f $(GATE_DIR)/$*/test.f --seed $(SEED) || status=$$?; \
+	seconds=$$(( $$(date +%s) - start )); \
+	echo "$$(cat $(GATE_DIR)/$*/test/result 2> /dev/null || echo FAIL) $(GATE_TEST) in $$seconds s" \
+	  | tee $(GATE_DIR)/$*/test/verdict; \
+	exit $$status
+
+# started from x: no random initial state, and no --x-initial
+gate-xstart-%: gate-list-%
+	rm -rf $(GATE_DIR)/$*/xstart
+	mkdir -p $(GATE_DIR)/$*/cache
+	{ cat $(GATE_DIR)/$*/files.f; echo dv/gate/vn_gate_pkg.sv; echo dv/gate/vn_gate_xstart_$*.sv; } \
+	  > $(GATE_DIR)/$*/xstart.f
+	start=$$(date +%s); status=0; \
+	dv/tb/run_test.sh $(GATE_DIR)/$*/xstart xstart $* none none -- \
+	  poppy sim --timescale 1ns/1ps -nospecify --cache $(GATE_DIR)/$*/cache --top vn_gate_xstart_$* \
+	  -f $(GATE_DIR)/$*/xstart.f --seed $(SEED) || status=$$?; \
+	seconds=$$(( $$(date +%s) - start )); \
+	echo "$$(cat $(GATE_DIR)/$*/xstart/result 2> /dev/null || echo FAIL) xstart in $$seconds s" \
+	  | tee $(GATE_DIR)/$*/xstart/verdict; \
+	exit $$status
