@@ -6,8 +6,10 @@ TARGETS_TEST ?= accuracy
 ACQ_CASES ?= 4
 ACQ_FIRST ?= 0
 ACQ_JOBS ?= 1
+# settings of the twin's acquisition run that replace its defaults, as a JSON object
+ACQ_TWIN_SETTINGS ?= {}
 
-.PHONY: accuracy acquisition
+.PHONY: accuracy acquisition acquisition-twin
 
 accuracy: $(TB_OUT)/verilator/mem/stamp
 	$(PYTHON) dv/model/vn_targets.py accuracy --simulator "$(TARGETS_SIM)" --test $(TARGETS_TEST) \
@@ -17,3 +19,8 @@ acquisition: $(TB_OUT)/verilator/mem/stamp
 	$(PYTHON) dv/model/vn_targets.py acquisition --simulator "$(TARGETS_SIM)" --test $(TARGETS_TEST) \
 	  --out $(TARGETS_OUT) --seed $(SEED) --cases $(ACQ_CASES) --first $(ACQ_FIRST) \
 	  --jobs $(ACQ_JOBS)
+
+# the staged acquisition in the double-precision twin, resampler output cached per case
+acquisition-twin:
+	$(PYTHON) dv/model/vn_twin_acq.py --cases $(ACQ_CASES) --first $(ACQ_FIRST) --jobs $(ACQ_JOBS) \
+	  --cache $(TARGETS_OUT)/twin_channels --settings '$(ACQ_TWIN_SETTINGS)'

@@ -1,0 +1,75 @@
+import unittest
+
+import numpy as np
+
+import vn_decide
+import vn_prbs
+import vn_targets
+import vn_twin_acq
+
+SETTINGS = {"cma_limit": 12, "rde_limit": 0, "foe_block_log2": 7, "foe_blocks": 4, "lock_limit": 40}
+
+
+def qpsk_case():
+    case = vn_targets.random_case(4)
+    channel = case["records"][0]["channel"]
+    channel.update({"modulation": "qpsk", "snr_db": 14.0, "freq_offset": 0.01, "ppm": 0.0, "symbols": 16000})
+    return case
+
+
+class TwinAcquisitionTest(unittest.TestCase):
+    @classmethod
+    def setUpClass(cls):
+        cls.record = vn_twin_acq.front_of(qpsk_case())
+        cls.case = vn_twin_acq.Case(cls.record, SETTINGS)
+        cls.result = cls.case.run()
+
+    def test_checker_matches_the_model_checker(self):
+        rng = np.random.default_rng(5)
+        bits = vn_prbs.prbs_bits("prbs23", 16 * 400)
+        streams = np.array([bits if h == 6 else rng.integers(0, 2, bits.size) for h in range(16)], dtype=np.uint8)
+        streams[6, 3000:3300] ^= 1
+        reference = vn_decide.Checker().run(streams, np.full(400, 16), "prbs23")
+        checker = vn_twin_acq.Checker("prbs23", 2, 400)
+        for first in range(0, 400, 88):
+            last = min(first + 88, 400)
+            checker.feed(streams[:, 16 * first:16 * last])
+        self.assertTrue(np.array_equal(checker.locked, reference.astype(bool)))
+        self.assertTrue(reference.any() and not reference.all())
+        self.assertTrue(np.all(checker.hypothesis[checker.locked] == 6))
+
+    def test_inverse_hypothesis(self):
+        for levels in (2, 4, 8):
+            j = np.arange(levels)
+            j_i, j_q = np.meshgrid(j, j)
+            for h in range(8):
+                a, b = vn_decide.hypothesis_levels(j_i, j_q, levels, h)
+                back = vn_twin_acq.inverse_hypothesis(a, b, levels, h)
+                self.assertTrue(np.array_equal(back[0], j_i) and np.array_equal(back[1], j_q), (levels, h))
+
+    def test_short_qpsk_case_locks(self):
+        lock = self.result["lock"]
+        self.assertIsNotNone(lock)
+        self.assertLess(lock, 12000)
+        self.assertEqual(self.result["attempts"], 1)
+        self.assertLess(abs(self.result["freq_error"]), 2e-4)
+
+    def test_stage_sequence(self):
+        stages = [stage for _, _, stage in self.result["history"]]
+        self.assertEqual(stages, [vn_twin_acq.CMA, vn_twin_acq.FOE, vn_twin_acq.DD])
+        changes = [vector for vector, _, _ in self.result["history"]]
+        interval = vn_twin_acq.INTERVAL
+        self.assertEqual(changes[1], SETTINGS["cma_limit"] * interval - 1 + vn_twin_acq.DELAY)
+        for vector in changes[1:]:
+            self.assertEqual((vector + 1 - vn_twin_acq.DELAY) % interval, 0)
+
+    def test_first_update_after_a_change_is_empty(self):
+        # the update at a change still applies the old stage, the next one has only old vectors
+        index = self.case.coef_at.index(self.result["history"][1][0])
+        values = [self.case.coef_values[index + k][1] for k in range(3)]
+        self.assertTrue(np.array_equal(values[1], values[0]))
+        self.assertFalse(np.array_equal(values[2], values[1]))
+
+
+if __name__ == "__main__":
+    unittest.main()

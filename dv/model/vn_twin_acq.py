@@ -1,0 +1,664 @@
+import argparse
+import bisect
+import concurrent.futures
+import json
+import os
+import sys
+import time
+
+import numpy as np
+
+import vn_adapt
+import vn_case
+import vn_const
+import vn_decide
+import vn_foe
+import vn_ingest
+import vn_prbs
+import vn_targets
+import vn_twin
+
+# vector-time constants of the block
+INTERVAL = vn_adapt.MIN_INTERVAL
+DELAY = vn_adapt.DELAY
+FOE_DELAY = vn_foe.DELAY
+CAPTURE_BLOCK = vn_adapt.CAPTURE_BLOCK
+MIMO_TAPS, MIMO_CENTER = 15, 7
+BFLY_TAPS, BFLY_CENTER = 31, 15
+PAD = 48
+BPS_HALF = 16
+
+CMA, RDE, FOE, DD = 1, 2, 3, 4
+STAGE_NAMES = {CMA: "blind CMA", RDE: "blind radius-directed", FOE: "frequency acquisition",
+               DD: "decision-directed"}
+
+# first butterfly row of each attempt at the center tap, the second row is its mirror
+ROOT_HALF = np.sqrt(0.5)
+INITIAL_ROWS = {
+    "identity": (1.0, 0.0),
+    "rotation": (ROOT_HALF, ROOT_HALF),
+    "circular": (ROOT_HALF, 1j * ROOT_HALF),
+    "rotation_minus": (ROOT_HALF, -ROOT_HALF),
+    "circular_minus": (ROOT_HALF, -1j * ROOT_HALF),
+}
+
+DEFAULTS = {
+    "acq_taps": 7,
+    "bfly_taps": 31,
+    "interval": INTERVAL,
+    "cma_shift": 3, "rde_shift": 4, "dd_shift": 7, "da_shift": 7,
+    "mimo_shift": 3, "mimo_dd_shift": 7,
+    "cma_threshold": 0.0, "cma_limit": 40,
+    "rde_threshold": 0.0, "rde_limit": 40,
+    "measure_updates": 8,
+    "foe_block_log2": 8, "foe_blocks": 16,
+    "track_shift": 1,
+    "lock_limit": 60,
+    "guard_updates": 0,
+    "det_threshold": 0.0,
+    "initial": ["identity", "rotation", "circular", "rotation_minus", "circular_minus"],
+    "attempts": 5,
+    "alias_margin": 0.01,
+}
+
+
+def timing_front(filtered, ratio, blk):
+    return vn_twin.timing_loop(filtered, ratio, blk)
+
+
+def front_of(case):
+    # resampler output of the first record of a case, with what the run needs of its channel
+    entry = vn_case.plan(case)[0]
+    data, generated = vn_case.record_bytes(entry)
+    cfg, blk = entry["rec_cfg"], entry["blk"]
+    samples, counts = vn_ingest.unpack(data, int(cfg["pack"]), cfg["adc_bits"])
+    aligned = vn_ingest.deskew(samples, cfg["deskew"])
+    filtered = vn_twin.antialias(vn_twin.loops(aligned, counts, cfg), cfg["ratio"])
+    x, outputs = timing_front(filtered, cfg["ratio"], blk)
+    channel = entry["channel"]
+    return {"x": x, "outputs": np.int64(outputs), "modulation": np.int64(cfg["modulation"]),
+            "prbs": np.array([cfg["prbs_x"], cfg["prbs_y"]]), "freq_offset": np.float64(channel["freq_offset"]),
+            "ppm": np.float64(channel["ppm"])}
+
+
+def front(seed, cache=None):
+    # resampler output of one acquisition case, kept in the cache folder when one is given
+    path = os.path.join(cache, f"case_{seed}.npz") if cache else None
+    if path and os.path.exists(path):
+        with np.load(path) as stored:
+            return {name: stored[name] for name in stored.files}
+    out = front_of(vn_targets.random_case(seed))
+    if path:
+        os.makedirs(cache, exist_ok=True)
+        np.savez(path + ".tmp.npz", **out)
+        os.replace(path + ".tmp.npz", path)
+    return out
+
+
+def inverse_hypothesis(a, b, levels, hypothesis):
+    # source levels whose hypothesis levels are (a, b)
+    top = levels - 1
+    rotation = hypothesis & 3
+    if rotation == 0:
+        j_i, j_q = a, b
+    elif rotation == 1:
+        j_i, j_q = b, top - a
+    elif rotation == 2:
+        j_i, j_q = top - a, top - b
+    else:
+        j_i, j_q = top - b, a
+    if (hypothesis >> 2) & 1:
+        j_q = top - j_q
+    return j_i, j_q
+
+
+class Checker:
+    # the PRBS checker of vn_decide fed a vector at a time, with the reference bits it compares
+
+    def __init__(self, poly, bits_per_dim, vectors):
+        self.poly = poly
+        self.degree, self.tap = vn_prbs.POLYNOMIALS[vn_prbs.poly_name(poly)]
+        self.b = bits_per_dim
+        self.per_vector = 8 * bits_per_dim
+        self.streams = np.zeros((16, self.per_vector * vectors), dtype=np.uint8)
+        self.reference = np.zeros(self.per_vector * vectors, dtype=np.uint8)
+        self.locked = np.zeros(vectors, dtype=bool)
+        self.hypothesis = np.zeros(vectors, dtype=np.int64)
+        self.done = 0
+        self.hunting = True
+        self.lock_hyp = 0
+        self.window_bits = 0
+        self.window_counts = np.zeros(16, dtype=np.int64)
+        self.block_bits = 0
+        self.block_errors = 0
+        self.pending = None
+        self.ref_state = None
+
+    def feed(self, streams):
+        # streams: 16 hypotheses by the bits of the next vectors
+        count = streams.shape[1] // self.per_vector
+        first = self.done
+        lo = first * self.per_vector
+        hi = lo + streams.shape[1]
+        self.streams[:, lo:hi] = streams
+        start = max(lo, self.degree)
+        mismatch = np.zeros((16, hi - lo), dtype=np.int64)
+        if hi > start:
+            t = np.arange(start, hi)
+            s = self.streams
+            mismatch[:, start - lo:] = s[:, t] ^ s[:, t - self.degree] ^ s[:, t - self.tap]
+        per_vector = mismatch.reshape(16, count, self.per_vector).sum(axis=2)
+        checked = np.clip(lo + (np.arange(count) + 1) * self.per_vector - np.maximum(
+            lo + np.arange(count) * self.per_vector, self.degree), 0, None)
+        for k in range(count):
+            n = first + k
+            if self.pending is not None and self.pending[0] == n:
+                kind, value = self.pending[1], self.pending[2]
+                self.pending = None
+                if kind == "lock":
+                    self.hunting = False
+                    self.lock_hyp = value
+                    begin = n * self.per_vector
+                    self.ref_state = self.streams[value, begin - self.degree:begin].copy()
+                    self.block_bits = 0
+                    self.block_errors = 0
+                else:
+                    self.hunting = True
+                    self.window_bits = 0
+                    self.window_counts[:] = 0
+            if self.hunting:
+                self.window_bits += int(checked[k])
+                self.window_counts += per_vector[:, k]
+                if self.window_bits >= vn_decide.WINDOW_BITS:
+                    passing = np.nonzero(self.window_counts <= vn_decide.PASS_LIMIT)[0]
+                    if len(passing) and self.pending is None:
+                        self.pending = (n + vn_decide.DELAY, "lock", int(passing[0]))
+                    self.window_bits = 0
+                    self.window_counts[:] = 0
+            else:
+                begin = n * self.per_vector
+                if self.ref_state.any():
+                    bits = vn_prbs.prbs_bits(self.poly, self.per_vector + self.degree, self.ref_state)[self.degree:]
+                else:
+                    bits = np.zeros(self.per_vector, dtype=np.uint8)
+                self.ref_state = np.concatenate([self.ref_state, bits])[-self.degree:]
+                self.reference[begin:begin + self.per_vector] = bits
+                errors = int(np.sum(bits ^ self.streams[self.lock_hyp, begin:begin + self.per_vector]))
+                self.locked[n] = True
+                self.hypothesis[n] = self.lock_hyp
+                self.block_bits += self.per_vector
+                self.block_errors += errors
+                if self.block_bits >= vn_decide.WINDOW_BITS:
+                    if self.block_errors > vn_decide.PASS_LIMIT and self.pending is None:
+                        self.pending = (n + vn_decide.DELAY, "loss", 0)
+                    self.block_bits = 0
+                    self.block_errors = 0
+        self.done += count
+
+
+class Case:
+    # one record through the staged acquisition in vector time, every value in double precision
+
+    def __init__(self, record, settings=None):
+        self.s = dict(DEFAULTS)
+        self.s.update(settings or {})
+        s = self.s
+        self.mod = int(record["modulation"])
+        self.unit = vn_adapt.LEVEL_UNIT[self.mod]
+        self.levels = vn_adapt.LEVELS[self.mod]
+        self.b = vn_decide.BITS[self.mod]
+        self.r2 = float(vn_adapt.CMA_R2[self.mod])
+        self.rings = np.array(vn_adapt.RINGS[self.mod], dtype=float)
+        self.ring_thresholds = np.array(vn_adapt.THRESHOLDS[self.mod], dtype=float)
+        self.true_freq = float(record["freq_offset"])
+        self.interval = max(int(s["interval"]), 1)
+        x = np.asarray(record["x"], dtype=float)
+        self.vectors = int(record["outputs"]) // 8
+        samples = 8 * self.vectors
+        self.x = np.zeros((4, samples + 2 * PAD))
+        self.x[:, PAD:PAD + samples] = x[:, :samples]
+        self.u = np.zeros((2, samples + 2 * PAD), dtype=complex)
+        self.sym = np.zeros((2, 4 * self.vectors), dtype=complex)
+        self.derot = np.zeros((2, 4 * self.vectors), dtype=complex)
+        self.nco = np.zeros(4 * self.vectors)
+        self.z = np.zeros((2, 4 * self.vectors), dtype=complex)
+        self.bps = np.zeros((2, 4 * self.vectors), dtype=np.int64)
+        self.checkers = [Checker(int(record["prbs"][p]), self.b, self.vectors) for p in range(2)]
+        self.mimo_done = self.bfly_done = self.bps_done = self.check_done = 0
+        self.theta = 0.0
+        self.bps_previous = np.zeros(2, dtype=np.int64)
+        self.bps_accumulated = np.zeros(2, dtype=np.int64)
+
+        # schedules of values that take effect at a vector: coefficients, frequency word, stage
+        self.coef_at = [0]
+        self.coef_values = [self.initial_coefficients(0)]
+        self.freq_at = [0]
+        self.freq_values = [0.0]
+        self.stage_at = [0]
+        self.stage_values = [(CMA, 0)]
+
+        # controller
+        self.attempt = 0
+        self.stage = CMA
+        self.stage_updates = 0
+        self.measures = []
+        self.start_word = 0.0
+        self.foe_sum = 0j
+        self.foe_blocks = 0
+        self.foe_start = None
+        self.coarse = None
+        self.track_start = None
+        self.guard = int(s["guard_updates"])
+        self.updates_total = 0
+        self.acquired = False
+        self.history = [(0, 0, CMA)]
+        self.restarts = []
+
+    # schedules
+    @staticmethod
+    def lookup(points, values, v):
+        return values[bisect.bisect_right(points, v) - 1]
+
+    def schedule(self, points, values, v, value):
+        if v <= points[-1]:
+            raise RuntimeError("schedules must grow")
+        points.append(v)
+        values.append(value)
+
+    def initial_coefficients(self, attempt):
+        s = self.s
+        mimo = np.zeros((16, MIMO_TAPS))
+        for trib in range(4):
+            mimo[5 * trib, MIMO_CENTER] = 1.0
+        bfly = np.zeros((4, BFLY_TAPS), dtype=complex)
+        a, b = INITIAL_ROWS[s["initial"][attempt % len(s["initial"])]]
+        bfly[0, BFLY_CENTER], bfly[1, BFLY_CENTER] = a, b
+        bfly[2, BFLY_CENTER], bfly[3, BFLY_CENTER] = -np.conj(b), np.conj(a)
+        return mimo, bfly
+
+    def tap_mask(self, stage):
+        taps = self.s["acq_taps"] if stage < DD else self.s["bfly_taps"]
+        return (np.abs(np.arange(BFLY_TAPS) - BFLY_CENTER) <= int(taps) // 2).astype(float)
+
+    # stream one: filters and derotation
+    def run_mimo(self, stop):
+        stop = min(stop, self.vectors)
+        while self.mimo_done < stop:
+            v = self.mimo_done
+            k = bisect.bisect_right(self.coef_at, v)
+            end = min(stop, self.coef_at[k]) if k < len(self.coef_at) else stop
+            coef = self.coef_values[k - 1][0]
+            lo, hi = 8 * v, 8 * end
+            window = np.lib.stride_tricks.sliding_window_view(self.x[:, PAD + lo - 7:PAD + hi + 7], MIMO_TAPS, axis=1)
+            out = 2 * np.einsum("itj,oij->ot", window, coef.reshape(4, 4, MIMO_TAPS)[:, :, ::-1])
+            self.u[0, PAD + lo:PAD + hi] = out[0] + 1j * out[1]
+            self.u[1, PAD + lo:PAD + hi] = out[2] + 1j * out[3]
+            self.mimo_done = end
+
+    def run_bfly(self, stop):
+        stop = min(stop, self.vectors if self.mimo_done >= self.vectors else self.mimo_done - 3)
+        while self.bfly_done < stop:
+            v = self.bfly_done
+            k = bisect.bisect_right(self.coef_at, v)
+            end = min(stop, self.coef_at[k]) if k < len(self.coef_at) else stop
+            coef = self.coef_values[k - 1][1] * self.tap_mask(self.lookup(self.stage_at, self.stage_values, v)[0])
+            lo, hi = 8 * v, 8 * end
+            out = np.zeros((4 * (end - v), 2), dtype=complex)
+            for q in range(2):
+                window = np.lib.stride_tricks.sliding_window_view(
+                    self.u[q, PAD + lo - 15:PAD + hi + 15], BFLY_TAPS)[0:hi - lo:2]
+                out += window @ coef.reshape(2, 2, BFLY_TAPS)[:, q, ::-1].T
+            self.sym[:, 4 * v:4 * end] = out.T
+            self.derotate(v, end)
+            self.bfly_done = end
+
+    def derotate(self, first, stop):
+        n = first
+        while n < stop:
+            k = bisect.bisect_right(self.freq_at, n)
+            end = min(stop, self.freq_at[k]) if k < len(self.freq_at) else stop
+            freq = self.freq_values[k - 1]
+            t = np.arange(4 * (end - n))
+            phase = self.theta + freq * t
+            self.nco[4 * n:4 * end] = phase
+            self.derot[:, 4 * n:4 * end] = self.sym[:, 4 * n:4 * end] * np.exp(-2j * np.pi * phase)[None, :]
+            self.theta = (self.theta + 4 * (end - n) * freq) % 1.0
+            n = end
+
+    # stream two: phase search and PRBS checkers
+    def run_bps(self, stop):
+        limit = self.vectors if self.bfly_done >= self.vectors else self.bfly_done - BPS_HALF // 4
+        stop = min(stop, limit)
+        if stop <= self.bps_done:
+            return
+        s0, s1 = 4 * self.bps_done, 4 * stop
+        lo, hi = max(0, s0 - BPS_HALF), min(4 * self.vectors, s1 + BPS_HALF)
+        index = np.arange(32) * 2
+        top = self.levels - 1
+        for p in range(2):
+            v = self.derot[p, lo:hi][None, :] / self.unit * np.exp(-2j * np.pi * index / 256)[:, None]
+            err_re = v.real - np.clip(2 * np.floor(v.real / 2) + 1, -top, top)
+            err_im = v.imag - np.clip(2 * np.floor(v.imag / 2) + 1, -top, top)
+            cum = np.concatenate([np.zeros((32, 1)), np.cumsum(err_re ** 2 + err_im ** 2, axis=1)], axis=1)
+            span = np.arange(s0, s1)
+            upper = np.minimum(span + BPS_HALF + 1, 4 * self.vectors) - lo
+            lower = np.maximum(span - BPS_HALF, 0) - lo
+            estimate = index[np.argmin(cum[:, upper] - cum[:, lower], axis=0)]
+            before = np.concatenate([[self.bps_previous[p]], estimate[:-1]])
+            unwrapped = self.bps_accumulated[p] + np.cumsum(((estimate - before + 32) & 63) - 32)
+            self.bps_previous[p] = estimate[-1]
+            self.bps_accumulated[p] = unwrapped[-1]
+            self.bps[p, s0:s1] = unwrapped
+            self.z[p, s0:s1] = self.derot[p, s0:s1] * np.exp(-2j * np.pi * unwrapped / 256)
+        self.bps_done = stop
+        self.run_checkers(stop)
+
+    def run_checkers(self, stop):
+        first = self.check_done
+        levels = self.levels
+        thresholds = (2 * np.arange(levels - 1) - (levels - 2)) * self.unit
+        zs = self.z[:, 4 * first:4 * stop]
+        j_i = np.sum(zs.real[..., None] >= thresholds, axis=-1)
+        j_q = np.sum(zs.imag[..., None] >= thresholds, axis=-1)
+        for p, checker in enumerate(self.checkers):
+            streams = []
+            for h in range(16):
+                source = p ^ (h >> 3)
+                hi, hq = vn_decide.hypothesis_levels(j_i[source], j_q[source], levels, h)
+                streams.append(vn_decide.serialize(vn_decide.gray(hi), vn_decide.gray(hq), self.b))
+            checker.feed(np.array(streams, dtype=np.uint8))
+        self.check_done = stop
+
+    def advance(self, vector):
+        # everything up to and including vector through the phase search and the checkers
+        target = min(vector + 1, self.vectors)
+        self.run_mimo(target + 8)
+        self.run_bfly(target + 5)
+        self.run_bps(target)
+
+    # adaptation
+    def reference(self, v, slot):
+        # data-aided reference per output polarization, None where no checker is locked to it
+        out = [None, None]
+        for p, checker in enumerate(self.checkers):
+            if not checker.locked[v]:
+                continue
+            h = int(checker.hypothesis[v])
+            begin = v * checker.per_vector + slot * 2 * self.b
+            bits = checker.reference[begin:begin + 2 * self.b]
+            gray_i = int("".join(str(int(bit)) for bit in bits[:self.b]), 2)
+            gray_q = int("".join(str(int(bit)) for bit in bits[self.b:]), 2)
+            a = int(vn_const.gray_to_level(gray_i, self.b))
+            c = int(vn_const.gray_to_level(gray_q, self.b))
+            j_i, j_q = inverse_hypothesis(a, c, self.levels, h)
+            out[p ^ (h >> 3)] = complex(2 * j_i - (self.levels - 1), 2 * j_q - (self.levels - 1)) * self.unit
+        return out
+
+    def errors(self, vectors, stage):
+        slots = vectors % 4
+        t = 4 * vectors + slots
+        y = self.sym[:, t]
+        power = np.abs(y) ** 2
+        if stage == CMA:
+            radius = np.full(power.shape, self.r2)
+        elif stage in (RDE, FOE) and self.mod != 0:
+            radius = self.rings[np.searchsorted(self.ring_thresholds, power, side="right")]
+        elif stage in (RDE, FOE):
+            radius = np.full(power.shape, self.r2)
+        if stage < DD:
+            e = y * (radius - power) / 2.0**23
+            return e, np.mean(np.abs(radius - power)) / self.r2, np.zeros(2, dtype=int)
+        z = self.z[:, t]
+        top = self.levels - 1
+        d = self.unit * (np.clip(2 * np.floor(z.real / (2 * self.unit)) + 1, -top, top)
+                         + 1j * np.clip(2 * np.floor(z.imag / (2 * self.unit)) + 1, -top, top))
+        aided = np.zeros(2, dtype=int)
+        for k, v in enumerate(vectors):
+            reference = self.reference(int(v), int(slots[k]))
+            for p in range(2):
+                if reference[p] is not None:
+                    d[p, k] = reference[p]
+                    aided[p] += 1
+        phase = 2 * np.pi * (self.nco[t] + self.bps[:, t] / 256)
+        e = (d - z) * np.exp(1j * phase)
+        return e, np.mean(np.abs(d - z) ** 2) / self.unit ** 2, aided
+
+    def gradients(self, vectors, e, centers):
+        slots = vectors % 4
+        n = 8 * vectors + 2 * slots
+        spot = PAD + n[:, None] - np.arange(BFLY_TAPS)[None, :] + BFLY_CENTER
+        grad_b = np.zeros((4, BFLY_TAPS), dtype=complex)
+        for p in range(2):
+            for q in range(2):
+                grad_b[2 * p + q] = e[p] @ np.conj(self.u[q, spot])
+        f = np.array([np.conj(centers[:, 0]) * e[0] + np.conj(centers[:, 2]) * e[1],
+                      np.conj(centers[:, 1]) * e[0] + np.conj(centers[:, 3]) * e[1]])
+        r = np.array([f[0].real, f[0].imag, f[1].real, f[1].imag])
+        spot = PAD + n[:, None] - np.arange(MIMO_TAPS)[None, :] + MIMO_CENTER
+        grad_m = np.zeros((16, MIMO_TAPS))
+        for o in range(4):
+            for i in range(4):
+                grad_m[4 * o + i] = r[o] @ self.x[i, spot]
+        return grad_b, grad_m
+
+    def centers(self, vectors):
+        blocks = CAPTURE_BLOCK * (vectors // CAPTURE_BLOCK)
+        return np.array([self.lookup(self.coef_at, self.coef_values, int(b))[1][:, BFLY_CENTER] for b in blocks])
+
+    def update(self, m):
+        # the interval that ends with vector m, applied at m + D with the controller's decision
+        s = self.s
+        w = m + DELAY
+        first = m - self.interval + 1
+        vectors = np.arange(max(first, 0), m + 1)
+        current = (self.stage, self.attempt)
+        tags = [self.lookup(self.stage_at, self.stage_values, int(v)) for v in vectors]
+        vectors = vectors[np.array([tag == current for tag in tags], dtype=bool)]
+        mimo, bfly = self.coef_values[-1]
+        mimo, bfly = mimo.copy(), bfly.copy()
+        stage = self.stage
+        measure = None
+        if len(vectors):
+            e, measure, aided = self.errors(vectors, stage)
+            grad_b, grad_m = self.gradients(vectors, e, self.centers(vectors))
+            if stage < DD:
+                shift = s["cma_shift"] if stage == CMA else s["rde_shift"]
+                mimo_shift = s["mimo_shift"]
+            else:
+                shift = s["da_shift"] if aided.all() else s["dd_shift"]
+                mimo_shift = s["mimo_dd_shift"]
+            bfly += grad_b / 2.0 ** (shift + 30) * self.tap_mask(stage)[None, :]
+            mimo += grad_m / 2.0 ** (mimo_shift + 30)
+            if self.guard > 0:
+                bfly[3] = np.conj(self.coef_values[-1][1][0][::-1])
+                bfly[2] = -np.conj(self.coef_values[-1][1][1][::-1])
+        self.updates_total += 1
+        guarded = self.guard > 0
+        if guarded:
+            self.guard -= 1
+        if measure is not None:
+            self.measures.append(measure)
+        self.stage_updates += 1
+        self.schedule(self.coef_at, self.coef_values, w, (mimo, bfly))
+        self.control(m, w, bfly, guarded)
+
+    def change(self, w, stage):
+        self.stage = stage
+        self.stage_updates = 0
+        self.measures = []
+        self.schedule(self.stage_at, self.stage_values, w, (stage, self.attempt))
+        self.history.append((w, self.attempt, stage))
+        if stage == FOE:
+            self.foe_start = w
+            self.foe_sum = 0j
+            self.foe_blocks = 0
+        if stage == DD:
+            self.track_start = w
+            self.coarse = self.lookup(self.freq_at, self.freq_values, w)
+
+    def smoothed(self):
+        count = int(self.s["measure_updates"])
+        if len(self.measures) < count:
+            return None
+        return float(np.mean(self.measures[-count:]))
+
+    def control(self, m, w, bfly, guarded):
+        s = self.s
+        locked = all(checker.locked[m] for checker in self.checkers)
+        if self.stage == DD and locked:
+            self.acquired = True
+        det = bfly[0, BFLY_CENTER] * bfly[3, BFLY_CENTER] - bfly[1, BFLY_CENTER] * bfly[2, BFLY_CENTER]
+        singular = (not guarded and abs(det.real) + abs(det.imag) < s["det_threshold"]
+                    and not self.acquired)
+        timed_out = self.stage == DD and not self.acquired and self.stage_updates >= s["lock_limit"]
+        if (singular or timed_out) and self.attempt + 1 < s["attempts"]:
+            self.restart(w, "singular" if singular else "timeout")
+            return
+        measure = self.smoothed()
+        if self.stage == CMA:
+            if (measure is not None and measure < s["cma_threshold"]) or self.stage_updates >= s["cma_limit"]:
+                self.change(w, RDE if self.mod != 0 and s["rde_limit"] > 0 else FOE)
+        elif self.stage == RDE:
+            if (measure is not None and measure < s["rde_threshold"]) or self.stage_updates >= s["rde_limit"]:
+                self.change(w, FOE)
+        elif self.stage == FOE:
+            if self.foe_blocks >= s["foe_blocks"]:
+                self.change(w, DD)
+
+    def restart(self, w, reason):
+        s = self.s
+        word = self.lookup(self.freq_at, self.freq_values, w)
+        alias = (reason == "timeout" and self.coarse is not None
+                 and abs(self.coarse) > 0.125 - s["alias_margin"])
+        self.start_word = (self.coarse - np.sign(self.coarse) * 0.25) if alias else 0.0
+        self.restarts.append((w, reason, self.attempt, word, alias))
+        self.attempt += 1
+        self.coarse = None
+        self.guard = int(s["guard_updates"])
+        self.acquired = False
+        self.coef_values[-1] = self.initial_coefficients(self.attempt)
+        if w > self.freq_at[-1]:
+            self.schedule(self.freq_at, self.freq_values, w, self.start_word)
+        else:
+            self.freq_values[-1] = self.start_word
+        self.change(w, CMA)
+
+    # frequency
+    def block_end(self, b):
+        # frequency block that ends with vector b, its word taking effect at b + FOE_DELAY
+        s = self.s
+        size = 1 << int(s["foe_block_log2"])
+        stage = self.lookup(self.stage_at, self.stage_values, b)[0]
+        if stage == FOE and self.stage == FOE and self.foe_start is not None and b >= self.foe_start:
+            lo = max(self.foe_start, b - size + 1)
+            y = self.sym[:, 4 * lo - 1:4 * (b + 1)]
+            pairs = y[:, 1:] * np.conj(y[:, :-1])
+            power = np.abs(y) ** 2
+            kept = vn_foe.kept_ring(power, self.mod)
+            both = kept[:, 1:] & kept[:, :-1]
+            if lo == 0:
+                both[:, 0] = False
+            rotated = pairs * np.exp(-2j * np.pi * self.start_word) / self.unit ** 2
+            self.foe_sum += np.sum(np.where(both, rotated ** 4, 0))
+            if b - self.foe_start + 1 >= size * (self.foe_blocks + 1):
+                self.foe_blocks += 1
+                if self.foe_sum != 0:
+                    word = self.start_word + np.angle(self.foe_sum) / (8 * np.pi)
+                    self.write_freq(b + FOE_DELAY, word)
+        elif stage == DD and self.stage == DD and self.track_start is not None and b - size + 1 >= self.track_start:
+            advance = np.mean(self.bps[:, 4 * b + 3] - self.bps[:, 4 * (b - size + 1)])
+            step = advance / 256 / (4 * size - 1) * 2.0 ** -int(s["track_shift"])
+            self.write_freq(b + FOE_DELAY, self.lookup(self.freq_at, self.freq_values, b + FOE_DELAY) + step)
+
+    def write_freq(self, v, word):
+        word = (word + 0.5) % 1.0 - 0.5
+        if v > self.freq_at[-1]:
+            self.schedule(self.freq_at, self.freq_values, v, word)
+        else:
+            self.freq_values[-1] = word
+
+    def run(self):
+        size = 1 << int(self.s["foe_block_log2"])
+        interval_ends = list(range(self.interval - 1, self.vectors - DELAY, self.interval))
+        block_ends = list(range(size - 1, self.vectors - FOE_DELAY, size))
+        events = sorted([(b, 0) for b in block_ends] + [(m, 1) for m in interval_ends])
+        for v, kind in events:
+            self.advance(v)
+            if kind == 0:
+                self.block_end(v)
+            else:
+                self.update(v)
+        self.advance(self.vectors - 1)
+        return self.result()
+
+    def result(self):
+        both = self.checkers[0].locked & self.checkers[1].locked
+        lock = None
+        if len(both) and both[-1]:
+            lock = 4 * (len(both) - int(np.argmin(both[::-1]))) if not both.all() else 0
+        final = self.freq_values[-1]
+        return {"lock": lock, "stage": self.stage, "attempts": self.attempt + 1,
+                "freq_error": float((final - self.true_freq + 0.5) % 1.0 - 0.5),
+                "history": self.history, "restarts": self.restarts, "symbols": 4 * self.vectors,
+                "modulation": self.mod}
+
+
+def describe(seed, result):
+    if result["lock"] is not None and result["lock"] < vn_targets.ACQ_LIMIT:
+        return (f"case {seed}: locked at symbol {result['lock']} "
+                f"(attempt {result['attempts']}, frequency error {result['freq_error']:.2e})")
+    return (f"case {seed}: no lock within {vn_targets.ACQ_LIMIT} symbols, reached "
+            f"{STAGE_NAMES[result['stage']]} in attempt {result['attempts']}, "
+            f"frequency error {result['freq_error']:.2e} turn per symbol")
+
+
+def run_case(seed, settings=None, cache=None):
+    started = time.time()
+    record = front(seed, cache)
+    result = Case(record, settings).run()
+    result["seconds"] = time.time() - started
+    return result
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(prog="vn_twin_acq.py")
+    parser.add_argument("--cases", type=int, default=4)
+    parser.add_argument("--first", type=int, default=0)
+    parser.add_argument("--jobs", type=int, default=1)
+    parser.add_argument("--cache", help="folder for the resampler output of every case")
+    parser.add_argument("--settings", default="{}", help="JSON object of settings that replace the defaults")
+    parser.add_argument("--seeds", help="comma-separated case numbers in place of --first and --cases")
+    args = parser.parse_args(argv)
+    settings = dict(DEFAULTS)
+    settings.update(json.loads(args.settings))
+    seeds = ([int(item) for item in args.seeds.split(",")] if args.seeds
+             else list(range(args.first, args.first + args.cases)))
+    print("settings: " + json.dumps(settings, sort_keys=True), flush=True)
+    locked = {0: 0, 1: 0, 2: 0}
+    total = {0: 0, 1: 0, 2: 0}
+    misses = []
+    with concurrent.futures.ProcessPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = [pool.submit(run_case, seed, settings, args.cache) for seed in seeds]
+        for seed, future in zip(seeds, futures):
+            result = future.result()
+            line = describe(seed, result)
+            print(f"{line} ({result['seconds']:.0f} s)", flush=True)
+            total[result["modulation"]] += 1
+            if line.split(": ")[1].startswith("locked"):
+                locked[result["modulation"]] += 1
+            else:
+                misses.append(line)
+    names = {0: "QPSK", 1: "16-QAM", 2: "64-QAM"}
+    count = sum(locked.values())
+    per_format = ", ".join(f"{names[m]} {locked[m]} of {total[m]}" for m in total if total[m])
+    print(f"{count} of {len(seeds)} cases locked within {vn_targets.ACQ_LIMIT} symbols ({per_format})")
+    if misses:
+        print("misses:")
+        for line in misses:
+            print("  " + line)
+    required = len(seeds) - len(seeds) * 4 // 200
+    return 0 if count >= required else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
