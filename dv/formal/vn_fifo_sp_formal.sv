@@ -113,6 +113,15 @@ module vn_fifo_sp_formal #(
     end
   end
 
+  // reachability, read by the cover task and counted by the simulation testbench
+  // verilator lint_off UNUSEDSIGNAL
+  logic [2:0] covers;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign covers[0] = full;
+  assign covers[1] = pop && popped_q == watch_i && watch_held_q && watch_i > TALLY_W'(2 * DEPTH);
+  assign covers[2] = push && pop && held_q == COUNT_W'(DEPTH - 1);
+
   // environment
   `VN_ASSUME(env_push_room, push_i |-> !full)
   `VN_ASSUME(env_pop_word, pop_i |-> !empty)
@@ -168,10 +177,9 @@ module vn_fifo_sp_formal #(
 
   always_comb begin
     if (rst_ni) begin
-      cover_full : cover (full);
-      cover_watch_after_wrap :
-      cover (pop && popped_q == watch_i && watch_held_q && watch_i > TALLY_W'(2 * DEPTH));
-      cover_push_pop_full : cover (push && pop && held_q == COUNT_W'(DEPTH - 1));
+      cover_full : cover (covers[0]);
+      cover_watch_after_wrap : cover (covers[1]);
+      cover_push_pop_full : cover (covers[2]);
     end
   end
 `endif

@@ -289,6 +289,18 @@ module vn_rdma_formal
   assign room_used = 32'(owed_q) + (arvalid ? 32'(arlen) + 32'd1 : 32'd0) + 32'(r_taken_q) +
                      32'(u_dut.land_count);
 
+  // reachability, read by the cover task and counted by the simulation testbench
+  // verilator lint_off UNUSEDSIGNAL
+  logic [5:0] covers;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign covers[0] = bursts_q == BURSTS_W'(MAX_OUTSTANDING);
+  assign covers[1] = fail && head_beat_q != '0 && bursts_q > 1;
+  assign covers[2] = push_final && final_err_q && taken_q > 2;
+  assign covers[3] = take && take_last && last_bytes_q < BEAT_BYTES_W'(BEAT_BYTES);
+  assign covers[4] = stop_end && bursts_q != '0;
+  assign covers[5] = room_used > LAND_DEPTH;
+
   // environment
   `VN_ASSUME(env_r_owed, m_axi_rvalid_i |-> owed_q != '0 && m_axi_rid_i == '0)
   `VN_ASSUME(env_rlast, m_axi_rvalid_i |-> m_axi_rlast_i == head_last)
@@ -403,12 +415,12 @@ module vn_rdma_formal
 
   always_comb begin
     if (rst_ni) begin
-      cover_outstanding_full : cover (bursts_q == BURSTS_W'(MAX_OUTSTANDING));
-      cover_error_mid_burst : cover (fail && head_beat_q != '0 && bursts_q > 1);
-      cover_final_after_data : cover (push_final && final_err_q && taken_q > 2);
-      cover_last_partial : cover (take && take_last && last_bytes_q < BEAT_BYTES_W'(BEAT_BYTES));
-      cover_stop : cover (stop_end && bursts_q != '0);
-      cover_final_on_full_reserve : cover (room_used > LAND_DEPTH);
+      cover_outstanding_full : cover (covers[0]);
+      cover_error_mid_burst : cover (covers[1]);
+      cover_final_after_data : cover (covers[2]);
+      cover_last_partial : cover (covers[3]);
+      cover_stop : cover (covers[4]);
+      cover_final_on_full_reserve : cover (covers[5]);
     end
   end
 `endif

@@ -22,6 +22,7 @@ module vn_rs_buffer_formal
 
   localparam int unsigned OCC_W = $clog2(DEPTH + 1);
   localparam int unsigned BANK_W = $clog2(GRP_SAMPLES);
+  localparam int unsigned PTR_W = $clog2(DEPTH);
 
   logic     [   OCC_W-1:0]             occupancy;
   // verilator lint_off UNUSEDSIGNAL
@@ -52,12 +53,16 @@ module vn_rs_buffer_formal
   logic [TALLY_W-1:0] waiting_q;
   logic [TALLY_W-1:0] retired_q;
   logic [TALLY_W-1:0] stored;
+  logic [TALLY_W-1:0] held;
   logic [TALLY_W-1:0] group_count;
   logic [TALLY_W-1:0] retire_count;
 
   assign group_count  = grp_i.valid ? TALLY_W'(grp_i.count) : '0;
   assign retire_count = read_i ? TALLY_W'(retire_i) : '0;
   assign stored       = arrived_q - waiting_q;
+
+  // taken modulo the tally, since a cast would widen the operands first
+  assign held         = stored - retired_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -122,9 +127,18 @@ module vn_rs_buffer_formal
     end
   end
 
+  // reachability, read by the cover task and counted by the simulation testbench
+  // verilator lint_off UNUSEDSIGNAL
+  logic [2:0] covers;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign covers[0] = occupancy == OCC_W'(DEPTH);
+  assign covers[1] = check_q[1] && check_offset_q[1] == TALLY_W'(WINDOW - 1) && u_dut.rd_ptr_q > PTR_W'(DEPTH - WINDOW);
+  assign covers[2] = check_q[1] && retired_q > TALLY_W'(DEPTH);
+
   // environment
   `VN_ASSUME(env_group_size, grp_i.valid |-> grp_i.count <= GRP_COUNT_W'(GRP_SAMPLES))
-  `VN_ASSUME(env_credit_bound, 32'(stored - retired_q) + 32'(waiting_q) + 32'(group_count) <= DEPTH)
+  `VN_ASSUME(env_credit_bound, 32'(held) + 32'(waiting_q) + 32'(group_count) <= DEPTH)
   `VN_ASSUME(env_retire_held, read_i |-> retire_i <= occupancy)
 
   // accounting
@@ -159,15 +173,13 @@ module vn_rs_buffer_formal
     if (grp_i.valid) begin
       assume (grp_i.count <= GRP_COUNT_W'(GRP_SAMPLES));
     end
-    assume (32'(stored - retired_q) + 32'(waiting_q) + 32'(group_count) <= DEPTH);
+    assume (32'(held) + 32'(waiting_q) + 32'(group_count) <= DEPTH);
     if (read_i) begin
       assume (retire_i <= occupancy);
     end
   end
 
   // where the watched sample lives
-  localparam int unsigned PTR_W = $clog2(DEPTH);
-
   logic [ PTR_W-1:0] watch_slot;
 
   logic              store_match;
@@ -199,11 +211,9 @@ module vn_rs_buffer_formal
 
   always_comb begin
     if (rst_ni) begin
-      cover_full : cover (occupancy == OCC_W'(DEPTH));
-      cover_wrap_read :
-      cover (check_q[1] && check_offset_q[1] == TALLY_W'(WINDOW - 1) &&
-                               u_dut.rd_ptr_q > PTR_W'(DEPTH - WINDOW));
-      cover_watch_checked : cover (check_q[1] && retired_q > TALLY_W'(DEPTH));
+      cover_full : cover (covers[0]);
+      cover_wrap_read : cover (covers[1]);
+      cover_watch_checked : cover (covers[2]);
     end
   end
 `endif

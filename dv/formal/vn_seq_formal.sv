@@ -184,6 +184,19 @@ module vn_seq_formal
     end
   end
 
+  // reachability, read by the cover task and counted by the simulation testbench
+  // verilator lint_off UNUSEDSIGNAL
+  logic [6:0] covers;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign covers[0] = past_valid_q && done_prev_q && !launched_prev_q && blk_act != act_prev_q;
+  assign covers[1] = past_valid_q && done_prev_q && exit_prev_q && blk_act != act_prev_q;
+  assign covers[2] = past_valid_q && clear_prev_q && busy_prev_q && launched_prev_q;
+  assign covers[3] = past_valid_q && reject_prev_q && done_prev_q && blk_act != act_prev_q;
+  assign covers[4] = past_valid_q && reject_prev_q && abort_prev_q;
+  assign covers[5] = past_valid_q && commit_launch_i && rec_start;
+  assign covers[6] = past_valid_q && commit_exit_i && abort && commit_busy;
+
   // environment
   `VN_ASSUME(env_launch_on_request, commit_launch_i |-> commit_req)
   `VN_ASSUME(env_exit_after_launch, commit_exit_i |-> marker_q)
@@ -270,13 +283,13 @@ module vn_seq_formal
   // reachability
   always_comb begin
     if (rst_ni && past_valid_q) begin
-      cover_direct : cover (done_prev_q && !launched_prev_q && blk_act != act_prev_q);
-      cover_marker : cover (done_prev_q && exit_prev_q && blk_act != act_prev_q);
-      cover_abort : cover (clear_prev_q && busy_prev_q && launched_prev_q);
-      cover_reject_at_done : cover (reject_prev_q && done_prev_q && blk_act != act_prev_q);
-      cover_reject_srst : cover (reject_prev_q && abort_prev_q);
-      cover_launch_first : cover (commit_launch_i && rec_start);
-      cover_exit_in_abort : cover (commit_exit_i && abort && commit_busy);
+      cover_direct : cover (covers[0]);
+      cover_marker : cover (covers[1]);
+      cover_abort : cover (covers[2]);
+      cover_reject_at_done : cover (covers[3]);
+      cover_reject_srst : cover (covers[4]);
+      cover_launch_first : cover (covers[5]);
+      cover_exit_in_abort : cover (covers[6]);
     end
   end
 `endif

@@ -1,0 +1,127 @@
+module vn_rs_buffer_formal_tb;
+
+  import vn_eq_pkg::*;
+
+  localparam int unsigned DEPTH = 64;
+  localparam int unsigned WINDOW = 32;
+  localparam int unsigned TALLY_W = 8;
+  localparam int unsigned OCC_W = $clog2(DEPTH + 1);
+  localparam int unsigned COVERS = 3;
+  localparam int unsigned CLOCKS = 40000;
+  localparam int unsigned WATCHDOG = 2 * CLOCKS;
+
+  logic                  clk = 1'b0;
+  logic                  rst_n = 1'b0;
+  logic                  clear = 1'b0;
+  vn_grp_t               grp = '0;
+  logic                  read = 1'b0;
+  logic    [  OCC_W-1:0] retire = '0;
+  logic    [TALLY_W-1:0] watch = '0;
+
+  vn_rs_buffer_formal #(
+      .DEPTH  (DEPTH),
+      .WINDOW (WINDOW),
+      .TALLY_W(TALLY_W)
+  ) u_wrap (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .clear_i (clear),
+      .grp_i   (grp),
+      .read_i  (read),
+      .retire_i(retire),
+      .watch_i (watch)
+  );
+
+  always #1 clk = ~clk;
+
+  // cover points
+  int unsigned hits[COVERS];
+  int unsigned clocks = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      clocks <= clocks + 1;
+      for (int i = 0; i < COVERS; i++) begin
+        if (u_wrap.covers[i]) begin
+          hits[i] <= hits[i] + 1;
+        end
+      end
+    end
+  end
+
+  initial begin
+    #(2 * WATCHDOG);
+    $fatal(1, "watchdog: %0d clocks", WATCHDOG);
+  end
+
+  // groups of one record between clears, within the credits the wrapper counts
+  int unsigned seed = 1;
+  int unsigned send_pct = 50;
+  int unsigned read_pct = 50;
+  int unsigned retire_max = 4;
+  int unsigned room;
+  int unsigned missed = 0;
+  logic        seen = 1'b0;
+  logic        ended = 1'b0;
+
+  initial begin
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    watch = TALLY_W'($urandom);
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    for (int unsigned clock = 0; clock < CLOCKS; clock++) begin
+      @(negedge clk);
+      if (clock % 128 == 0) begin
+        send_pct   = $urandom_range(100);
+        read_pct   = $urandom_range(100);
+        retire_max = $urandom_range(1, 24);
+      end
+
+      clear = $urandom_range(999) == 0;
+      if (clear) begin
+        watch = TALLY_W'($urandom);
+        seen  = 1'b0;
+        ended = 1'b0;
+      end
+
+      room = DEPTH - 32'(u_wrap.held) - 32'(u_wrap.waiting_q);
+      grp  = '0;
+      if (!clear && !ended && room > 0 && $urandom_range(99) < send_pct) begin
+        grp.valid = 1'b1;
+        grp.count = GRP_COUNT_W'($urandom_range((room < GRP_SAMPLES) ? room : GRP_SAMPLES));
+        grp.first = !seen;
+        grp.last  = $urandom_range(1999) == 0;
+        grp.err   = grp.last && $urandom_range(1);
+        for (int k = 0; k < NUM_TRIB; k++) begin
+          for (int s = 0; s < GRP_SAMPLES; s++) begin
+            grp.samp[k][s] = vn_samp_t'($urandom);
+          end
+        end
+        seen  = 1'b1;
+        ended = grp.last;
+      end
+
+      read = $urandom_range(99) < read_pct;
+      retire = OCC_W'($urandom_range((32'(u_wrap.occupancy) < retire_max) ? 32'(u_wrap.occupancy) :
+                                     retire_max));
+    end
+    @(negedge clk);
+
+    for (int i = 0; i < COVERS; i++) begin
+      $display("cover %0d reached %0d times", i, hits[i]);
+      if (hits[i] == 0) begin
+        missed++;
+      end
+    end
+    $display("clocks %0d covers %0d of %0d", clocks, COVERS - missed, COVERS);
+    if (missed != 0) begin
+      $error("%0d cover points not reached", missed);
+    end else begin
+      $display("PASS vn_rs_buffer_formal_tb");
+    end
+    $finish;
+  end
+
+endmodule
