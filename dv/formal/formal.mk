@@ -11,7 +11,7 @@ FORMAL_RUNS := \
 	vn_desc_queue:prove vn_desc_queue:cover \
 	vn_axil_slave:prove vn_axil_slave:cover \
 	vn_outq:prove vn_outq:cover \
-	vn_wdma:bmc vn_wdma:cover
+	vn_wdma:prove vn_wdma:cover
 
 .PHONY: formal formal-proofs formal-sim
 

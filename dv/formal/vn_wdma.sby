@@ -1,15 +1,15 @@
 [tasks]
-bmc
+prove
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 24
+prove: mode prove
+prove: depth 4
 cover: mode cover
 cover: depth 40
 
 [engines]
-bmc: smtbmc yices
+prove: smtbmc yices
 cover: smtbmc yices
 
 [script]

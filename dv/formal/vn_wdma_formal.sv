@@ -213,7 +213,8 @@ module vn_wdma_formal
   `VN_ASSERT(wdma_aw_hold, aw_wait_q |-> awvalid && awaddr == awaddr_q && awlen == awlen_q)
   `VN_ASSERT(wdma_w_hold,
              w_wait_q |-> wvalid && wdata == wdata_q && wstrb == wstrb_q && wlast == wlast_q)
-  `VN_ASSERT(wdma_aw_4k, awvalid |-> 32'(awaddr[11:6]) + 32'(awlen) < 64)
+  `VN_ASSERT(wdma_aw_4k,
+             awvalid |-> 32'(awaddr[11:6]) + 32'(awlen) < 64 && 32'(awlen) < BURST_BEATS)
   `VN_ASSERT(wdma_bready, reset_done_q |-> bready)
 
   // bursts
@@ -270,12 +271,77 @@ module vn_wdma_formal
     end
   end
 
+  // where the bursts live in the unit: loaded into the AW register, queued for W, and beats in
+  // the two-entry W output stage
+  localparam int unsigned WQ_PTR_W = $clog2(MAX_OUTSTANDING);
+  localparam int unsigned LEN_W = $clog2(BURST_BEATS);
+
+  logic [ TALLY_W-1:0] loaded;
+  logic                out_first_last;
+  logic                out_second_last;
+  logic [ TALLY_W-1:0] out_lasts;
+  logic [ TALLY_W-1:0] watch_offset;
+  logic [ TALLY_W-1:0] queue_offset;
+  logic [WQ_PTR_W-1:0] watch_slot;
+  logic [   LEN_W-1:0] watch_queue_len;
+
+  assign loaded = aw_count_q + TALLY_W'(awvalid);
+  assign out_first_last = u_dut.u_wout.store_q[u_dut.u_wout.rd_ptr_q][0];
+  assign out_second_last = u_dut.u_wout.store_q[!u_dut.u_wout.rd_ptr_q][0];
+  assign out_lasts = TALLY_W'(u_dut.wout_count != '0 && out_first_last) +
+                     TALLY_W'(u_dut.wout_count == 2'd2 && out_second_last);
+  assign watch_offset = watch_i - w_count_q;
+  assign queue_offset = watch_offset - out_lasts;
+  assign watch_slot = u_dut.u_wburst_fifo.rd_ptr_q + WQ_PTR_W'(queue_offset);
+  assign watch_queue_len = LEN_W'(u_dut.u_wburst_fifo.store_q[watch_slot]);
+
+  always_comb begin
+    if (rst_ni) begin
+      link_watch_len_f : assert (32'(watch_len_q) < BURST_BEATS);
+      link_outstanding_f : assert (32'(u_dut.outst_q) == 32'(b_owed) + 32'(awvalid));
+      link_bursts_f :
+      assert (TALLY_W'(loaded - w_count_q) == TALLY_W'(u_dut.wq_count) + out_lasts &&
+              32'(u_dut.wout_count) <= 2);
+      link_watch_queued_f :
+      assert (!(watch_offset < TALLY_W'(loaded - w_count_q) &&
+                queue_offset < TALLY_W'(u_dut.wq_count)) ||
+              32'(watch_queue_len) == 32'(watch_len));
+      link_watch_out_f :
+      assert (!(watch_offset == '0 && u_dut.wout_count != '0) ||
+              (out_first_last == (beat_q == 5'(watch_len)) && beat_q <= 5'(watch_len) &&
+               (u_dut.wout_count != 2'd2 || out_first_last ||
+                out_second_last == (beat_q + 1'b1 == 5'(watch_len)))));
+      link_watch_next_f :
+      assert (!(watch_offset == TALLY_W'(1) && u_dut.wout_count == 2'd2 && out_first_last) ||
+              out_second_last == (watch_len == '0));
+      link_fifo_pointers_f :
+      assert (u_dut.u_wburst_fifo.wr_ptr_q ==
+              u_dut.u_wburst_fifo.rd_ptr_q + WQ_PTR_W'(u_dut.wq_count) &&
+              32'(u_dut.wq_count) <= MAX_OUTSTANDING &&
+              u_dut.u_wout.wr_ptr_q == u_dut.u_wout.rd_ptr_q + 1'(u_dut.wout_count));
+      link_head_beats_f :
+      assert ((out_lasts != '0 ||
+               32'(u_dut.wbeat_q) == 32'(beat_q) + 32'(u_dut.wout_count)) &&
+              (out_lasts == '0 ||
+               u_dut.wbeat_q == ((u_dut.wout_count == 2'd2 && out_first_last &&
+                                  !out_second_last) ? LEN_W'(1) : LEN_W'(0))) &&
+              (u_dut.wq_count != '0 || u_dut.wbeat_q == '0) &&
+              (loaded != w_count_q || (beat_q == '0 && u_dut.wout_count == '0)));
+      link_head_len_f : assert (u_dut.wq_count == '0 || u_dut.wbeat_q <= u_dut.wq_head.len);
+      link_head_watch_f :
+      assert (!(queue_offset == '0 && u_dut.wq_count != '0 &&
+                watch_offset < TALLY_W'(loaded - w_count_q)) ||
+              32'(u_dut.wbeat_q) <= 32'(watch_len));
+    end
+  end
+
   always_comb begin
     if (rst_ni) begin
       wdma_aw_hold_f : assert (!aw_wait_q || (awvalid && awaddr == awaddr_q && awlen == awlen_q));
       wdma_w_hold_f :
       assert (!w_wait_q || (wvalid && wdata == wdata_q && wstrb == wstrb_q && wlast == wlast_q));
-      wdma_aw_4k_f : assert (!awvalid || 32'(awaddr[11:6]) + 32'(awlen) < 64);
+      wdma_aw_4k_f :
+      assert (!awvalid || (32'(awaddr[11:6]) + 32'(awlen) < 64 && 32'(awlen) < BURST_BEATS));
       wdma_bready_f : assert (!reset_done_q || bready);
       wdma_outstanding_f : assert (32'(b_owed) + 32'(awvalid) <= MAX_OUTSTANDING);
       wdma_w_after_aw_f :
