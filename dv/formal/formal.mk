@@ -63,8 +63,8 @@ formal-proofs:
 	exit $$failed
 
 # every wrapper also runs in the simulator under a random testbench that keeps to the proof's
-# assumptions; a run passes only with exit status 0 and its PASS line, which the testbench
-# prints only when every cover point of the wrapper was reached
+# assumptions. A run passes only with exit status 0 and its PASS line, which the testbench
+# prints only when every cover point of the wrapper was reached.
 FORMAL_SIMS := vn_seq vn_rs_buffer vn_fifo_sp vn_rdma vn_desc_queue vn_axil_slave vn_outq vn_wdma
 
 formal-sim:

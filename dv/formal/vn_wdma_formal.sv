@@ -194,9 +194,9 @@ module vn_wdma_formal
   logic [4:0] covers;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign covers[0] = 32'(b_owed) == MAX_OUTSTANDING;
+  assign covers[0] = 32'(b_owed) + 32'(awvalid) >= 3;
   assign covers[1] = watch_w && wlast && watch_len == '0 && watch_i != '0;
-  assign covers[2] = watch_w && wlast && 32'(watch_len) == BURST_BEATS - 1;
+  assign covers[2] = watch_w && wlast && 32'(watch_len) >= 3;
   assign covers[3] = w_fire && aw_ahead == '0;
   assign covers[4] = done && b_count_q > TALLY_W'(2);
 
@@ -360,9 +360,9 @@ module vn_wdma_formal
 
   always_comb begin
     if (rst_ni) begin
-      cover_outstanding_full : cover (covers[0]);
+      cover_three_in_flight : cover (covers[0]);
       cover_single_beat : cover (covers[1]);
-      cover_full_burst : cover (covers[2]);
+      cover_four_beats : cover (covers[2]);
       cover_w_before_aw : cover (covers[3]);
       cover_done : cover (covers[4]);
     end

@@ -44,13 +44,18 @@ module vn_wdma_formal_tb;
 
   always #1 clk = ~clk;
 
-  // cover points
+  // cover points, and the limit of 16 outstanding writes and full bursts, which the bounded cover
+  // task cannot reach
   int unsigned hits[COVERS];
   int unsigned clocks = 0;
+  int unsigned outstanding_full = 0;
+  int unsigned full_bursts = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
       clocks <= clocks + 1;
+      outstanding_full <= outstanding_full + 32'(32'(u_wrap.b_owed) == MAX_OUTSTANDING);
+      full_bursts <= full_bursts + 32'(u_wrap.w_fire && u_wrap.wlast && u_wrap.beat_q == 5'd15);
       for (int i = 0; i < COVERS; i++) begin
         if (u_wrap.covers[i]) begin
           hits[i] <= hits[i] + 1;
@@ -145,7 +150,11 @@ module vn_wdma_formal_tb;
         missed++;
       end
     end
-    $display("records %0d", records);
+    $display("records %0d, clocks at 16 outstanding %0d, full bursts %0d", records,
+             outstanding_full, full_bursts);
+    if (outstanding_full == 0 || full_bursts == 0) begin
+      missed++;
+    end
     $display("clocks %0d covers %0d of %0d", clocks, COVERS - missed, COVERS);
     if (missed != 0) begin
       $error("%0d cover points not reached", missed);
