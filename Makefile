@@ -45,8 +45,11 @@ test-resampler:
 	$(MAKE) -C dv/unit/resampler BUILD=$(abspath $(BUILD))/unit/resampler PYTHON=$(PYTHON)
 
 # one-line faults of the units whose own tests pass, each on a copy of the tree
+MUTANT_JOBS ?= 4
+
 mutants:
-	$(PYTHON) dv/mutants/run.py --units dv/mutants/ci_units.txt --work $(abspath $(BUILD))/mutants
+	$(PYTHON) dv/mutants/run.py --units dv/mutants/ci_units.txt --work $(abspath $(BUILD))/mutants \
+	  --jobs $(MUTANT_JOBS)
 
 include tools/flow.mk
 include dv/unit/bps/bps.mk

@@ -114,10 +114,12 @@ endef
 
 $(foreach t,$(TB_TESTS_CI) $(TB_TESTS_LONG),$(eval $(call TB_TEST_RULES,$(t))))
 
-# the simulator reads the design and the testbench through one list per build
+# The simulator reads the design and the testbench through one list per build. The list is
+# written under another name and renamed, because separate make calls in one tree (the mutant
+# baseline) rewrite it while other runs read it.
 $(TB_OUT)/sim/%.f: FORCE
 	mkdir -p $(@D)
-	printf '%s\n' "-f $(FLIST_$*)" "-f $(TB_LIST)" dv/tb/vn_tb_$*_top.sv > $@
+	printf '%s\n' "-f $(FLIST_$*)" "-f $(TB_LIST)" dv/tb/vn_tb_$*_top.sv > $@.$$$$ && mv $@.$$$$ $@
 
 .PHONY: FORCE
 FORCE:

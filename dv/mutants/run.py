@@ -9,15 +9,40 @@ unchanged tree, and a row whose test is waived is listed with the reason given
 in waivers.tsv.
 """
 import argparse
+import concurrent.futures
 import csv
+import os
 import pathlib
 import shutil
+import signal
 import subprocess
 import sys
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = pathlib.Path(__file__).with_name("table.tsv")
 WAIVERS = pathlib.Path(__file__).with_name("waivers.tsv")
+
+
+def run_command(command, timeout):
+    """Run a command in a session of its own, so a time-out ends the simulator below make too."""
+    process = subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                               text=True, start_new_session=True)
+    try:
+        output, _ = process.communicate(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.communicate()
+        return None, ""
+    return process.returncode, output
+
+
+def timed(command, timeout, log):
+    started = time.monotonic()
+    status, output = run_command(command, timeout)
+    ending = "timed out" if status is None else f"exit {status}"
+    log.write_text(output + f"\n{ending} after {time.monotonic() - started:.0f} s\n")
+    return status
 
 
 def copy_tree(dest):
@@ -52,17 +77,49 @@ def prove(row, dest, work, timeout):
     command = ["make", "-C", str(ROOT), "-f", "tools/equiv.mk", "equiv",
                f"EQUIV_UNIT={row['unit']}", f"EQUIV_MUTANT={dest}",
                f"EQUIV_MODE={row['test'][len('equiv-'):]}", f"EQUIV_OUT={out}"]
-    try:
-        run = subprocess.run(command, capture_output=True, text=True, timeout=timeout)
-    except subprocess.TimeoutExpired:
+    status = timed(command, timeout, work / f"{row['id']}.log")
+    if status is None:
         return "undecided"
-    (work / f"{row['id']}.log").write_text(run.stdout + run.stderr)
     verdict = out / "verdict"
-    if run.returncode == 0 and verdict.exists() and verdict.read_text().strip() == "equivalent":
+    if status == 0 and verdict.exists() and verdict.read_text().strip() == "equivalent":
         return "equivalent"
     if verdict.exists() and verdict.read_text().strip() == "different":
         return "not equivalent"
     return "undecided"
+
+
+def run_baseline(base, work, test, timeout):
+    status = timed(["make", "-C", str(base), test], timeout, work / f"baseline-{test}.log")
+    if status is None:
+        return "times out on the unchanged tree"
+    return "fails on the unchanged tree" if status else None
+
+
+def run_row(row, waivers, work, timeout):
+    if row["test"] == "waived":
+        return "waived" if row["id"] in waivers else "waived without a reason"
+    dest = work / row["id"]
+    copy_tree(dest)
+    if not apply(dest, row):
+        return "line-gone"
+
+    # a copy that elaborates without errors (warnings allowed) counts as built; an
+    # elaboration-time $error is a build failure, not a kill
+    built = all(
+        subprocess.run(
+            ["slang", "--top", f"vn_eq_{build}_top", "-f", f"rtl/vn_eq_{build}.f"],
+            cwd=dest, capture_output=True).returncode == 0
+        for build in ("mem", "stream"))
+    if not built:
+        return "no-build"
+
+    if row["test"].startswith("equiv-"):
+        return prove(row, dest, work, timeout)
+
+    status = timed(["make", "-C", str(dest), row["test"]], timeout, work / f"{row['id']}.log")
+    if status is None:
+        return "timeout"
+    return "killed" if status else "survived"
 
 
 def main():
@@ -71,6 +128,8 @@ def main():
     parser.add_argument("--work", default=str(ROOT / "build" / "mutants"))
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--ids", help="comma-separated row ids to run")
+    parser.add_argument("--jobs", type=int, default=1,
+                        help="rows, and tests of the unchanged tree, run at once")
     parser.add_argument("--verilator", action="store_true",
                         help="run top-level tests under Verilator instead of the simulator")
     args = parser.parse_args()
@@ -101,47 +160,18 @@ def main():
     # every test must pass on the unchanged tree, or a kill would mean nothing
     base = work / "baseline"
     copy_tree(base)
-    for test in sorted({row["test"] for row in rows if row["test"].startswith("test-")}):
-        run = subprocess.run(["make", "-C", str(base), test], capture_output=True, text=True,
-                             timeout=args.timeout)
-        (work / f"baseline-{test}.log").write_text(run.stdout + run.stderr)
-        if run.returncode != 0:
-            print(f"baseline\t{test} fails on the unchanged tree")
-            return 1
+    tests = sorted({row["test"] for row in rows if row["test"].startswith("test-")})
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        faults = list(pool.map(lambda test: run_baseline(base, work, test, args.timeout), tests))
+    for test, fault in zip(tests, faults):
+        if fault:
+            print(f"baseline\t{test} {fault}")
+    if any(faults):
+        return 1
 
-    results = []
-    for row in rows:
-        if row["test"] == "waived":
-            if row["id"] not in waivers:
-                results.append((row["id"], "waived without a reason"))
-            else:
-                results.append((row["id"], "waived"))
-            continue
-        dest = work / row["id"]
-        copy_tree(dest)
-        if not apply(dest, row):
-            results.append((row["id"], "line-gone"))
-            continue
-        # a copy that elaborates without errors (warnings allowed) counts as built; an
-        # elaboration-time $error is a build failure, not a kill
-        built = all(
-            subprocess.run(
-                ["slang", "--top", f"vn_eq_{build}_top", "-f", f"rtl/vn_eq_{build}.f"],
-                cwd=dest, capture_output=True).returncode == 0
-            for build in ("mem", "stream"))
-        if not built:
-            results.append((row["id"], "no-build"))
-            continue
-        if row["test"].startswith("equiv-"):
-            results.append((row["id"], prove(row, dest, work, args.timeout)))
-            continue
-        try:
-            run = subprocess.run(["make", "-C", str(dest), row["test"]], capture_output=True,
-                                 text=True, timeout=args.timeout)
-            (work / f"{row['id']}.log").write_text(run.stdout + run.stderr)
-            results.append((row["id"], "killed" if run.returncode != 0 else "survived"))
-        except subprocess.TimeoutExpired:
-            results.append((row["id"], "timeout"))
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        outcomes = list(pool.map(lambda row: run_row(row, waivers, work, args.timeout), rows))
+    results = [(row["id"], outcome) for row, outcome in zip(rows, outcomes)]
 
     failed = 0
     for mutant, outcome in results:
