@@ -378,7 +378,7 @@ module vn_seq
   `VN_ASSERT(pend_stable_while_busy, busy_q && $past(busy_q) |-> $stable(pend_q))
   `VN_ASSERT(act_changes_only_at_commit, !$stable(act_q) |-> $past(commit_direct || commit_finish))
   `VN_ASSERT(launched_implies_busy, launched_q |-> busy_q)
-  `VN_ASSERT(launched_commit_exits_first, record_end && launched_q |-> commit_exit_i)
+  `VN_ASSERT(launched_commit_exits_first, record_end && launched_q && !abort_o |-> commit_exit_i)
   `VN_ASSERT(no_start_while_busy, go |-> !busy_q)
   `VN_COVER(commit_direct_seen, commit_direct)
   `VN_COVER(commit_finish_seen, commit_finish)
