@@ -116,6 +116,8 @@ gate-list-%: gate-netlist-%
 
 # The bound monitors reach into RTL modules that the netlist no longer has, so the gate-level
 # copy of the testbench top drops their include line and the test runs with monitors none.
+# The outputs are compared with the model on their own as well, so the verdict tells a fault of
+# the netlist from a failed check that needed a bound monitor.
 gate-test-%: gate-list-%
 	rm -rf $(GATE_DIR)/$*/test
 	mkdir -p $(GATE_DIR)/$*/cache
@@ -127,7 +129,13 @@ gate-test-%: gate-list-%
 	  poppy sim --timescale 1ns/1ps -nospecify --cache $(GATE_DIR)/$*/cache --top $(TB_TOP_$*) \
 	  -f $(GATE_DIR)/$*/test.f --seed $(SEED) || status=$$?; \
 	seconds=$$(( $$(date +%s) - start )); \
-	echo "$$(cat $(GATE_DIR)/$*/test/result 2> /dev/null || echo FAIL) $(GATE_TEST) in $$seconds s" \
+	model="not run"; \
+	if test -s $(GATE_DIR)/$*/test/result_0_status.txt; then \
+	  $(PYTHON) dv/model/vn_case.py check --case dv/tests/cases/$(GATE_CASE).json \
+	    --dir $(GATE_DIR)/$*/test --build $* > $(GATE_DIR)/$*/test/model.log 2>&1 \
+	    && model=pass || model=FAIL; \
+	fi; \
+	echo "$$(cat $(GATE_DIR)/$*/test/result 2> /dev/null || echo FAIL) $(GATE_TEST) in $$seconds s, model comparison $$model" \
 	  | tee $(GATE_DIR)/$*/test/verdict; \
 	exit $$status
 
