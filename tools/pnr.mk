@@ -7,8 +7,8 @@ PNR_CORES ?= 2
 PNR_SYNTH_THREADS ?= 2
 PNR_EXE = $(shell command -v laypnr)
 
-PNR_DEPS = $(wildcard rtl/*/*.sv rtl/include/*.svh) syn/vn_eq.sdc tools/pnr.mk
-PNR_FLOW_DEPS = $(PNR_CONFIG) syn/vn_eq.sdc syn/layout/corner_report.tcl
+PNR_DEPS = $(wildcard rtl/*/*.sv rtl/include/*.svh) syn/vn_eq.sdc
+PNR_FLOW_DEPS = $(PNR_CONFIG) syn/vn_eq.sdc $(wildcard syn/layout/*.tcl) tools/pnr_align.tcl
 
 # The same libraries and cells as make synth, with registers kept at their own polarity so
 # that the routed netlist can be proved against the RTL.
@@ -16,8 +16,12 @@ PNR_SYNTH_ARGS = --sdc syn/vn_eq.sdc --reset rst_ni --same-polarity --threads $(
   $(addprefix --lib ,$(SYNTH_LIBS) $(SYNTH_MACRO_LIBS)) \
   $(foreach cell,$(SYNTH_DONT_USE),--dont-use '$(cell)')
 
+# Port delays stand on the virtual clock clk_port. The stock scripts do not act on the flow
+# variable PNR_ALIGN_VIRTUAL_CLOCKS, so a hook after the floorplan has laypnr keep that clock's
+# latency equal to the arrival of clk at the registers.
 PNR_FLOW_ARGS = -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
-  FLOW_VARIANT=base OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES)
+  FLOW_VARIANT=base OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
+  POST_FLOORPLAN_TCL=$(abspath tools/pnr_align.tcl)
 
 .PHONY: pnr pnr-runs pnr-summary pnr-clean
 .PRECIOUS: $(PNR_DIR)/%/synth/files.f $(PNR_DIR)/%/synth/netlist.v
@@ -51,9 +55,11 @@ $(PNR_DIR)/%/synth/netlist.v: $(PNR_DIR)/%/synth/files.f
 	mv $@.part $@
 
 # Each run starts from empty folders, because the flow would otherwise copy the netlist again
-# and redo every step anyway.
+# and redo every step anyway. The flow's make gets none of our flags: under -k or -j it stops
+# at the result files that its steps write on the side.
 $(PNR_DIR)/%/flow.log: $(PNR_DIR)/%/synth/netlist.v $(PNR_FLOW_DEPS)
 	rm -rf $(addprefix $(PNR_DIR)/$*/,results logs reports objects) $@
+	unset MAKEFLAGS MFLAGS MAKEOVERRIDES MAKELEVEL; \
 	$(MAKE) --no-print-directory $(PNR_FLOW_ARGS) WORK_HOME=$(abspath $(PNR_DIR)/$*) \
 	  LAYOUT_UNIT=$* LAYOUT_NETLIST=$(abspath $<) finish > $@.part 2>&1
 	mv $@.part $@
