@@ -1,7 +1,12 @@
 # one clock for datapath, buses and registers, in picoseconds
 set clock_period 2500
 create_clock -name clk -period $clock_period [get_ports clk_i]
-set_clock_uncertainty 50 [get_clocks clk]
+
+# Port delays are given against a virtual clock of the same period, because the neighbour's
+# registers sit on a tree like ours. The router gives it the latency of our tree, so that a
+# port path is not charged the insertion delay on one side only.
+create_clock -name clk_port -period $clock_period
+set_clock_uncertainty 50 [all_clocks]
 
 # every port is registered on both sides of the boundary, so a fixed share of the cycle
 # is left to the neighbour
@@ -11,10 +16,10 @@ foreach port [all_inputs] {
     lappend data_inputs $port
   }
 }
-set_input_delay -clock clk -max 1000 $data_inputs
-set_input_delay -clock clk -min 100 $data_inputs
-set_output_delay -clock clk -max 1000 [all_outputs]
-set_output_delay -clock clk -min 100 [all_outputs]
+set_input_delay -clock clk_port -max 1000 $data_inputs
+set_input_delay -clock clk_port -min 100 $data_inputs
+set_output_delay -clock clk_port -max 1000 [all_outputs]
+set_output_delay -clock clk_port -min 100 [all_outputs]
 
 # rst_ni only drives the reset synchronizer, whose first flop may go metastable by design
 set_false_path -from [get_ports rst_ni]

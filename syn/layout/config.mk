@@ -25,6 +25,11 @@ export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY_LB_ADDON ?= 0.10
 export TNS_END_PERCENT = 100
 
+# Hold is repaired before detailed routing. The margin covers what routing then adds to the
+# clock of a RAM macro, whose Liberty hold time is 50 ps.
+export HOLD_SLACK_MARGIN = 30
+export POST_CTS_TCL = $(LAYOUT_DIR)/post_cts.tcl
+
 # per-corner slack, wiring and size after extraction
 export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)/corner_report.tcl
 
