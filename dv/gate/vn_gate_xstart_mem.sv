@@ -160,6 +160,8 @@ module vn_gate_xstart_mem;
     if (checked < 40) fail($sformatf("control outputs checked on %0d clocks only", checked));
     $display("xstart: control outputs known on %0d clocks after reset, %0d writes, %0d reads",
              checked, host.writes, host.reads);
+    $display("xstart: data output unknown after reset (no reset on the data path): %0b",
+             $isunknown(wdata));
     if (error_count == 0) $display("PASS xstart");
     else $display("FAIL xstart: %0d errors", error_count);
     $finish;
