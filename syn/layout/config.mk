@@ -21,7 +21,13 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-export CORE_UTILIZATION ?= 45
+# Units whose ports need a longer die edge than their cells give at 45%. At these figures every
+# port finds a pin slot on every track.
+UTILIZATION_vn_adapt_ctap = 6
+UTILIZATION_vn_adapt_sched = 5
+UTILIZATION_vn_adapt_snap = 8
+
+export CORE_UTILIZATION ?= $(or $(UTILIZATION_$(LAYOUT_UNIT)),45)
 export PLACE_DENSITY_LB_ADDON ?= 0.10
 export TNS_END_PERCENT = 100
 
