@@ -1,0 +1,77 @@
+import unittest
+
+import numpy as np
+
+import vn_channel
+import vn_config
+import vn_ingest
+import vn_targets
+import vn_twin
+import vn_twin_timing
+
+SYMBOLS = 72_000
+TARGET = vn_twin_timing.TARGET
+BASE = {"modulation": "qam16", "snr_db": 18.0, "symbols": SYMBOLS, "sps": 2.0, "linewidth": 100e3 / 64e9,
+        "freq_offset": 0.03, "iq_gain_db": [0.5, -0.5], "iq_phase_deg": [4.0, -3.0], "timing_offset": 0.3,
+        "adc_bits": 8, "pack": 8, "seed": 11}
+LOOP = {name: vn_targets.BLOCK[name] for name in ("timing_closed", "timing_kp_shift", "timing_ki_shift",
+                                                   "timing_clamp")}
+
+
+def run(channel):
+    # channel record through the front end of the twin and the pull-in loop, with the timing of
+    # every vector in symbols against the channel's own clock
+    channel = vn_channel.settings(dict(BASE, **channel))
+    generated = vn_channel.generate(channel)
+    data = vn_channel.pack_record(generated["codes"], generated["adc_bits"], 8)
+    cfg = vn_config.rec_settings({"sps": channel["sps"], "modulation": channel["modulation"],
+                                  "adc_bits": generated["adc_bits"], "pack": 8})
+    samples, counts = vn_ingest.unpack(data, int(cfg["pack"]), cfg["adc_bits"])
+    aligned = vn_ingest.deskew(samples, cfg["deskew"])
+    filtered = vn_twin.antialias(vn_twin.loops(aligned, counts, cfg), cfg["ratio"])
+    blk = vn_config.blk_settings(None, LOOP)
+    trace = {}
+    _, valid = vn_twin_timing.timing_loop(filtered, cfg["ratio"], blk, trace=trace)
+    ratio = channel["sps"] * (1.0 + channel["ppm"] * 1e-6)
+    timing = trace["starts"] / ratio - 4 * np.arange(len(trace["starts"]))
+    return {"symbols": (valid + 1) // 2, "expected": filtered.shape[1] / ratio, "timing": timing[:-1]}
+
+
+class PullInTest(unittest.TestCase):
+    def check(self, channel):
+        result = run(channel)
+        count_error = result["symbols"] - result["expected"]
+        self.assertLessEqual(abs(count_error), 1.0, f"count off by {count_error:.2f} symbols")
+
+        # a slip leaves the timing a whole symbol from the target, and the last quarter shows it
+        tail = result["timing"][3 * len(result["timing"]) // 4:]
+        self.assertLess(abs(np.mean(tail) - TARGET), 0.2)
+        self.assertLess(np.ptp(tail), 0.3)
+        self.assertLess(np.std(tail), 0.05)
+        return result
+
+    def test_upper_end_with_half_symbol_skew(self):
+        # the present loop ends this record one symbol off
+        self.check({"ppm": 210.0, "skew": [0.25, -0.25, 0.0, 0.0]})
+
+    def test_lower_end_with_dgd_and_rotation(self):
+        self.check({"ppm": -210.0, "skew": [0.25, -0.25, 0.1, -0.1], "dgd": 0.5, "pol_theta": 0.4,
+                    "pol_phi": 1.0, "pol_theta_out": np.pi / 4, "pol_phi_out": 0.3})
+
+    def test_lowest_ratio(self):
+        self.check({"sps": 1.25, "ppm": 340.0, "skew": [-0.2, 0.3, 0.1, -0.35], "dgd": 0.2})
+
+    def test_tone_turns_with_delay(self):
+        # one sample of delay, half a symbol, turns a tributary's tone by half a turn
+        rows = np.zeros((4, 8 * 64))
+        rows[0, ::4] = 1.0
+        rows[2, 1::4] = 1.0
+        entries, _ = vn_twin_timing.tones(rows, np.zeros((4, 3)))
+        pair = vn_twin_timing.PAIRS.index((0, 2))
+        self.assertTrue(np.allclose(entries[0, 1:], 8.0))
+        self.assertTrue(np.allclose(entries[1, 1:], 0.0))
+        self.assertTrue(np.allclose(entries[2, 1:], -8.0))
+        self.assertTrue(np.allclose(entries[pair, 1:], -8.0j))
+
+if __name__ == "__main__":
+    unittest.main()

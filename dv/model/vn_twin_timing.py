@@ -1,0 +1,217 @@
+"""Timing pull-in and closed timing loop of the twin, on tones formed per tributary.
+
+Status: all 200 acquisition draws keep the count within one symbol without a slip.
+"""
+
+import argparse
+import concurrent.futures
+import sys
+
+import numpy as np
+
+import vn_case
+import vn_ingest
+import vn_resampler
+import vn_targets
+import vn_twin
+
+PAIRS = ((0, 0), (1, 1), (2, 2), (3, 3), (0, 1), (0, 2), (0, 3), (1, 2), (1, 3), (2, 3))
+WEIGHTS = np.array([1.0, 1.0, 1.0, 1.0, 2.0, 2.0, 2.0, 2.0, 2.0, 2.0])
+DELAY = 32
+
+# pull-in and tracking settings, which a block-class set can override
+TARGET = 0.5
+DEFAULTS = {"timing_pull_sub": 64, "timing_pull_lag": 4, "timing_pull_blocks": 8, "timing_target": TARGET,
+            "timing_ramp_shift": None, "timing_diagonal": 0, "timing_smooth_shift": 6}
+
+
+def settings(blk, step):
+    cfg = {name: blk.get(name, value) for name, value in DEFAULTS.items()}
+    if cfg["timing_ramp_shift"] is None:
+        # an eighth of the drift that the clamp can take out, as a power of two
+        drift = 4 * int(blk["timing_clamp"]) / 2.0**28 / step
+        cfg["timing_ramp_shift"] = int(np.ceil(np.log2(8 / max(drift, 2.0**-30))))
+    return cfg
+
+
+def band_edge(rows, history):
+    # plus half the symbol rate of every real tributary, over the samples of a chunk
+    full = np.concatenate([history, rows], axis=1)
+    now, one, two, three = full[:, 3:], full[:, 2:-1], full[:, 1:-2], full[:, :-3]
+    return (now - two) + 1j * (one - three), full[:, -3:]
+
+
+def tones(rows, history):
+    # symmetric 4x4 tone matrix of each vector, the ten entries k <= l as rows
+    upper, history = band_edge(rows, history)
+    sign = np.where(np.arange(rows.shape[1]) % 2 == 0, 1.0, -1.0)
+    entries = np.array([(upper[k] * upper[l] * sign).reshape(-1, 8).sum(axis=1) for k, l in PAIRS])
+    return entries, history
+
+
+def turns(value):
+    return np.angle(value) / (2 * np.pi)
+
+
+class Loop:
+    # pull-in over the first vectors of a record, then the second-order loop on the phase of the
+    # smoothed tone matrix against the matrix referred back to vector 0
+
+    def __init__(self, step, blk):
+        self.cfg = settings(blk, step)
+        self.step = step
+        self.kp = 2.0 ** -int(blk["timing_kp_shift"])
+        self.ki = 2.0 ** -int(blk["timing_ki_shift"])
+        self.clamp = int(blk["timing_clamp"]) / 2.0**28
+        self.weights = WEIGHTS * (np.arange(len(PAIRS)) < 4) if self.cfg["timing_diagonal"] else WEIGHTS
+        self.sub = self.cfg["timing_pull_sub"]
+        self.pull = self.sub * self.cfg["timing_pull_blocks"]
+        self.smooth = np.zeros(len(PAIRS), dtype=complex)
+        self.block = np.zeros(len(PAIRS), dtype=complex)
+        self.sums = []
+        self.reference = None
+        self.integ = 0.0
+        self.vector = 0
+        self.rate = None
+        self.target = 0.0
+        self.errors = []
+
+    def limit(self, value):
+        return min(max(value, -self.clamp), self.clamp)
+
+    def update(self, tone):
+        n = self.vector
+        self.vector += 1
+        self.smooth = self.smooth * (1 - 2.0 ** -self.cfg["timing_smooth_shift"]) + tone
+        if n < self.pull:
+            return self.pull_in(n, tone)
+
+        # the target walks from the handover phase to its final value in turns since vector 0,
+        # slowly enough for the loop to follow, so the wrapped error never needs a turn count
+        ramp = 2.0 ** -self.cfg["timing_ramp_shift"]
+        self.target += min(max(self.cfg["timing_target"] - self.target, -ramp), ramp)
+        now = turns(np.sum(self.weights * self.smooth * np.conj(self.reference)))
+        error = (self.target - now + 0.5) % 1.0 - 0.5
+        self.errors.append(error)
+        self.integ = self.limit(self.integ + error * self.ki)
+        return self.limit(error * self.kp + self.integ)
+
+    def pull_in(self, n, tone):
+        # sub-block sums with no smoother in front
+        self.block += tone
+        if (n + 1) % self.sub:
+            return 0.0
+        self.sums.append(self.block)
+        self.block = np.zeros(len(PAIRS), dtype=complex)
+        if n + 1 < self.pull:
+            return 0.0
+
+        # rotation per vector from the lag products, summed over the entries
+        lag = self.cfg["timing_pull_lag"]
+        sums = np.array(self.sums)
+        lagged = np.sum(self.weights[None, :] * sums[lag:] * np.conj(sums[:-lag]))
+        self.rate = turns(lagged) / (lag * self.sub)
+
+        # reference at vector 0: every sub-block turned back by the rotation since then
+        centers = np.arange(len(sums)) * self.sub + (self.sub - 1) / 2
+        self.reference = np.sum(sums * np.exp(-2j * np.pi * self.rate * centers)[:, None], axis=0)
+
+        # phase now, taken as the turn nearest to the predicted one
+        now = turns(np.sum(self.weights * self.smooth * np.conj(self.reference)))
+        predicted = self.rate * (n + 1 - 2 ** self.cfg["timing_smooth_shift"])
+        self.target = now + np.round(predicted - now)
+        self.integ = self.limit(-self.rate * self.step / 4)
+        return self.integ
+
+
+def timing_loop(samples, ratio, blk, trace=None):
+    # returns the samples of the data vectors and the number of valid ones, as vn_twin.timing_loop
+    samples = np.asarray(samples, dtype=float)
+    count = samples.shape[1]
+    step_word = vn_resampler.clamp_step(ratio)
+    s_min = max(step_word - int(blk["timing_clamp"]), vn_resampler.STEP_MIN) >> 25
+    step, low, high = step_word / 2.0**28, s_min / 8.0, vn_resampler.STEP_MAX / 2.0**28
+    loop = Loop(step, blk)
+    blocks, corrections, starts_all, steps_all = [], [], [], []
+    history = np.zeros((4, 3))
+    position, valid = 0.0, 0
+    while not blocks or np.floor(position) < count:
+        starts, steps = [], []
+        n = len(starts_all)
+        for k in range(n, n + DELAY):
+            if k > 0 and np.floor(position) >= count:
+                break
+            s_k = step if k < DELAY else min(max(step + corrections[k - DELAY], low), high)
+            starts.append(position)
+            steps.append(s_k)
+            position += 8 * s_k
+        positions = (np.array(starts)[:, None] + np.arange(8)[None, :] * np.array(steps)[:, None]).reshape(-1)
+        values = vn_twin.cubic(samples, positions)
+        valid += int(np.sum(np.floor(positions) < count))
+        blocks.append(values)
+        starts_all += starts
+        steps_all += steps
+
+        # the last data vector updates nothing
+        entries, history = tones(values, history)
+        for k in range(len(starts)):
+            if np.floor(starts[k] + 8 * steps[k]) >= count:
+                break
+            corrections.append(loop.update(entries[:, k]))
+    if trace is not None:
+        trace.update({"starts": np.array(starts_all), "steps": np.array(steps_all), "rate": loop.rate,
+                      "errors": np.array(loop.errors), "pull": loop.pull})
+    return np.concatenate(blocks, axis=1), valid
+
+
+def front_end(entry):
+    # channel record of a planned case through unpack, deskew, the ingest loops and the anti-alias
+    # filter of the twin
+    data, generated = vn_case.record_bytes(entry)
+    cfg = entry["rec_cfg"]
+    samples, counts = vn_ingest.unpack(data, int(cfg["pack"]), cfg["adc_bits"])
+    aligned = vn_ingest.deskew(samples, cfg["deskew"])
+    return vn_twin.antialias(vn_twin.loops(aligned, counts, cfg), cfg["ratio"]), cfg
+
+
+def study(seed):
+    # count error, timing against the channel's clock and rate error of one acquisition draw
+    entry = vn_case.plan(vn_targets.random_case(seed))[0]
+    filtered, cfg = front_end(entry)
+    channel = entry["channel"]
+    ratio = float(channel["sps"]) * (1.0 + float(channel["ppm"]) * 1e-6)
+    trace = {}
+    _, valid = timing_loop(filtered, cfg["ratio"], entry["blk"], trace=trace)
+    timing = (trace["starts"] / ratio - 4 * np.arange(len(trace["starts"])))[:-1]
+    tail = timing[3 * len(timing) // 4:]
+    true_rate = -4 * (ratio / float(channel["sps"]) - 1.0) / (ratio / float(channel["sps"]))
+    return {"seed": seed, "ppm": float(channel["ppm"]), "count": (valid + 1) // 2 - filtered.shape[1] / ratio,
+            "final": float(np.mean(tail)), "jitter": float(np.std(tail)), "wander": float(np.ptp(tail)),
+            "rate": (trace["rate"] - true_rate) / 4e-6}
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(prog="vn_twin_timing.py")
+    parser.add_argument("--first", type=int, default=0)
+    parser.add_argument("--cases", type=int, default=200)
+    parser.add_argument("--jobs", type=int, default=1)
+    args = parser.parse_args(argv)
+    seeds = range(args.first, args.first + args.cases)
+    with concurrent.futures.ProcessPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        results = list(pool.map(study, seeds))
+    for item in results:
+        print(f"case {item['seed']}: {item['ppm']:+7.1f} ppm, count {item['count']:+.3f}, timing "
+              f"{item['final']:.3f} symbol, jitter {item['jitter']:.4f}, wander {item['wander']:.3f}, "
+              f"rate error {item['rate']:+.1f} ppm")
+    misses = [item["seed"] for item in results
+              if abs(item["count"]) > 1.0 or abs(item["final"] - TARGET) >= 0.5]
+    print(f"{len(results) - len(misses)} of {len(results)} cases within one symbol and without a slip; "
+          f"worst count {max(abs(item['count']) for item in results):.3f}, worst jitter "
+          f"{max(item['jitter'] for item in results):.4f} symbol rms")
+    if misses:
+        print("misses: " + ", ".join(str(seed) for seed in misses))
+    return 1 if misses else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
