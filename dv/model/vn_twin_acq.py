@@ -17,6 +17,7 @@ import vn_ingest
 import vn_prbs
 import vn_targets
 import vn_twin
+import vn_twin_timing
 
 # vector-time constants of the block
 INTERVAL = vn_adapt.MIN_INTERVAL
@@ -46,24 +47,30 @@ DEFAULTS = {
     "acq_taps": 7,
     "bfly_taps": 31,
     "interval": INTERVAL,
-    "cma_shift": 3, "rde_shift": 4, "dd_shift": 7, "da_shift": 7,
+    "blind_delay": DELAY,
+    "cma_shift": 2, "rde_shift": 4, "dd_shift": 7, "da_shift": 7,
     "mimo_shift": 3, "mimo_dd_shift": 7,
-    "cma_threshold": 0.0, "cma_limit": 40,
-    "rde_threshold": 0.0, "rde_limit": 40,
+    "cma_threshold": 0.0, "cma_limit": 160,
+    "rde_threshold": 0.0, "rde_limit": 0,
     "measure_updates": 8,
-    "foe_block_log2": 8, "foe_blocks": 16,
+    "foe_block_log2": 8, "foe_blocks": 12,
     "track_shift": 1,
-    "lock_limit": 60,
-    "guard_updates": 0,
+    "lock_limit": 200,
+    "guard_updates": 60,
     "det_threshold": 0.0,
     "initial": ["identity", "rotation", "circular", "rotation_minus", "circular_minus"],
     "attempts": 5,
     "alias_margin": 0.01,
+    "start_word": 0.0,
 }
 
 
+# the timing loop in front of the adaptive path, part of the cache's file names
+FRONT = "pullin"
+
+
 def timing_front(filtered, ratio, blk):
-    return vn_twin.timing_loop(filtered, ratio, blk)
+    return vn_twin_timing.timing_loop(filtered, ratio, blk)
 
 
 def front_of(case):
@@ -83,7 +90,7 @@ def front_of(case):
 
 def front(seed, cache=None):
     # resampler output of one acquisition case, kept in the cache folder when one is given
-    path = os.path.join(cache, f"case_{seed}.npz") if cache else None
+    path = os.path.join(cache, f"case_{seed}_{FRONT}.npz") if cache else None
     if path and os.path.exists(path):
         with np.load(path) as stored:
             return {name: stored[name] for name in stored.files}
@@ -135,7 +142,7 @@ class Checker:
         self.ref_state = None
 
     def feed(self, streams):
-        # streams: 16 hypotheses by the bits of the next vectors
+        # one row of bits per hypothesis, whole vectors
         count = streams.shape[1] // self.per_vector
         first = self.done
         lo = first * self.per_vector
@@ -229,11 +236,11 @@ class Case:
         self.bps_previous = np.zeros(2, dtype=np.int64)
         self.bps_accumulated = np.zeros(2, dtype=np.int64)
 
-        # schedules of values that take effect at a vector: coefficients, frequency word, stage
+        # coefficients, frequency word and stage, each from the vector it takes effect at
         self.coef_at = [0]
         self.coef_values = [self.initial_coefficients(0)]
         self.freq_at = [0]
-        self.freq_values = [0.0]
+        self.freq_values = [float(s["start_word"])]
         self.stage_at = [0]
         self.stage_values = [(CMA, 0)]
 
@@ -242,7 +249,7 @@ class Case:
         self.stage = CMA
         self.stage_updates = 0
         self.measures = []
-        self.start_word = 0.0
+        self.start_word = float(s["start_word"])
         self.foe_sum = 0j
         self.foe_blocks = 0
         self.foe_start = None
@@ -399,11 +406,10 @@ class Case:
         t = 4 * vectors + slots
         y = self.sym[:, t]
         power = np.abs(y) ** 2
-        if stage == CMA:
-            radius = np.full(power.shape, self.r2)
-        elif stage in (RDE, FOE) and self.mod != 0:
+        radial = stage == RDE or (stage == FOE and self.s["rde_limit"] > 0)
+        if radial and self.mod != 0:
             radius = self.rings[np.searchsorted(self.ring_thresholds, power, side="right")]
-        elif stage in (RDE, FOE):
+        else:
             radius = np.full(power.shape, self.r2)
         if stage < DD:
             e = y * (radius - power) / 2.0**23
@@ -448,12 +454,18 @@ class Case:
     def update(self, m):
         # the interval that ends with vector m, applied at m + D with the controller's decision
         s = self.s
-        w = m + DELAY
+        w = m + (int(s["blind_delay"]) if self.stage < DD else DELAY)
         first = m - self.interval + 1
         vectors = np.arange(max(first, 0), m + 1)
         current = (self.stage, self.attempt)
         tags = [self.lookup(self.stage_at, self.stage_values, int(v)) for v in vectors]
         vectors = vectors[np.array([tag == current for tag in tags], dtype=bool)]
+        if w <= self.coef_at[-1]:
+            # a shorter blind delay after a decision-directed attempt: the interval holds only
+            # vectors of the old attempt, so it changes nothing
+            if len(vectors):
+                raise RuntimeError("an update would overtake an earlier one")
+            return
         mimo, bfly = self.coef_values[-1]
         mimo, bfly = mimo.copy(), bfly.copy()
         stage = self.stage
@@ -462,7 +474,7 @@ class Case:
             e, measure, aided = self.errors(vectors, stage)
             grad_b, grad_m = self.gradients(vectors, e, self.centers(vectors))
             if stage < DD:
-                shift = s["cma_shift"] if stage == CMA else s["rde_shift"]
+                shift = s["rde_shift"] if stage == RDE or (stage == FOE and s["rde_limit"] > 0) else s["cma_shift"]
                 mimo_shift = s["mimo_shift"]
             else:
                 shift = s["da_shift"] if aided.all() else s["dd_shift"]
@@ -530,7 +542,7 @@ class Case:
         word = self.lookup(self.freq_at, self.freq_values, w)
         alias = (reason == "timeout" and self.coarse is not None
                  and abs(self.coarse) > 0.125 - s["alias_margin"])
-        self.start_word = (self.coarse - np.sign(self.coarse) * 0.25) if alias else 0.0
+        self.start_word = (self.coarse - np.sign(self.coarse) * 0.25) if alias else float(s["start_word"])
         self.restarts.append((w, reason, self.attempt, word, alias))
         self.attempt += 1
         self.coarse = None
@@ -558,6 +570,8 @@ class Case:
             both = kept[:, 1:] & kept[:, :-1]
             if lo == 0:
                 both[:, 0] = False
+            # fixed scale in place of the per-pair power of two of norm16, whose weight depends on
+            # the pair's angle and biases the estimate
             rotated = pairs * np.exp(-2j * np.pi * self.start_word) / self.unit ** 2
             self.foe_sum += np.sum(np.where(both, rotated ** 4, 0))
             if b - self.foe_start + 1 >= size * (self.foe_blocks + 1):
