@@ -602,6 +602,201 @@ symbol 92,000). The twin, run on the first eight draws with the current settings
 them (case 4, which the block also locks), so the algorithms at these settings and not the
 fixed-point arithmetic limit acquisition.
 
+Acquisition study in the twin
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The staged acquisition of the plan (blind, frequency acquisition, decision-directed, data-aided,
+with supervision) is modelled first in ``dv/model/vn_twin_acq.py``, a double-precision twin that
+keeps the block's vector timing. The adaptation engine takes one symbol per polarization per
+vector, in the slot that rotates with the vector index, sums gradients over an interval of K
+vectors and applies them D vectors after the interval's last vector. Each vector carries the
+stage and attempt that were current when it passed, and an update applies only the vectors of
+the current stage and attempt, so the first update after a change is empty. The PRBS lock, the
+locked hypothesis and the phase of the phase search are read with their own vector. A frequency
+word takes effect 24 vectors after the block end that produced it. The checker is the checker of
+the model fed a vector at a time (``test_twin_acq.py`` compares the two on a stream with a loss
+of lock). The resampler output comes from the timing pull-in of ``vn_twin_timing.py``, computed
+once per case and cached in the build folder.
+
+``make acquisition-twin ACQ_CASES=200 ACQ_JOBS=2`` runs the draws of ``make acquisition``
+(``random_case`` of ``vn_targets.py``, unchanged) through the twin and prints, per case, the
+symbol of the lock or the stage, attempt and frequency error of the miss, then the count per
+format and the settings used. ``ACQ_TWIN_SETTINGS`` takes a JSON object of settings that
+replace the defaults. A case counts as locked under the rule of ``make acquisition`` (both
+polarizations locked from a symbol before 100,000 to the record's end). One case takes 5 to 20
+seconds once its resampler output is cached, and about 13 seconds more the first time.
+
+The twin departs from the model's arithmetic in one place. The fourth-power sum of the frequency
+estimator weights each pair by its own magnitude to the fourth power (a fixed scale), because the
+per-pair power-of-two scaling of ``norm16`` makes a pair's weight depend on its angle and biases
+the estimate. On 20,000 synthetic 16-QAM symbols at 18 dB with an offset of -0.062 of the symbol
+rate, the scaled sum read -0.0743 and the fixed-scale sum -0.0622. On case 0, whose offset is
+-0.062, the scaled sum read between 0.117 and 0.125 in magnitude in every block of 8,000
+symbols of the blind stage, close to the edge of the range, so no attempt could lock.
+
+Settings
+^^^^^^^^
+
+.. list-table:: Default settings of the twin (``DEFAULTS`` in ``vn_twin_acq.py``)
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Setting
+     - Value
+   * - Butterfly taps, blind stages and after
+     - 7, then 31 (outer taps zero and frozen while blind)
+   * - Interval and delay
+     - K = 88, D = 96 for every stage
+   * - Blind stage
+     - CMA for 160 updates at step shift 2, MIMO step shift 3, no radius-directed updates,
+       guard for the first 60 updates of an attempt
+   * - Frequency acquisition
+     - 12 blocks of 256 vectors, blind CMA continues
+   * - Decision-directed and data-aided
+     - step shift 7, MIMO step shift 7, fine tracking with gain shift 1 per 256-vector block
+   * - Supervision
+     - restart after 200 updates without lock or on a singular determinant (threshold 0,
+       so off), initial states identity, 45-degree rotation, circular and their mirror images,
+       5 attempts, alias margin 0.01 of the symbol rate
+
+The stage thresholds are left at zero, so every stage ends on its update limit. Neither the CMA
+nor the radius dispersion told an open eye from a closed one on these records. On case 18 the
+radius dispersion fell to 0.085 of the CMA radius while both outputs carried the same
+polarization at -1.7 and 6.8 dB, because the rings of 16-QAM lie so close that any signal has a
+small distance to the nearest one.
+
+Settings tried
+^^^^^^^^^^^^^^
+
+Every row ran cases 0 to 19 (ten of each format) with the defaults of the time except as listed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 64 12 12 12
+
+   * - Settings
+     - 16-QAM
+     - 64-QAM
+     - Total
+   * - Closed timing loop of ``vn_twin.py``, CMA 60 updates at shift 2, radius-directed 40,
+       8 frequency blocks, restart after 80 updates, no guard
+     - 2 of 10
+     - 0 of 10
+     - 2 of 20
+   * - The same with the timing pull-in
+     - 0 of 10
+     - 0 of 10
+     - 0 of 20
+   * - K = 8, blind delay 32, CMA 150 at shift 1, MIMO shift 3, radius-directed 100 at shift 1,
+       decision-directed shift 4, no guard
+     - 0 of 10
+     - 0 of 10
+     - 0 of 20
+   * - K = 22, D = 96, CMA 400 at shift 1, MIMO shift 5, guard 200, decision-directed shift 5,
+       MIMO shift 8, restart after 300 updates
+     - 0 of 10
+     - 0 of 10
+     - 0 of 20
+   * - CMA 120, no radius-directed stage, guard 60, 16 frequency blocks, restart after 200 updates
+     - 5 of 10
+     - 0 of 10
+     - 5 of 20
+   * - The same with decision-directed shift 8, or 6, or a 15-tap butterfly, or 9 acquisition taps
+     - 5 of 10 each
+     - 0 of 10 each
+     - 5 of 20 each
+   * - CMA 60, guard 30, 8 frequency blocks, restart after 60 updates
+     - 3 of 10
+     - 0 of 10
+     - 3 of 20
+   * - CMA 80, guard 40, 16 frequency blocks, restart after 200 updates
+     - 5 of 10
+     - 0 of 10
+     - 5 of 20
+   * - CMA 160, guard 60, 12 frequency blocks, restart after 200 updates (defaults)
+     - 7 of 10
+     - 1 of 10
+     - 8 of 20
+   * - CMA 200, guard 60, 10 frequency blocks
+     - 6 of 10
+     - 0 of 10
+     - 6 of 20
+   * - CMA 180, guard 100, 12 frequency blocks
+     - 8 of 10
+     - 0 of 10
+     - 8 of 20
+   * - Defaults with CMA shift 3
+     - 7 of 10
+     - 0 of 10
+     - 7 of 20
+
+Findings
+^^^^^^^^
+
+The delay, not the interval, limits the blind stage. On case 18 with the MIMO filter frozen,
+CMA at D = 96 diverged or swung at the step shifts that would make it fast (shift 0 at K = 22 or
+K = 8 diverged, shift 1 at K = 22 moved between -6 and +7.5 dB), while with a blind delay of 32
+vectors and K = 8 at shift 0 it reached 7.6 dB of output SNR at 2,000 symbols. CMA updated on
+every symbol without delay reached 7.0 dB at the same point. At the defaults (K = 88, D = 96,
+shift 2, MIMO filter adapting) the case reached 5.8 dB only at 20,000 symbols. The plan already
+allows a separate delay for the blind errors (D_CMA), which need neither the phase-search
+look-ahead nor the carrier path. A queue of increment sets alone, with D = 96 kept, was tried
+(K = 22) and locked none of the subset.
+
+Without the guard, CMA put both outputs on the same polarization in several cases (on case 18
+both outputs matched the transmitted X polarization at about 10 dB). With the guard the outputs
+of that case stayed on different polarizations.
+
+CMA with 7 taps stalls between 8 and 13 dB on the 16-QAM cases that were traced (0, 4 and 18) and
+at about 11 dB on 64-QAM case 1, in line with the bias that PRBS data gives it. The phase search
+slips at that quality. On case 18 at about 8 dB, with the coarse estimate 3e-4 of the symbol rate
+off, its unwrapped phase moved by up to a full turn within 60 symbols, and decision-directed
+adaptation from there made the eye worse. Most misses of the full run end with the frequency word
+within 1e-3 of the symbol rate (see below), so they come from the equalizer's quality at the
+hand-over more than from the coarse estimate.
+
+Results
+^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 16 40 16
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
+   * - Cases locked within 100,000 symbols in the twin, default settings
+     - at least 196 of 200
+     - 68 of 200 (16-QAM 67 of 100, 64-QAM 1 of 100), target missed. Locks from symbol
+       58,900 to 99,964 (median 69,956)
+     - ``make acquisition-twin ACQ_CASES=200 ACQ_JOBS=2``
+
+Every miss of the full run ended in the decision-directed stage of its first attempt, because
+no attempt reached the 200 updates without lock that start a restart before the record ended.
+The frequency error counted below is that of the word at the record's end.
+
+.. list-table:: Misses of the full run by cause
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Cause
+     - 16-QAM
+     - 64-QAM
+   * - Frequency within 1e-3 of the symbol rate, equalizer not good enough to lock
+     - 31
+     - 85
+   * - Frequency more than 1e-3 of the symbol rate off
+     - 2
+     - 14
+
+The target is not reached in the twin, so the stage sequence and its settings are not ready for
+the specification, the model or the RTL. Not tried yet: a blind delay shorter than
+96 together with the guard and a CMA-only blind stage (the combination that locked 8 of 20 at
+D = 96), stage thresholds on another measure of eye opening, a radius-directed or
+decision-directed stage with a smaller step after CMA for 64-QAM, and the alias restart, which
+no run exercised because no attempt timed out near the edge of the frequency range.
+
 Running
 -------
 
