@@ -82,10 +82,13 @@ tb_id = $(call tb_field,$(1),1)-$(call tb_field,$(1),2)
 tb_monitors = $(if $(filter all,$(call tb_field,$(1),4)),$(TB_MONITORS),none)
 TB_IDS_CI = $(foreach t,$(TB_TESTS_CI),$(call tb_id,$(t)))
 
-# Verilator builds, one per top level, from random initial state
+# Verilator builds, one per top level, from random initial state and with line and branch
+# coverage, so every top-level test also leaves the data that make coverage merges
 TB_VL_FLAGS = --binary --timing --assert --timescale 1ns/1ps --x-assign unique --x-initial unique \
-  -O3 --threads 1 -j $(VL_JOBS)
-TB_VL_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
+  -O3 --threads 1 -j $(VL_JOBS) --coverage-line
+# A run that names no coverage file of its own (accuracy, acquisition) writes its data to
+# /dev/null, because the default file lands in the working folder, which is the repository root.
+TB_VL_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED) +verilator+coverage+file+/dev/null
 
 $(TB_OUT)/verilator/%/stamp: $(TB_SOURCES) dv/tb/vn_tb_%_top.sv $(TB_RTL) $(TB_LIST)
 	mkdir -p $(@D)
@@ -102,7 +105,8 @@ define TB_TEST_RULES
 test-$(call tb_id,$(1)): $(TB_OUT)/verilator/$(call tb_field,$(1),2)/stamp
 	dv/tb/run_test.sh $(TB_OUT)/verilator/$(call tb_id,$(1)) $(call tb_field,$(1),1) \
 	  $(call tb_field,$(1),2) $(call tb_field,$(1),3) $(call tb_monitors,$(1)) -- \
-	  $(TB_OUT)/verilator/$(call tb_field,$(1),2)/V$(TB_TOP_$(call tb_field,$(1),2)) $(TB_VL_RUN_FLAGS)
+	  $(TB_OUT)/verilator/$(call tb_field,$(1),2)/V$(TB_TOP_$(call tb_field,$(1),2)) $(TB_VL_RUN_FLAGS) \
+	  +verilator+coverage+file+$(TB_OUT)/verilator/$(call tb_id,$(1))/coverage.dat
 
 test-sim-$(call tb_id,$(1)): $(TB_OUT)/sim/$(call tb_field,$(1),2).f
 	mkdir -p $(SIM_CACHE)

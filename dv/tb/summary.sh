@@ -1,8 +1,14 @@
 #!/usr/bin/env bash
-# usage: summary.sh RESULT_DIR KNOWN_FAILURES TEST...
+# usage: summary.sh [--data FILE] RESULT_DIR KNOWN_FAILURES TEST...
 # Counts the results of a test run; a failing test listed as a known failure does not fail the run.
+# With --data, a passing test must also have left FILE in its folder.
 set -uo pipefail
 
+data=
+if [ "${1:-}" = --data ]; then
+  data=$2
+  shift 2
+fi
 dir=$1
 known=$2
 shift 2
@@ -12,6 +18,9 @@ expected=0
 
 for test in "$@"; do
   result=$(cat "$dir/$test/result" 2> /dev/null || echo MISSING)
+  if [ "$result" = PASS ] && [ -n "$data" ] && [ ! -s "$dir/$test/$data" ]; then
+    result="PASS without $data"
+  fi
   listed=$(awk -v name="$test" '$1 == name { print; exit }' "$known" 2> /dev/null)
   if [ "$result" = PASS ]; then
     passed=$((passed + 1))
