@@ -55,9 +55,9 @@ fi
 
 echo "$verdict" > "$out/result"
 if [ "$verdict" = PASS ]; then
-  echo "PASS $test ($build)"
+  echo "PASS $test ($build), $SECONDS s"
 else
-  echo "FAIL $test ($build): $(paste -sd ';' "$out/reason")"
+  echo "FAIL $test ($build), $SECONDS s: $(paste -sd ';' "$out/reason")"
   grep -m 5 -i -E "%Error|error:|assertion failed|^FAIL|MISMATCH|MISSING" "$out/sim.log" "$out/check.log" \
     2> /dev/null | sed 's/^/  /'
   exit 1
