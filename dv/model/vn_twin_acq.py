@@ -140,6 +140,7 @@ class Checker:
         self.block_errors = 0
         self.pending = None
         self.ref_state = None
+        self.constant = False
 
     def feed(self, streams):
         # one row of bits per hypothesis, whole vectors
@@ -167,6 +168,7 @@ class Checker:
                     self.lock_hyp = value
                     begin = n * self.per_vector
                     self.ref_state = self.streams[value, begin - self.degree:begin].copy()
+                    self.constant = self.constant or not self.ref_state.any()
                     self.block_bits = 0
                     self.block_errors = 0
                 else:
@@ -611,13 +613,23 @@ class Case:
         if len(both) and both[-1]:
             lock = 4 * (len(both) - int(np.argmin(both[::-1]))) if not both.all() else 0
         final = self.freq_values[-1]
-        return {"lock": lock, "stage": self.stage, "attempts": self.attempt + 1,
+
+        # the lock rule passes an all-zero stream, which a diverged equalizer produces, so such a
+        # lock is not counted
+        finite = all(np.all(np.isfinite(part)) for part in self.coef_values[-1])
+        constant = any(checker.constant for checker in self.checkers)
+        if not finite or constant:
+            lock = None
+        return {"lock": lock, "diverged": not finite, "constant": constant, "stage": self.stage, "attempts": self.attempt + 1,
                 "freq_error": float((final - self.true_freq + 0.5) % 1.0 - 0.5),
                 "history": self.history, "restarts": self.restarts, "symbols": 4 * self.vectors,
                 "modulation": self.mod}
 
 
 def describe(seed, result):
+    if result["diverged"] or result["constant"]:
+        what = "coefficients not finite" if result["diverged"] else "checker locked on an all-zero stream"
+        return f"case {seed}: no lock, {what}"
     if result["lock"] is not None and result["lock"] < vn_targets.ACQ_LIMIT:
         return (f"case {seed}: locked at symbol {result['lock']} "
                 f"(attempt {result['attempts']}, frequency error {result['freq_error']:.2e})")
