@@ -112,7 +112,7 @@ Built and checked at the top level of both builds against the bit-exact referenc
 The test command, run by CI on a clean clone, is:
 
 ```
-make -j6 lint elab && make -j6 test && make throughput formal mutants && make -j6 coverage
+make -j6 lint elab && make -j6 throughput test formal mutants coverage
 ```
 
 | Target | What it runs |
@@ -121,9 +121,9 @@ make -j6 lint elab && make -j6 test && make throughput formal mutants && make -j
 | `make elab` | Synthesis lint of both builds: no latch, combinational loop, undriven or multiply driven net |
 | `make test` | Model self-tests, the unit testbenches (resampler, phase search, adaptation engine), and 57 top-level tests under Verilator and again under the simulator (listed in `doc/verification.rst`) |
 | `make throughput` | The throughput run (memory build, one million symbols), with the loops open and again with both loops closed |
-| `make formal` | Formal proofs |
-| `make mutants` | Every row of the mutant table, each fault on a copy of the tree (`dv/mutants/`) |
-| `make coverage` | Line and branch coverage of the RTL over the top-level tests under Verilator, against 90%, with exclusions and their reasons in `dv/coverage_exclusions.txt` (none so far) |
+| `make formal` | Formal proofs, then every proof's properties as concurrent assertions in a random simulation of the same wrapper (`make formal-sim`) |
+| `make mutants` | Every row of the mutant table, each fault on a copy of the tree (`dv/mutants/`), four rows at a time (`MUTANT_JOBS`) |
+| `make coverage` | Line and branch coverage of the RTL, merged from the data that each top-level test writes under Verilator in `make test` (the Verilator models count coverage), against 90%, with exclusions and their reasons in `dv/coverage_exclusions.txt` (none so far). A listed test that left no data fails it. |
 | `make synth` | Synthesis of every unit and of both builds at the ASAP7 slow corner |
 | `make accuracy` | The two accuracy records through the memory build, checked against the model, and their output SNR against the double-precision twin (outside CI) |
 | `make acquisition` | Seeded random acquisition cases through the memory build, each checked against the model, with the misses listed: 4 by default, `ACQ_CASES=200` for the full set (outside CI) |
