@@ -9,7 +9,7 @@ ACQ_JOBS ?= 1
 # settings of the twin's acquisition run that replace its defaults, as a JSON object
 ACQ_TWIN_SETTINGS ?= {}
 
-.PHONY: accuracy acquisition acquisition-twin
+.PHONY: accuracy acquisition acquisition-twin timing-twin
 
 accuracy: $(TB_OUT)/verilator/mem/stamp
 	$(PYTHON) dv/model/vn_targets.py accuracy --simulator "$(TARGETS_SIM)" --test $(TARGETS_TEST) \
@@ -24,3 +24,8 @@ acquisition: $(TB_OUT)/verilator/mem/stamp
 acquisition-twin:
 	$(PYTHON) dv/model/vn_twin_acq.py --cases $(ACQ_CASES) --first $(ACQ_FIRST) --jobs $(ACQ_JOBS) \
 	  --cache $(TARGETS_OUT)/twin_channels --settings '$(ACQ_TWIN_SETTINGS)'
+
+# the timing pull-in of the twin on the front end of the acquisition draws: count within one
+# symbol of the channel's ratio and no slip
+timing-twin:
+	$(PYTHON) dv/model/vn_twin_timing.py --cases $(ACQ_CASES) --first $(ACQ_FIRST) --jobs $(ACQ_JOBS)
