@@ -729,6 +729,23 @@ Every row ran cases 0 to 19 (ten of each format) with the defaults of the time e
      - 7 of 10
      - 0 of 10
      - 7 of 20
+   * - Defaults with a blind delay of 32 vectors
+     - 7 of 10
+     - 0 of 10
+     - 7 of 20
+   * - K = 22 with D = 96 at the defaults' step per vector (CMA shift 0, MIMO shift 1, 640 CMA
+       updates, guard 240, decision-directed and MIMO shift 5, restart after 800 updates)
+     - 0 of 10
+     - 0 of 10
+     - 0 of 20 (every case diverged)
+   * - The same with a blind delay of 32
+     - 0 of 10
+     - 0 of 10
+     - 0 of 20
+   * - The same with a blind delay of 32 and MIMO shift 3
+     - 1 of 10
+     - 0 of 10
+     - 1 of 20
 
 Findings
 ^^^^^^^^
@@ -742,6 +759,12 @@ shift 2, MIMO filter adapting) the case reached 5.8 dB only at 20,000 symbols. T
 allows a separate delay for the blind errors (D_CMA), which need neither the phase-search
 look-ahead nor the carrier path. A queue of increment sets alone, with D = 96 kept, was tried
 (K = 22) and locked none of the subset.
+
+The lock rule accepts an all-zero bit stream, because it satisfies every PRBS recursion, and a
+diverged equalizer produces one. The first run of the K = 22 rows showed 20 of 20 locks at
+symbols near 5,000 with the frequency word still at zero, all of them on such streams. The twin
+therefore counts no lock of a case whose coefficients are not finite or whose checker locked from
+an all-zero seed, and prints the reason. The block's checker has the same weakness.
 
 Without the guard, CMA put both outputs on the same polarization in several cases (on case 18
 both outputs matched the transmitted X polarization at about 10 dB). With the guard the outputs
@@ -791,11 +814,11 @@ The frequency error counted below is that of the word at the record's end.
      - 14
 
 The target is not reached in the twin, so the stage sequence and its settings are not ready for
-the specification, the model or the RTL. Not tried yet: a blind delay shorter than
-96 together with the guard and a CMA-only blind stage (the combination that locked 8 of 20 at
-D = 96), stage thresholds on another measure of eye opening, a radius-directed or
-decision-directed stage with a smaller step after CMA for 64-QAM, and the alias restart, which
-no run exercised because no attempt timed out near the edge of the frequency range.
+the specification, the model or the RTL. Not tried yet: K = 22 at a smaller step per vector than
+the defaults (the rows above diverged), stage thresholds on another measure of eye opening, a
+radius-directed or decision-directed stage with a smaller step after CMA for 64-QAM, and the
+alias restart, which no run exercised because no attempt timed out near the edge of the
+frequency range.
 
 Running
 -------
