@@ -820,6 +820,80 @@ radius-directed or decision-directed stage with a smaller step after CMA for 64-
 alias restart, which no run exercised because no attempt timed out near the edge of the
 frequency range.
 
+Timing pull-in study in the twin
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The timing loop of the block breaks the count invariant while it pulls in a clock offset. The
+feed-forward pull-in of the plan is modelled first in ``dv/model/vn_twin_timing.py``, in double
+precision but with the block's vector structure (8 output samples per tributary and vector, the
+NCO and its clamp, corrections from vector n applied at vector n + 32). It has the interface of
+the twin's closed loop, and the acquisition study above runs on its output. Neither the model
+nor the RTL has it yet.
+
+The timing tones are formed per tributary, so that no I-Q skew can null them. Each tributary is
+passed through a band-edge filter, B = (x(j) - x(j-2)) + i(x(j-1) - x(j-3)), and the ten products
+of the 4x4 Hermitian tone matrix are summed per vector with alternating sign. A variant with only
+the four diagonal tones slipped by 19 and 21 symbols on two records with 0.5 symbol of DGD and a
+45-degree output rotation, so the whole matrix is used, weighted as its Frobenius norm.
+
+.. list-table:: Pull-in settings of the twin
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Setting
+     - Value
+   * - Rate measure
+     - 8 sub-blocks of 64 vectors from the record start, lag products 4 sub-blocks (256 vectors)
+       apart, angle of their sum, with no smoother in front. Unambiguous up to 488 ppm.
+   * - Integrator load
+     - at vector 511 with the step that the measured rate gives, acting from vector 544
+   * - Reference
+     - the sub-block sums turned back by the measured rate, so that the tone phase is referred to
+       vector 0
+   * - Tracking
+     - wrapped phase error between the tone matrix smoothed at 1/64 and the reference, against a
+       target that walks from the hand-over phase to half a symbol at 2**-13 turn per vector
+   * - Stated range
+     - 7/8 of the clamp divided by the step: 213 ppm at 2 samples per symbol, +342 ppm at 1.25 and
+       -53 ppm at 8 with the largest clamp
+
+The loop ends half a symbol later than the record start on purpose. The symbols out of a record
+equal ceil(samples / ratio - d), where d is the net change of timing over the record in symbols,
+so the count error lies in [-d, 1 - d), and only a net change between 0 and 1 keeps it within one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 14 30 16
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
+   * - Acquisition draws whose symbol count is within one of samples / ratio, without a slip
+     - 200 of 200
+     - 200 of 200, worst count error 0.544 (case 156). With the closed loop of ``vn_twin.py`` on
+       the same front end, 79 of 200 miss.
+     - ``make timing-twin ACQ_CASES=200 ACQ_JOBS=2``
+   * - Residual timing jitter over the last quarter of a record
+     -
+     - worst 0.056 symbol rms (case 111), 0.030 symbol rms over all draws
+     - ``make timing-twin ACQ_CASES=200 ACQ_JOBS=2``
+   * - Error of the measured rate
+     -
+     - 29.6 ppm rms, 110 ppm at most
+     - ``make timing-twin ACQ_CASES=200 ACQ_JOBS=2``
+
+``test_twin_timing.py`` in ``make test-model`` runs three directed records that the closed loop
+of ``vn_twin.py`` misses by 14.1, -9.6 and 12.5 symbols (+210 ppm with half a symbol of I-Q skew on
+X, -210 ppm with 0.5 symbol of DGD and a polarization rotation, 1.25 samples per symbol at +340
+ppm), and asserts a count within one, a final timing within 0.2 symbol of the target and a
+residual jitter under 0.05 symbol. The weakest tone was swept by the roll-off at +210 ppm on two
+seeds only. Pull-in held down to a per-vector tone SNR of -22.8 dB and failed at -24.2 dB on one
+seed, against -15.8 to -20.9 dB over the acquisition draws, so a guaranteed figure is not stated
+yet. A record too short for the pull-in and the walk of the target (about 60,000 symbols at 2
+samples per symbol and 210 ppm) can still miss the count, and a commit that closes the loop in
+mid-record is not modelled.
+
 Running
 -------
 
@@ -827,7 +901,7 @@ Running
 test-sim`` runs them under the simulator. ``make test-NAME-BUILD`` runs one test under Verilator
 (for example ``make test-soft_reset-stream``) and ``make test-sim-NAME-BUILD`` under the
 simulator. ``make throughput`` runs both throughput tests, which are kept out of ``make test-verilator``
-because they take several minutes. CI runs them as a target of their own. ``SEED`` sets the seed of the testbench and of the random initial state.
+because they take several minutes. CI runs them beside the other tests under one make call. ``SEED`` sets the seed of the testbench and of the random initial state.
 Each run leaves its case, logs and results in ``build/tb/verilator/NAME-BUILD`` or
 ``build/tb/sim/NAME-BUILD``.
 
@@ -838,9 +912,11 @@ that passes is reported so that its line can be removed.
 Coverage
 --------
 
-``make coverage`` builds both top levels under Verilator with line coverage, runs every
-top-level test of ``make test`` on them, merges the data with ``verilator_coverage`` and counts
-the lines and branches of every file under ``rtl/`` (``dv/tb/coverage.py``). The target is 90% of
+The Verilator models of ``make test`` are built with line and branch coverage, and each top-level
+test writes its data to ``coverage.dat`` in its own folder. ``make coverage`` runs those tests
+first if they have not run, merges the data of the listed tests with ``verilator_coverage`` and
+counts the lines and branches of every file under ``rtl/`` (``dv/tb/coverage.py``). A listed test
+that passed but left no data fails the target. The target is 90% of
 the lines and 90% of the branches. Lines listed in ``dv/coverage_exclusions.txt`` count neither
 way, and each needs a reason there (none is listed). A test that fails under coverage fails the
 run, and so does a missed target, unless ``coverage`` is listed as a known failure. Files with no
@@ -853,7 +929,9 @@ Mutants
 The mutant table ``dv/mutants/table.tsv`` holds one-line faults drawn from the RTL, one a row,
 each with the check that decides it. ``dv/mutants/run.py`` copies the tree, applies one row,
 checks with slang that both builds still elaborate, and runs the row's check on the copy. It first
-runs every test it will use on an unchanged copy, and stops if one fails there. Top-level tests
+runs every test it will use on an unchanged copy, and stops if one fails there. Rows run
+in parallel, four at a time under ``make mutants`` (``MUTANT_JOBS``), and are reported in the
+table's order. Top-level tests
 run under the simulator, because a Verilator build of every copy would take minutes, and
 ``--verilator`` runs them under Verilator instead. A row ends in one of the following ways.
 
