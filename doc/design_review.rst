@@ -6,7 +6,11 @@ cases through it. A second reading of the plan against the requirements added th
 on. Each row gives the failing case, its severity, the fix taken into the design and the test or
 run that covers it. The cases from 14 on came from reading the landed design and the
 specifications of the closed loops and the phase search against the accuracy target, before their
-RTL was changed. The tests are described in the verification plan. A top-level test runs under
+RTL was changed. The cases from 17 to 21 came from a reading of the
+redesigned acquisition in the plan against the requirements. Their fixes are so far built only in
+the double-precision twin, whose study decides the stage sequence and settings before the
+specification, the model and the RTL change, and the rows say which run covers them today. The
+tests are described in the verification plan. A top-level test runs under
 ``make test-<name>-mem`` or ``make test-<name>-stream``, and the model measurements under
 ``make test-model``.
 
@@ -154,3 +158,63 @@ RTL was changed. The tests are described in the verification plan. A top-level t
        most acquisition draws still do not.
      - test_twin_chain in the model tests (butterfly CMA of the twin against a separate NumPy
        form), make accuracy, make acquisition
+   * - 17
+     - Each block of the frequency estimate wrote its own angle at gain 1, so only the last block
+       counted. 16-QAM at 15 dB gives about half a corner pair per vector, which leaves 9.3e-4 turn
+       per symbol of error after 1,024 vectors, and 28% of blocks exceed the 1e-3 that slips the
+       phase search. 64-QAM would need 9,000 to 80,000 vectors.
+     - No 64-QAM lock, 16-QAM slips
+     - The fourth-power sum accumulates over all blocks of the frequency stage and its angle is
+       loaded at each block end. Fine tracking in the decision-directed stage takes the phase
+       search's unwrapped phase advance per block. The twin also showed that the power-of-two
+       scaling of each pair biases the sum (-0.0743 read for -0.062 of the symbol rate), so it
+       sums at a fixed scale. Built in the twin only.
+     - make acquisition-twin (frequency error of every miss printed). The top-level test of the
+       frequency error after the coarse stage and after tracking is not built.
+   * - 18
+     - The controller read PRBS lock at interval ends in clock time. With a 60-clock input gap
+       before vector 8,800 one run went data-aided at vector 8,800 and another at 8,888.
+     - Outputs depend on stalls
+     - Lock, hypothesis, loss of lock and the phase travel with their vector and are read with
+       that vector's error. Built in the twin only. The block's present mode sequence reads no
+       lock, so it does not have this fault.
+     - test_twin_acq in the model tests (reads with the vector). The top-level run of one record
+       with and without gaps through a lock and a loss of lock is not built.
+   * - 19
+     - With a delay of 96 vectors over an interval of 88, a restart applied 88 decision-directed
+       errors of the failed coefficients to the new initial state, and a stage change or an
+       initializing commit mixed stages the same way.
+     - Each attempt starts off its listed state
+     - Increments are tagged by stage and attempt, only current ones apply, and the smoothed
+       measure restarts at every change. Built in the twin only.
+     - test_twin_acq in the model tests (the first update after a change is empty). The
+       top-level tests of a restart and of each stage change are not built.
+   * - 20
+     - The pull-in measured the tone rotation from block start to end, which at 200 ppm turns 0.82
+       turn in 512 vectors and loads -44 ppm. Skew between I and Q weakens a polarization's tone and
+       nulls it at half a symbol. Even a perfect loop leaves the count one over when the timing
+       ends where it started, because the count error lies in [-d, 1 - d) for a net timing change
+       of d symbols.
+     - Symbol slips, count invariant broken
+     - Rate from lag products of sub-block sums 256 vectors apart, tones per tributary in a 4x4
+       matrix, and a tracking target that walks to half a symbol after the start. Built in the
+       twin only.
+     - make timing-twin (200 of 200 within one symbol), test_twin_timing in the model tests.
+       make acquisition on the block still breaks the count, and the top-level pull-in tests are
+       not built.
+   * - 21
+     - An offset of +0.1245 of the baud rate can be read a quarter of the baud rate off, and the
+       phase search follows without a slip flag, so no hypothesis matches and restarts repeat it.
+     - No lock near the range edge
+     - After a timed-out attempt with the coarse estimate near the edge, the next attempt starts
+       from the alias. Built in the twin only, and no study run reached it.
+     - loop_foe covers offsets near plus and minus one eighth of the baud rate with the present
+       loop. The tests at plus and minus 0.124 and 0.1249 for every format with the alias restart
+       are not built.
+   * - 22
+     - The sequencer asserted that a launched commit marker leaves the datapath no later than its
+       record's end. A soft reset in mid-record clears the marker before the end reaches the
+       sequencer, as the specification allows, and the assertion stopped the run.
+     - False failure in simulation
+     - The assertion is waived while the soft reset runs, where the commit is aborted instead.
+     - make formal-sim (random simulation of the sequencer wrapper, 100,000 clocks)
