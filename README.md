@@ -137,15 +137,69 @@ Build products go to `build/`. The tools and the commands for them are described
 | Throughput, memory build, 1,000,000 symbols, 2 samples per symbol, 8-bit samples, 200-clock read latency, 10% of R and W beats stalled | at least 3.8 symbols per clock per polarization | 3.99 with the loops open and 3.99 with the timing and frequency loops closed (1,000,000 symbols in 250,496 clocks each, results bit-exact with the model) | `make throughput` |
 | Accuracy: output SNR against the double-precision twin, 16-QAM at 18 dB and 64-QAM at 24 dB with the full impairment set | within 0.3 dB | Not met. 16-QAM: 0.32 dB below the twin (13.95 / 14.53 dB against 14.26 / 14.72 dB, X / Y, over the 4,516 symbols after the lock at symbol 58,396 of 64,000). 64-QAM: no PRBS lock held to the record's end, in the RTL or in the twin. The RTL output is bit-exact with the model on both records. | `make accuracy` |
 | Acquisition: seeded random polarization states and impairment sets locked within 100,000 symbols from center taps | at least 196 of 200 | Not met: 30 of 200 with the settings of the accuracy records (30 of the 100 16-QAM cases, none of the 64-QAM cases), 4 of 200 with the earlier settings; the full set takes about an hour with `ACQ_JOBS=3` | `make acquisition ACQ_CASES=200` |
-| Setup slack at the ASAP7 slow corner, 2,500 ps clock, layout estimate of the synthesis tool | 0 ps or more | memory build 12.3 ps (butterfly adder tree), stream build 50.8 ps (butterfly gradient products); every unit synthesized alone meets it, the least being the adaptation engine with 3.1 ps and the resampler with 6.4 ps | `make synth` |
+| Acquisition of the same 200 draws by the staged sequence in the double-precision twin (not yet in the block) | at least 196 of 200 | Not met: 68 of 200 (16-QAM 67 of 100, 64-QAM 1 of 100) | `make acquisition-twin ACQ_CASES=200 ACQ_JOBS=2` |
+| Symbol count within one of samples divided by the ratio, over the front end of the 200 acquisition draws, with the timing pull-in of the twin (not yet in the block) | 200 of 200 | 200 of 200, worst 0.544 symbol, no slip (the block's present loop misses 79 of 200 on the same front end) | `make timing-twin ACQ_CASES=200 ACQ_JOBS=2` |
+| Setup slack at the ASAP7 slow corner, 2,500 ps clock, layout estimate of the synthesis tool, measured before the port delays moved to a virtual clock (see Layout) | 0 ps or more | memory build 12.3 ps (butterfly adder tree), stream build 50.8 ps (butterfly gradient products); every unit synthesized alone meets it, the least being the adaptation engine with 3.1 ps and the resampler with 6.4 ps | `make synth` |
 | Cells of the full-size builds | | memory build 3.37 million (0.495 million registers), 0.691 mm2; stream build 3.28 million (0.479 million registers), 0.667 mm2 | `make synth` |
 | In-band SNR at 8 samples per symbol, 64-QAM, 24 dB channel SNR with white receiver noise | within 1 dB of 24 dB | 24.04 dB (X), 24.09 dB (Y); 18.03 dB with the anti-alias filter bypassed | `make test-model` |
 | Loss of the phase-search distance quantization against the unquantized twin, QPSK, 16-QAM at 18 dB, 64-QAM at 24 dB | at most 0.1 dB (asserted) | at most 0.04 dB | `make test-model` |
 | Loss of the closed timing and frequency loops of the model against the twin | at most 0.3 dB (asserted) | at most 0.1 dB | `make test-model` |
 | Output SNR of the model and its twin with CMA adaptation from center taps (X / Y) | within 0.3 dB | 16.57 / 16.42 dB against 16.56 / 16.42 dB | `make test-model` |
-| Formal proofs (read DMA, resampler buffer, FIFO, commit) | all pass | 11 of 11 tasks pass | `make formal` |
+| Formal proofs (read DMA, resampler buffer, FIFO, commit, descriptor queue, AXI4-Lite slave, output-queue credits, write DMA) | all pass | 19 of 19 tasks pass; the same properties as concurrent assertions in 8 random simulations of the proof wrappers, every cover point reached | `make formal` |
 | Line and branch coverage of the RTL over the 57 top-level tests, both builds | 90% of lines and of branches | 98.0% of 4,833 lines, 97.5% of 5,309 branches | `make coverage` |
 | Mutant table, 30 one-line faults, each on a copy of the tree | every row killed or proved equivalent, at most two waived | 27 killed, 2 proved equivalent (M06, M08), 1 waived (M27) | `make mutants` |
+
+## Layout
+
+`make pnr` synthesizes each unit of `syn/layout/units.txt` for layout and places and routes it
+with the OpenROAD flow scripts on ASAP7, from one configuration (`syn/layout/config.mk`) and one
+SDC (`syn/vn_eq.sdc`), and reads the reports into `build/pnr/summary.txt`. The builds are laid out
+unit by unit, because each is over 3 million cells. The control and bus units, the frequency unit,
+the decision unit and the statistics unit are laid out whole. The resampler, MIMO filter,
+butterfly, adaptation engine, phase search and ingest are laid out by their submodules, each at its
+default parameters, because they have no size parameters. A unit passes with every net routed, no
+router DRC violation, and no negative setup or hold slack at the slow (WC) and fast (BC) corner at
+2,500 ps. Cells include the buffers that layout adds. Slack is in picoseconds, area in um2.
+
+| Unit or submodule | Cells | Area | Setup WC | Hold WC | Setup BC | Hold BC | Result |
+| --- | ---: | ---: | ---: | ---: | ---: | ---: | --- |
+| vn_outq | 23,174 | 6,802 | 629.6 | 45.4 | 955.9 | 23.0 | pass |
+| vn_sout | 2,699 | 291 | 331.7 | 66.2 | 370.0 | 29.6 | pass |
+| vn_sin | 11,145 | 1,284 | 249.6 | 41.3 | 319.0 | 29.6 | pass |
+| vn_rdma | 42,307 | 11,114 | 278.7 | 48.2 | 781.9 | 22.6 | pass |
+| vn_wdma | 88,315 | 17,182 | 430.5 | 37.1 | 815.3 | 20.1 | pass |
+| vn_ctrl | 90,007 | 11,402 | 193.3 | 49.6 | 773.1 | 26.9 | pass |
+| vn_decide | 37,919 | 4,718 | 290.7 | 30.7 | 815.5 | 25.0 | pass |
+| vn_foe | 95,175 | 12,462 | 322.2 | 40.5 | 1,039.4 | 17.3 | pass |
+| vn_stats | 37,029 | 123,973 | 35.9 | 35.0 | 126.6 | -45.7 | fail (hold BC) |
+| vn_deskew (ingest) | 48,609 | 6,152 | 700.0 | 36.7 | 1,002.0 | 28.1 | pass |
+| vn_dcgain (ingest) | 59,901 | 7,894 | 97.2 | 37.3 | 251.0 | 26.2 | pass |
+| vn_farrow (resampler, 32 instances) | 4,027 | 512 | 280.4 | 32.7 | 1,020.1 | 27.5 | pass |
+| vn_rs_nco (resampler) | 15,109 | 1,775 | 450.6 | 44.6 | 906.2 | 28.1 | pass |
+| vn_rs_loop (resampler) | 2,739 | 332 | -37.3 | 32.8 | 190.2 | 29.3 | fail (setup WC) |
+| vn_atan (timing detector) | 2,917 | 388 | 336.9 | 39.1 | 874.4 | 29.6 | pass |
+| vn_add_tree (MIMO, butterfly) | 505 | 62 | 349.7 | 56.6 | 900.9 | 30.2 | pass |
+| vn_side_delay (MIMO, butterfly) | 100 | 11 | 270.0 | 124.7 | 357.7 | 30.5 | pass |
+| vn_fifo_flop | 999 | 113 | 987.3 | 62.0 | 1,189.3 | 30.2 | pass |
+| vn_bps_argmin (phase search, 8 instances) | 5,374 | 567 | 302.6 | 49.9 | 853.6 | 28.3 | pass |
+| vn_bps_unwrap (phase search) | 326 | 38 | 546.6 | 60.0 | 1,004.9 | 31.0 | pass |
+| vn_carrier_rot (8 instances) | 2,962 | 396 | 523.6 | 40.8 | 1,094.3 | 29.3 | pass |
+| vn_adapt_seq | 1,769 | 216 | 294.0 | 34.8 | 866.5 | 29.9 | pass |
+| vn_adapt_ctap | 7,557 | 964 | 339.8 | 54.0 | 971.7 | 25.0 | pass |
+| vn_adapt_sched | 60,250 | 5,658 | 51.7 | 39.9 | 194.7 | 28.2 | pass |
+| vn_adapt_snap | 75,015 | 8,273 | 84.9 | 45.4 | 682.9 | 27.9 | pass |
+| vn_adapt_err | 36,622 | 4,432 | 133.3 | 53.1 | 248.1 | 27.0 | pass |
+| vn_adapt_grad_scale (2 instances) | 18,534 | 2,219 | 125.0 | 35.2 | 737.5 | 28.5 | pass |
+| vn_adapt_hist (2 instances) | 4,984 | | | | | | fail (1,631 router DRC violations) |
+| vn_stats_acc (statistics) | 15,687 | 2,143 | 292.6 | 44.8 | 851.3 | 27.4 | pass |
+| vn_stats_sum (statistics, 6 instances) | 641 | 85 | 92.9 | 37.9 | 747.4 | 29.6 | pass |
+
+Each row was measured with `make pnr-<unit>` and read with `make pnr-summary`. Not laid out yet,
+because each is over 40,000 cells at its only size and has no submodule to split on: the
+anti-alias filter `vn_aaf` (207,000 cells), the phase-search distance lanes `vn_bps_dist` and window
+`vn_bps_window`, the adaptation engine's gradient engines `vn_adapt_grad_bfly`, `vn_adapt_grad_mimo`
+and `vn_adapt_grad_drain`, the resampler buffer `vn_rs_buffer` and timing detector `vn_ted`, and the
+product arrays of `vn_mimo` and `vn_butterfly` themselves. `make pnr` therefore does not pass yet.
 
 ## Known issues
 
@@ -162,10 +216,24 @@ Each line is a target not met, a check not run or a weakness found so far.
   earlier settings).
   The twin fails the same way, so the algorithms, not the fixed-point arithmetic, limit it. These
   settings were chosen by the test, not by the specification.
+- The staged acquisition (blind, frequency acquisition, decision-directed, data-aided, with
+  restarts) exists only in the double-precision twin, and there it locks 68 of the 200 draws (1 of
+  the 100 64-QAM draws). Blind CMA with a delay of 96 vectors stalls at 8 to 13 dB, where the
+  phase search slips, and neither the CMA nor the radius dispersion tells an open eye from a closed
+  one, so every stage ends on its update limit. The specification, the model and the RTL keep the
+  count-driven mode sequence until a sequence meets the target in the twin.
+- The power-of-two scaling of each symbol pair in the frequency estimator (specified and built)
+  makes a pair's weight depend on its angle and biases the estimate (-0.0743 read for -0.062 of
+  the symbol rate on 16-QAM at 18 dB in the twin). The twin's study sums at a fixed scale.
+- The PRBS lock rule accepts an all-zero bit stream, which a diverged equalizer can produce, so a
+  lock is not proof of a working equalizer. The twin's study refuses such locks; the block and the
+  model do not.
 - With the timing loop still acquiring, a record can end 1 to 31 symbols away from samples in
   divided by the channel's sampled ratio, in the model and the RTL alike, and the model comparison
   then fails on the count alone. The specification does not say what the count invariant allows
-  during acquisition.
+  during acquisition. The feed-forward pull-in of the twin (tones per tributary, rate from lag
+  products, a target half a symbol after the start) keeps the count within one on all 200 draws,
+  but it is not yet specified, modelled or built.
 - No accuracy is specified for skew and imbalance derived from the first-stage taps, so the
   readout is compared with the model only, not with the channel generator's skew and imbalance.
 - Adaptation updates come at most every 88 vectors and apply 96 vectors late, because the engine
@@ -200,8 +268,20 @@ Each line is a target not met, a check not run or a weakness found so far.
   arctangent) and the resampler (-142 ps, the interpolator fraction into its products). A version
   of the MIMO filter that registers its host coefficients on entry removed its -218 ps path but
   missed the estimate by 14 ps in its adder tree, so it was not taken.
-- Layout, routing, equivalence of the netlists, hold timing and the fast corner have not been run.
-  The RAM tiling follows least macro area, which gives 38 small macros for each write-DMA buffer
+- Layout (see Layout) passes 27 units and submodules and fails 3: the resampler loop alone misses
+  setup by 37.3 ps on its path from input port to output port, which inside the resampler runs from
+  one NCO register to the next; the statistics unit misses hold at the fast corner by 45.7 ps at
+  an output port, because the virtual clock of the port delays follows the slow corner's clock
+  arrival; and the adaptation engine's history RAM leaves 1,631 router DRC violations at the pins
+  of its 12 closely placed register-file macros. Ten modules over 40,000 cells are not laid out
+  (see Layout), so the phase-search window with its 192 register-file macros, which will likely
+  meet the same pin problem, has not been tried.
+- The port delays of `syn/vn_eq.sdc` now refer to a virtual clock that layout aligns with the
+  clock tree. `make synth` has not been run since, so its figures above come from the constraints
+  before. Hold repair in layout adds many buffers (10% to 43% of the routed cells of the
+  control and bus units), because the 50 ps clock uncertainty also applies to hold and the virtual clock takes the
+  earliest arrival over both corners.
+- The RAM tiling follows least macro area, which gives 38 small macros for each write-DMA buffer
   and 192 register files for the phase-search window, and layout may prefer fewer, larger tiles.
 - Coverage counts lines and branches as Verilator defines them. The cover points of a test plan
   are not collected, and the per-file figures (`build/cov/report.txt`) show the lowest coverage in
