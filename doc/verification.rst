@@ -1134,3 +1134,52 @@ without an answer after 20 minutes.
 
 Only the unit testbench kills M12, because no top-level test of the stream build drives
 ``stop_i`` of the stream input.
+
+Netlist checks
+--------------
+
+These checks run outside CI, beside layout. ``make pnr-equiv-<unit>`` proves the routed netlist of
+a unit equal to its RTL, with the RAM macros compared at their pins, and only a proof counts: a
+difference, an answer not reached within the budget of 3,600 s or a missing netlist fails.
+``make gate`` runs the top-level test ``short_records`` on the synthesized netlist of each build,
+and a start from unknown state (``dv/gate/vn_gate_xstart_mem.sv`` and
+``vn_gate_xstart_stream.sv``). The gate-level runs take every register from X, without random
+initial state. The X-start testbenches hold reset, release it, and run register writes and reads
+(ID, STATUS, REC_RATIO and INT_ENABLE against the register map, and an unmapped address that must
+answer SLVERR), and assert on every clock after the release that every ready, valid, response and
+interrupt output of the build is 0 or 1.
+
+The bound monitors name RTL signals, so the gate-level test runs without them. The testbench then
+cannot count the bytes that entered ingest, so it prints that the count was not checked, and a
+test that cuts a record short fails instead.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 36 24
+
+   * - Check
+     - Result
+     - Make target
+   * - Routed netlist equal to its RTL, vn_sout, vn_deskew, vn_outq, vn_sin, vn_rdma, vn_dcgain,
+       vn_decide, vn_wdma, vn_ctrl
+     - equivalent, 3 s to 435 s each
+     - ``make pnr-equiv-<unit>``
+   * - Routed netlist equal to its RTL, vn_foe
+     - no answer after 1,320 s (run stopped), so not proved
+     - ``make pnr-equiv-vn_foe``
+   * - Routed netlist equal to its RTL, the submodules of the datapath units
+     - not run
+     - ``make pnr-equiv``
+   * - Start from unknown state, memory and stream build
+     - every control output known on all 72 clocks after reset, through 4 writes and 7 reads; a
+       data output still X at the end shows that the run started from X
+     - ``make gate-xstart-mem``, ``make gate-xstart-stream``
+   * - ``short_records`` on the synthesized netlist, memory and stream build
+     - 12 records each compared with the model without a mismatch (563 s and 327 s), but the test
+       failed on the ingest byte count, which needs the source monitor. The testbench now skips
+       that count without the monitor, and the test has not been run again since.
+     - ``make gate-test-mem``, ``make gate-test-stream``
+
+The netlists of these runs were synthesized from the tree before the sequencer's commit assertion
+changed (an assertion is not synthesized) and, for the memory build, before the port delays moved
+to a virtual clock.
