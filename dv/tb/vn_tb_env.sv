@@ -566,7 +566,12 @@ package vn_tb_env_pkg;
       clear_interrupts(value & ~((32'h1 << IRQ_RD_ERR) | (32'h1 << IRQ_WR_ERR)));
 
       // what entered ingest
-      if (!quiet) begin
+      if (!quiet && !source_bound) begin
+        if (expects[k].from_source)
+          fail($sformatf("record %0d: a record cut short needs the source monitor", k));
+        else if (k == 0)
+          $display("ingest byte counts not checked: no source monitor bound");
+      end else if (!quiet) begin
         if (expects[k].from_source) begin
           expects[k].input_bytes = source_bytes;
           expects[k].input_error = source_error;

@@ -16,6 +16,8 @@ package vn_tb_pkg;
 
   // bound monitors inside the core
   bit monitors_on = 0;
+  // set by the source monitor, which binds to the RTL of ingest and not to a netlist
+  bit source_bound = 0;
   int unsigned source_bytes = 0;
   bit source_error = 0;
   bit source_ended = 0;

@@ -9,6 +9,8 @@ module vn_tb_source_monitor
     input vn_beat_t beat_i
 );
 
+  initial vn_tb_pkg::source_bound = 1;
+
   // bytes that entered ingest in the running record, for records cut short
   always @(posedge clk_i) begin
     if (!rst_ni) begin
