@@ -66,13 +66,14 @@ formal-proofs:
 # assumptions. A run passes only with exit status 0 and its PASS line, which the testbench
 # prints only when every cover point of the wrapper was reached.
 FORMAL_SIMS := vn_seq vn_rs_buffer vn_fifo_sp vn_rdma vn_desc_queue vn_axil_slave vn_outq vn_wdma
+FORMAL_SIM_SHARED := dv/formal/sim/vn_formal_sim_pkg.sv dv/formal/sim/vn_formal_sim_harness.sv
 
 formal-sim:
 	@mkdir -p $(FORMAL_BUILD)/sim $(SIM_CACHE)
 	@failed=0; \
 	for bench in $(FORMAL_SIMS); do \
 	  list=$(FORMAL_BUILD)/sim/$$bench.f; log=$(FORMAL_BUILD)/sim/$$bench.log; \
-	  printf '%s\n' "-f rtl/vn_eq_mem.f" dv/formal/$${bench}_formal.sv \
+	  printf '%s\n' "-f rtl/vn_eq_mem.f" $(FORMAL_SIM_SHARED) dv/formal/$${bench}_formal.sv \
 	    dv/formal/sim/$${bench}_formal_tb.sv > $$list; \
 	  result=PASS; \
 	  $(call SIM_RUN,$${bench}_formal_tb,$$list) +seed=$(SEED) > $$log 2>&1 || result=FAIL; \

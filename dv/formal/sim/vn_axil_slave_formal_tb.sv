@@ -1,14 +1,14 @@
 module vn_axil_slave_formal_tb;
 
   import vn_eq_pkg::*;
+  import vn_formal_sim_pkg::*;
 
   localparam int unsigned TALLY_W = 4;
   localparam int unsigned COVERS = 5;
   localparam int unsigned CLOCKS = 50000;
-  localparam int unsigned WATCHDOG = 2 * CLOCKS;
   localparam int unsigned ANSWER_MAX = 16;
 
-  logic                   clk = 1'b0;
+  logic                   clk;
   logic                   rst_n = 1'b0;
   logic                   awvalid = 1'b0;
   logic [AXIL_ADDR_W-1:0] awaddr = '0;
@@ -46,27 +46,15 @@ module vn_axil_slave_formal_tb;
       .watch_i  (watch)
   );
 
-  always #1 clk = ~clk;
-
-  // cover points
-  int unsigned hits[COVERS];
-  int unsigned clocks = 0;
-
-  always @(posedge clk) begin
-    if (rst_n) begin
-      clocks <= clocks + 1;
-      for (int i = 0; i < COVERS; i++) begin
-        if (u_wrap.covers[i]) begin
-          hits[i] <= hits[i] + 1;
-        end
-      end
-    end
-  end
-
-  initial begin
-    #(2 * WATCHDOG);
-    $fatal(1, "watchdog: %0d clocks", WATCHDOG);
-  end
+  vn_formal_sim_harness #(
+      .COVERS(COVERS),
+      .CLOCKS(CLOCKS),
+      .NAME  ("vn_axil_slave_formal_tb")
+  ) u_harness (
+      .clk_o   (clk),
+      .rst_ni  (rst_n),
+      .covers_i(u_wrap.covers)
+  );
 
   // every host request is answered within a bound while the host keeps its ready inputs busy
   int unsigned aw_stall = 0;
@@ -82,7 +70,6 @@ module vn_axil_slave_formal_tb;
 
   // a request is changed only once the wrapper saw it accepted; the host keeps to the handshake
   // rules, the register file answers a read 1 to 16 clocks later
-  int unsigned seed = 1;
   int unsigned missed = 0;
   int unsigned valid_pct = 50;
   int unsigned ready_pct = 50;
@@ -91,8 +78,7 @@ module vn_axil_slave_formal_tb;
   int unsigned reads = 0;
 
   initial begin
-    void'($value$plusargs("seed=%d", seed));
-    void'($urandom(seed));
+    seed_random();
     watch = TALLY_W'($urandom);
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -136,20 +122,9 @@ module vn_axil_slave_formal_tb;
     end
     @(negedge clk);
 
-    for (int i = 0; i < COVERS; i++) begin
-      $display("cover %0d reached %0d times", i, hits[i]);
-      if (hits[i] == 0) begin
-        missed++;
-      end
-    end
+    missed = u_harness.covers_missed();
     $display("writes %0d reads %0d", writes, reads);
-    $display("clocks %0d covers %0d of %0d", clocks, COVERS - missed, COVERS);
-    if (missed != 0) begin
-      $error("%0d cover points not reached", missed);
-    end else begin
-      $display("PASS vn_axil_slave_formal_tb");
-    end
-    $finish;
+    u_harness.finish(missed);
   end
 
 endmodule

@@ -1,12 +1,12 @@
 module vn_outq_formal_tb;
 
   import vn_eq_pkg::*;
+  import vn_formal_sim_pkg::*;
 
   localparam int unsigned COVERS = 4;
   localparam int unsigned CLOCKS = 200000;
-  localparam int unsigned WATCHDOG = 2 * CLOCKS;
 
-  logic        clk = 1'b0;
+  logic        clk;
   logic        rst_n = 1'b0;
   logic        clear = 1'b0;
   vn_vec_out_t vec = '0;
@@ -20,37 +20,24 @@ module vn_outq_formal_tb;
       .entry_ready_i(entry_ready)
   );
 
-  always #1 clk = ~clk;
+  vn_formal_sim_harness #(
+      .COVERS(COVERS),
+      .CLOCKS(CLOCKS),
+      .NAME  ("vn_outq_formal_tb")
+  ) u_harness (
+      .clk_o   (clk),
+      .rst_ni  (rst_n),
+      .covers_i(u_wrap.covers)
+  );
 
-  // cover points, and clocks with every credit spent, which the bounded cover task cannot reach
-  int unsigned hits[COVERS];
-  int unsigned clocks = 0;
+  // clocks with every credit spent, which the bounded cover task cannot reach
   int unsigned spent = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      clocks <= clocks + 1;
-      spent  <= spent + 32'(u_wrap.credits_q == '0);
-      for (int i = 0; i < COVERS; i++) begin
-        if (u_wrap.covers[i]) begin
-          hits[i] <= hits[i] + 1;
-        end
-      end
+      spent <= spent + 32'(u_wrap.credits_q == '0);
     end
   end
-
-  initial begin
-    #(2 * WATCHDOG);
-    $fatal(1, "watchdog: %0d clocks", WATCHDOG);
-  end
-
-  function automatic vn_vec_out_t random_vec();
-    logic [2047:0] bits;
-    for (int i = 0; i < 2048; i += 32) begin
-      bits[i+:32] = $urandom;
-    end
-    return vn_vec_out_t'(bits);
-  endfunction
 
   // the entries popped are compared in order with the data vectors sent
   vn_outq_entry_t sent[$];
@@ -81,15 +68,13 @@ module vn_outq_formal_tb;
   end
 
   // data vectors only within the output credits, with stretches of a stalled sink
-  int unsigned seed = 1;
   int unsigned missed = 0;
   int unsigned vec_pct = 50;
   int unsigned ready_pct = 50;
   logic        eor;
 
   initial begin
-    void'($value$plusargs("seed=%d", seed));
-    void'($urandom(seed));
+    seed_random();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
@@ -101,7 +86,7 @@ module vn_outq_formal_tb;
       end
 
       clear = $urandom_range(4999) == 0;
-      vec = random_vec();
+      vec = vn_vec_out_t'(random_bits(2048));
       vec.valid = !clear && u_wrap.credits_q != '0 && $urandom_range(99) < vec_pct;
       vec.side.leadin = $urandom_range(15) == 0;
       vec.side.flush = $urandom_range(15) == 0;
@@ -117,23 +102,12 @@ module vn_outq_formal_tb;
     end
     @(negedge clk);
 
-    for (int i = 0; i < COVERS; i++) begin
-      $display("cover %0d reached %0d times", i, hits[i]);
-      if (hits[i] == 0) begin
-        missed++;
-      end
-    end
+    missed = u_harness.covers_missed();
     $display("entries compared %0d, clocks with every credit spent %0d", compared, spent);
     if (spent == 0) begin
       missed++;
     end
-    $display("clocks %0d covers %0d of %0d", clocks, COVERS - missed, COVERS);
-    if (missed != 0) begin
-      $error("%0d cover points not reached", missed);
-    end else begin
-      $display("PASS vn_outq_formal_tb");
-    end
-    $finish;
+    u_harness.finish(missed);
   end
 
 endmodule

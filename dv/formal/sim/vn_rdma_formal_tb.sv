@@ -1,13 +1,13 @@
 module vn_rdma_formal_tb;
 
   import vn_eq_pkg::*;
+  import vn_formal_sim_pkg::*;
 
   localparam int unsigned COVERS = 6;
   localparam int unsigned CLOCKS = 600000;
-  localparam int unsigned WATCHDOG = 2 * CLOCKS;
   localparam int unsigned STALL_LIMIT = 5000;
 
-  logic                      clk = 1'b0;
+  logic                      clk;
   logic                      rst_n = 1'b0;
   logic                      clear = 1'b0;
   logic                      start = 1'b0;
@@ -37,27 +37,15 @@ module vn_rdma_formal_tb;
       .beat_ready_i   (beat_ready)
   );
 
-  always #1 clk = ~clk;
-
-  // cover points
-  int unsigned hits[COVERS];
-  int unsigned clocks = 0;
-
-  always @(posedge clk) begin
-    if (rst_n) begin
-      clocks <= clocks + 1;
-      for (int i = 0; i < COVERS; i++) begin
-        if (u_wrap.covers[i]) begin
-          hits[i] <= hits[i] + 1;
-        end
-      end
-    end
-  end
-
-  initial begin
-    #(2 * WATCHDOG);
-    $fatal(1, "watchdog: %0d clocks", WATCHDOG);
-  end
+  vn_formal_sim_harness #(
+      .COVERS(COVERS),
+      .CLOCKS(CLOCKS),
+      .NAME  ("vn_rdma_formal_tb")
+  ) u_harness (
+      .clk_o   (clk),
+      .rst_ni  (rst_n),
+      .covers_i(u_wrap.covers)
+  );
 
   // clocks since the last record started, so a record that never ends is caught
   int unsigned stall = 0;
@@ -70,7 +58,6 @@ module vn_rdma_formal_tb;
   end
 
   // the memory answers the bursts it owes, in order, from the wrapper's own burst model
-  int unsigned seed = 1;
   int unsigned missed = 0;
   int unsigned records = 0;
   int unsigned ar_pct = 50;
@@ -80,8 +67,7 @@ module vn_rdma_formal_tb;
   int unsigned stop_per_mille = 0;
 
   initial begin
-    void'($value$plusargs("seed=%d", seed));
-    void'($urandom(seed));
+    seed_random();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
@@ -121,20 +107,9 @@ module vn_rdma_formal_tb;
     end
     @(negedge clk);
 
-    for (int i = 0; i < COVERS; i++) begin
-      $display("cover %0d reached %0d times", i, hits[i]);
-      if (hits[i] == 0) begin
-        missed++;
-      end
-    end
+    missed = u_harness.covers_missed();
     $display("records %0d", records);
-    $display("clocks %0d covers %0d of %0d", clocks, COVERS - missed, COVERS);
-    if (missed != 0) begin
-      $error("%0d cover points not reached", missed);
-    end else begin
-      $display("PASS vn_rdma_formal_tb");
-    end
-    $finish;
+    u_harness.finish(missed);
   end
 
 endmodule

@@ -1,6 +1,7 @@
 module vn_rs_buffer_formal_tb;
 
   import vn_eq_pkg::*;
+  import vn_formal_sim_pkg::*;
 
   localparam int unsigned DEPTH = 64;
   localparam int unsigned WINDOW = 32;
@@ -8,9 +9,8 @@ module vn_rs_buffer_formal_tb;
   localparam int unsigned OCC_W = $clog2(DEPTH + 1);
   localparam int unsigned COVERS = 3;
   localparam int unsigned CLOCKS = 40000;
-  localparam int unsigned WATCHDOG = 2 * CLOCKS;
 
-  logic                  clk = 1'b0;
+  logic                  clk;
   logic                  rst_n = 1'b0;
   logic                  clear = 1'b0;
   vn_grp_t               grp = '0;
@@ -32,41 +32,26 @@ module vn_rs_buffer_formal_tb;
       .watch_i (watch)
   );
 
-  always #1 clk = ~clk;
-
-  // cover points
-  int unsigned hits[COVERS];
-  int unsigned clocks = 0;
-
-  always @(posedge clk) begin
-    if (rst_n) begin
-      clocks <= clocks + 1;
-      for (int i = 0; i < COVERS; i++) begin
-        if (u_wrap.covers[i]) begin
-          hits[i] <= hits[i] + 1;
-        end
-      end
-    end
-  end
-
-  initial begin
-    #(2 * WATCHDOG);
-    $fatal(1, "watchdog: %0d clocks", WATCHDOG);
-  end
+  vn_formal_sim_harness #(
+      .COVERS(COVERS),
+      .CLOCKS(CLOCKS),
+      .NAME  ("vn_rs_buffer_formal_tb")
+  ) u_harness (
+      .clk_o   (clk),
+      .rst_ni  (rst_n),
+      .covers_i(u_wrap.covers)
+  );
 
   // groups of one record between clears, within the credits the wrapper counts
-  int unsigned seed = 1;
   int unsigned send_pct = 50;
   int unsigned read_pct = 50;
   int unsigned retire_max = 4;
   int unsigned room;
-  int unsigned missed = 0;
   logic        seen = 1'b0;
   logic        ended = 1'b0;
 
   initial begin
-    void'($value$plusargs("seed=%d", seed));
-    void'($urandom(seed));
+    seed_random();
     watch = TALLY_W'($urandom);
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -109,19 +94,7 @@ module vn_rs_buffer_formal_tb;
     end
     @(negedge clk);
 
-    for (int i = 0; i < COVERS; i++) begin
-      $display("cover %0d reached %0d times", i, hits[i]);
-      if (hits[i] == 0) begin
-        missed++;
-      end
-    end
-    $display("clocks %0d covers %0d of %0d", clocks, COVERS - missed, COVERS);
-    if (missed != 0) begin
-      $error("%0d cover points not reached", missed);
-    end else begin
-      $display("PASS vn_rs_buffer_formal_tb");
-    end
-    $finish;
+    u_harness.finish(u_harness.covers_missed());
   end
 
 endmodule

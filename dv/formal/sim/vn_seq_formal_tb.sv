@@ -2,12 +2,12 @@ module vn_seq_formal_tb;
 
   import vn_eq_pkg::*;
   import vn_eq_regs_pkg::*;
+  import vn_formal_sim_pkg::*;
 
   localparam int unsigned COVERS = 7;
   localparam int unsigned CLOCKS = 100000;
-  localparam int unsigned WATCHDOG = 2 * CLOCKS;
 
-  logic                     clk = 1'b0;
+  logic                     clk;
   logic                     rst_n = 1'b0;
   logic                     push = 1'b0;
   vn_desc_t                 push_desc = '0;
@@ -47,38 +47,17 @@ module vn_seq_formal_tb;
       .commit_exit_i  (commit_exit)
   );
 
-  always #1 clk = ~clk;
-
-  // cover points
-  int unsigned hits[COVERS];
-  int unsigned clocks = 0;
-
-  always @(posedge clk) begin
-    if (rst_n) begin
-      clocks <= clocks + 1;
-      for (int i = 0; i < COVERS; i++) begin
-        if (u_wrap.covers[i]) begin
-          hits[i] <= hits[i] + 1;
-        end
-      end
-    end
-  end
-
-  initial begin
-    #(2 * WATCHDOG);
-    $fatal(1, "watchdog: %0d clocks", WATCHDOG);
-  end
-
-  function automatic logic [1023:0] random_bits();
-    logic [1023:0] bits;
-    for (int i = 0; i < 1024; i += 32) begin
-      bits[i+:32] = $urandom;
-    end
-    return bits;
-  endfunction
+  vn_formal_sim_harness #(
+      .COVERS(COVERS),
+      .CLOCKS(CLOCKS),
+      .NAME  ("vn_seq_formal_tb")
+  ) u_harness (
+      .clk_o   (clk),
+      .rst_ni  (rst_n),
+      .covers_i(u_wrap.covers)
+  );
 
   // the output side reports one snk_done_i per record, after a random number of clocks
-  int unsigned seed = 1;
   int unsigned missed = 0;
   int unsigned records = 0;
   int unsigned commits = 0;
@@ -86,8 +65,7 @@ module vn_seq_formal_tb;
   logic        done_sent = 1'b0;
 
   initial begin
-    void'($value$plusargs("seed=%d", seed));
-    void'($urandom(seed));
+    seed_random();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
@@ -102,10 +80,10 @@ module vn_seq_formal_tb;
       end
 
       push       = $urandom_range(99) < 8;
-      push_desc  = vn_desc_t'(random_bits());
-      push_cfg   = vn_rec_cfg_t'(random_bits());
+      push_desc  = vn_desc_t'(random_bits(1024));
+      push_cfg   = vn_rec_cfg_t'(random_bits(1024));
       commit     = $urandom_range(99) < 4;
-      blk_shadow = vn_blk_cfg_t'(random_bits());
+      blk_shadow = vn_blk_cfg_t'(random_bits(1024));
 
       // most pushes and commits pass the range checks
       if ($urandom_range(9) != 0) begin
@@ -145,20 +123,9 @@ module vn_seq_formal_tb;
     end
     @(negedge clk);
 
-    for (int i = 0; i < COVERS; i++) begin
-      $display("cover %0d reached %0d times", i, hits[i]);
-      if (hits[i] == 0) begin
-        missed++;
-      end
-    end
+    missed = u_harness.covers_missed();
     $display("records %0d commits %0d", records, commits);
-    $display("clocks %0d covers %0d of %0d", clocks, COVERS - missed, COVERS);
-    if (missed != 0) begin
-      $error("%0d cover points not reached", missed);
-    end else begin
-      $display("PASS vn_seq_formal_tb");
-    end
-    $finish;
+    u_harness.finish(missed);
   end
 
 endmodule

@@ -1,14 +1,14 @@
 module vn_wdma_formal_tb;
 
   import vn_eq_pkg::*;
+  import vn_formal_sim_pkg::*;
 
   localparam int unsigned TALLY_W = 6;
   localparam int unsigned COVERS = 5;
   localparam int unsigned CLOCKS = 200000;
-  localparam int unsigned WATCHDOG = 2 * CLOCKS;
   localparam int unsigned STALL_LIMIT = 20000;
 
-  logic                          clk = 1'b0;
+  logic                          clk;
   logic                          rst_n = 1'b0;
   logic                          clear = 1'b0;
   logic                          start = 1'b0;
@@ -42,31 +42,25 @@ module vn_wdma_formal_tb;
       .watch_i        (watch)
   );
 
-  always #1 clk = ~clk;
+  vn_formal_sim_harness #(
+      .COVERS(COVERS),
+      .CLOCKS(CLOCKS),
+      .NAME  ("vn_wdma_formal_tb")
+  ) u_harness (
+      .clk_o   (clk),
+      .rst_ni  (rst_n),
+      .covers_i(u_wrap.covers)
+  );
 
-  // cover points, and the limit of 16 outstanding writes and full bursts, which the bounded cover
-  // task cannot reach
-  int unsigned hits[COVERS];
-  int unsigned clocks = 0;
+  // the limit of 16 outstanding writes and full bursts, which the bounded cover task cannot reach
   int unsigned outstanding_full = 0;
   int unsigned full_bursts = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      clocks <= clocks + 1;
       outstanding_full <= outstanding_full + 32'(32'(u_wrap.b_owed) == MAX_OUTSTANDING);
       full_bursts <= full_bursts + 32'(u_wrap.w_fire && u_wrap.wlast && u_wrap.beat_q == 5'd15);
-      for (int i = 0; i < COVERS; i++) begin
-        if (u_wrap.covers[i]) begin
-          hits[i] <= hits[i] + 1;
-        end
-      end
     end
-  end
-
-  initial begin
-    #(2 * WATCHDOG);
-    $fatal(1, "watchdog: %0d clocks", WATCHDOG);
   end
 
   // a started record must return to idle once its entries are in
@@ -79,17 +73,8 @@ module vn_wdma_formal_tb;
     end
   end
 
-  function automatic vn_outq_entry_t random_entry();
-    logic [1023:0] bits;
-    for (int i = 0; i < 1024; i += 32) begin
-      bits[i+:32] = $urandom;
-    end
-    return vn_outq_entry_t'(bits);
-  endfunction
-
   // records of random length, entries held until taken, and a memory that answers every
   // completed burst once
-  int unsigned seed = 1;
   int unsigned missed = 0;
   int unsigned records = 0;
   int unsigned entries_left = 0;
@@ -99,8 +84,7 @@ module vn_wdma_formal_tb;
   int unsigned b_pct = 50;
 
   initial begin
-    void'($value$plusargs("seed=%d", seed));
-    void'($urandom(seed));
+    seed_random();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
@@ -128,7 +112,7 @@ module vn_wdma_formal_tb;
 
       if (!u_wrap.entry_wait_q) begin
         entry_valid = u_wrap.open_q && !start && $urandom_range(99) < entry_pct;
-        entry = random_entry();
+        entry = vn_outq_entry_t'(random_bits(1024));
         entry.eor = entries_left == 1;
         entry.nvalid = entry.eor ? NVALID_W'($urandom_range(VEC_SAMPLES)) : NVALID_W'(VEC_SAMPLES);
       end
@@ -144,24 +128,13 @@ module vn_wdma_formal_tb;
     end
     @(negedge clk);
 
-    for (int i = 0; i < COVERS; i++) begin
-      $display("cover %0d reached %0d times", i, hits[i]);
-      if (hits[i] == 0) begin
-        missed++;
-      end
-    end
+    missed = u_harness.covers_missed();
     $display("records %0d, clocks at 16 outstanding %0d, full bursts %0d", records,
              outstanding_full, full_bursts);
     if (outstanding_full == 0 || full_bursts == 0) begin
       missed++;
     end
-    $display("clocks %0d covers %0d of %0d", clocks, COVERS - missed, COVERS);
-    if (missed != 0) begin
-      $error("%0d cover points not reached", missed);
-    end else begin
-      $display("PASS vn_wdma_formal_tb");
-    end
-    $finish;
+    u_harness.finish(missed);
   end
 
 endmodule
