@@ -2,7 +2,6 @@ module vn_gate_xstart_mem;
 
   import vn_eq_pkg::*;
   import vn_tb_pkg::*;
-  import vn_gate_pkg::*;
 
   logic clk;
   logic rst_n;
@@ -29,17 +28,18 @@ module vn_gate_xstart_mem;
   logic [AXI_DATA_W-1:0] wdata;
   logic [AXI_STRB_W-1:0] wstrb;
   logic wlast;
-  int unsigned checked = 0;
 
   vn_tb_axil_if host_if (
       .clk_i (clk),
       .rst_ni(rst_n)
   );
 
-  initial begin
-    clk = 1'b0;
-    forever #1.25 clk = ~clk;
-  end
+  vn_gate_xstart_host u_host (
+      .clk_o  (clk),
+      .rst_no (rst_n),
+      .host_if(host_if),
+      .data_i (wdata)
+  );
 
   // The memory port stays idle with its inputs known, so only the netlist's own state can
   // leave an output unknown.
@@ -104,32 +104,11 @@ module vn_gate_xstart_mem;
   // control outputs known from the first clock after reset
   known_controls :
   assert property (@(posedge clk) rst_n |-> !$isunknown(
-      {
-        host_if.awready,
-        host_if.wready,
-        host_if.bvalid,
-        host_if.bresp,
-        host_if.arready,
-        host_if.rvalid,
-        host_if.rresp,
-        arvalid,
-        rready,
-        awvalid,
-        wvalid,
-        bready,
-        irq
-      }
+      {arvalid, rready, awvalid, wvalid, bready, irq}
   ))
   else
     fail($sformatf(
-         "unknown control output: axil aw %b w %b b %b/%b ar %b r %b/%b, axi ar %b r %b aw %b w %b b %b, irq %b",
-         host_if.awready,
-         host_if.wready,
-         host_if.bvalid,
-         host_if.bresp,
-         host_if.arready,
-         host_if.rvalid,
-         host_if.rresp,
+         "unknown control output: axi ar %b r %b aw %b w %b b %b, irq %b",
          arvalid,
          rready,
          awvalid,
@@ -137,34 +116,5 @@ module vn_gate_xstart_mem;
          bready,
          irq
          ));
-  known_read_data :
-  assert property (@(posedge clk) rst_n && host_if.rvalid |-> !$isunknown(host_if.rdata))
-  else fail($sformatf("unknown read data 0x%08h", host_if.rdata));
-
-  always @(posedge clk) if (rst_n) checked++;
-
-  initial begin
-    automatic longint unsigned seed = 1;
-    vn_host_bfm host;
-
-    void'($value$plusargs("SEED=%d", seed));
-    rst_n = 1'b0;
-    host  = new(host_if, seed);
-    host.idle();
-    repeat (10) @(posedge clk);
-    rst_n <= 1'b1;
-
-    host_accesses(host);
-    repeat (20) @(posedge clk);
-
-    if (checked < 40) fail($sformatf("control outputs checked on %0d clocks only", checked));
-    $display("xstart: control outputs known on %0d clocks after reset, %0d writes, %0d reads",
-             checked, host.writes, host.reads);
-    $display("xstart: data output unknown after reset (no reset on the data path): %0b",
-             $isunknown(wdata));
-    if (error_count == 0) $display("PASS xstart");
-    else $display("FAIL xstart: %0d errors", error_count);
-    $finish;
-  end
 
 endmodule
