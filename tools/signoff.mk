@@ -143,7 +143,8 @@ gate-test-%: gate-list-%
 gate-xstart-%: gate-list-%
 	rm -rf $(GATE_DIR)/$*/xstart
 	mkdir -p $(GATE_DIR)/$*/cache
-	{ cat $(GATE_DIR)/$*/files.f; echo dv/gate/vn_gate_pkg.sv; echo dv/gate/vn_gate_xstart_$*.sv; } \
+	{ cat $(GATE_DIR)/$*/files.f; echo dv/gate/vn_gate_pkg.sv; echo dv/gate/vn_gate_xstart_host.sv; \
+	  echo dv/gate/vn_gate_xstart_$*.sv; } \
 	  > $(GATE_DIR)/$*/xstart.f
 	start=$$(date +%s); status=0; \
 	dv/tb/run_test.sh $(GATE_DIR)/$*/xstart xstart $* none none -- \
