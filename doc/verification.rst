@@ -1175,9 +1175,8 @@ test that cuts a record short fails instead.
        data output still X at the end shows that the run started from X
      - ``make gate-xstart-mem``, ``make gate-xstart-stream``
    * - ``short_records`` on the synthesized netlist, memory and stream build
-     - 12 records each compared with the model without a mismatch (563 s and 327 s), but the test
-       failed on the ingest byte count, which needs the source monitor. The testbench now skips
-       that count without the monitor, and the test has not been run again since.
+     - pass on both builds, 12 records each compared with the model without a mismatch (734 s and
+       560 s). The ingest byte count is reported as not checked.
      - ``make gate-test-mem``, ``make gate-test-stream``
 
 The netlists of these runs were synthesized from the tree before the sequencer's commit assertion

@@ -146,6 +146,9 @@ Build products go to `build/`. The tools and the commands for them are described
 | Loss of the closed timing and frequency loops of the model against the twin | at most 0.3 dB (asserted) | at most 0.1 dB | `make test-model` |
 | Output SNR of the model and its twin with CMA adaptation from center taps (X / Y) | within 0.3 dB | 16.57 / 16.42 dB against 16.56 / 16.42 dB | `make test-model` |
 | Formal proofs (read DMA, resampler buffer, FIFO, commit, descriptor queue, AXI4-Lite slave, output-queue credits, write DMA) | all pass | 19 of 19 tasks pass; the same properties as concurrent assertions in 8 random simulations of the proof wrappers, every cover point reached | `make formal` |
+| Routed netlist proved equal to its RTL | every laid-out unit | 9 proved (vn_sout, vn_deskew, vn_outq, vn_sin, vn_rdma, vn_dcgain, vn_decide, vn_wdma, vn_ctrl); vn_foe without an answer after 1,320 s; the datapath submodules not run | `make pnr-equiv-<unit>` |
+| Synthesized netlist of each build (full size), top-level test `short_records` without the bound monitors | pass | pass on both builds, 12 records each bit-exact with the model | `make gate-test-mem`, `make gate-test-stream` |
+| Synthesized netlist of each build started from X: every ready, valid, response and interrupt output known after reset | pass | pass on both builds, 72 clocks through 4 writes and 7 reads | `make gate-xstart-mem`, `make gate-xstart-stream` |
 | Line and branch coverage of the RTL over the 57 top-level tests, both builds | 90% of lines and of branches | 98.0% of 4,833 lines, 97.5% of 5,309 branches | `make coverage` |
 | Mutant table, 30 one-line faults, each on a copy of the tree | every row killed or proved equivalent, at most two waived | 27 killed, 2 proved equivalent (M06, M08), 1 waived (M27) | `make mutants` |
 
