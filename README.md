@@ -127,6 +127,11 @@ make -j6 lint elab && make -j6 throughput test formal mutants coverage
 | `make synth` | Synthesis of every unit and of both builds at the ASAP7 slow corner |
 | `make accuracy` | The two accuracy records through the memory build, checked against the model, and their output SNR against the double-precision twin (outside CI) |
 | `make acquisition` | Seeded random acquisition cases through the memory build, each checked against the model, with the misses listed: 4 by default, `ACQ_CASES=200` for the full set (outside CI) |
+| `make acquisition-twin` | The staged acquisition of the double-precision twin over the same draws, `ACQ_CASES=200 ACQ_JOBS=2` for the full set (outside CI) |
+| `make timing-twin` | The timing pull-in of the twin over the front end of the same draws (outside CI) |
+| `make pnr` | Layout of every unit in `syn/layout/units.txt` and its summary; `make pnr-<unit>` for one (outside CI) |
+| `make pnr-equiv` | Equivalence of every routed netlist with its RTL; `make pnr-equiv-<unit>` for one (outside CI) |
+| `make gate` | The top-level test `short_records` and the start from X on the synthesized netlist of each build (outside CI) |
 
 Build products go to `build/`. The tools and the commands for them are described in `tools/`.
 
