@@ -3,8 +3,8 @@ set clock_period 2500
 create_clock -name clk -period $clock_period [get_ports clk_i]
 
 # Port delays are given against a virtual clock of the same period, because the neighbour's
-# registers sit on a tree like ours. The router gives it the latency of our tree, so that a
-# port path is not charged the insertion delay on one side only.
+# registers sit on a tree like ours. The router gives it the latency of our tree at each corner,
+# so that a port path is not charged the insertion delay on one side only.
 create_clock -name clk_port -period $clock_period
 set_clock_uncertainty 50 [all_clocks]
 

@@ -15,11 +15,22 @@ export ADDITIONAL_LIBS = $(foreach macro,$(LAYOUT_MACROS),$(FLOW_HOME)/platforms
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
-# setup at the slow corner, hold at both
+# Units whose macros have their pins on every third track of one edge get rows of their own,
+# with a channel on each pin side, and a die that leaves these channels 6 um or more.
+MACRO_PLACEMENT_TCL_vn_adapt_hist = $(LAYOUT_DIR)/macro_rows.tcl
+UTILIZATION_vn_adapt_hist = 30
+export MACRO_PLACEMENT_TCL = $(MACRO_PLACEMENT_TCL_$(LAYOUT_UNIT))
+
+# Setup is timed at the slow corner and hold at both. The flow's own CORNERS would put both
+# corners in one mode, where the ports' virtual clock takes one latency for both trees. The flow
+# therefore reads the slow corner alone, and corner_modes.tcl gives each corner its own mode from
+# the tree onwards.
 export CORNER = WC
-export CORNERS = WC BC
+export LAYOUT_CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export PRE_GLOBAL_ROUTE_TCL = $(LAYOUT_DIR)/corner_modes.tcl
+export PRE_FINAL_REPORT_TCL = $(LAYOUT_DIR)/corner_modes.tcl
 
 # Units whose ports need a longer die edge than their cells give at 45%. At these figures every
 # port finds a pin slot on every track.

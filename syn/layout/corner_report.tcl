@@ -2,9 +2,10 @@
 set summary [open $::env(REPORTS_DIR)/6_layout_summary.rpt w]
 
 # worst slack over all path groups
-foreach corner $::env(CORNERS) {
+foreach corner $::env(LAYOUT_CORNERS) {
   foreach {check delay} {setup max hold min} {
-    set ends [find_timing_paths -path_delay $delay -corner $corner -group_path_count 1 -sort_by_slack]
+    set ends [find_timing_paths -path_delay $delay -scene $corner -group_path_count 1 \
+      -sort_by_slack]
     if {[llength $ends] == 0} {
       puts $summary "${check}_$corner none"
       continue
