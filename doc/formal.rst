@@ -528,7 +528,7 @@ them stay in the run.
    the assertion fired in simulation. It now applies the bound only while the input is open, and
    the proof uses the bound 256 plus one final beat.
 
-The simulation of the properties found two more problems.
+The simulation of the properties found two more problems, both fixed since.
 
 4. The sequencer's own assertion ``launched_commit_exits_first`` (a record that ends with a
    marker in flight sees ``commit_exit_i`` in that clock) is stricter than the specification.
@@ -537,9 +537,8 @@ The simulation of the properties found two more problems.
    The specification ignores ``snk_done_i`` during a soft reset, apart from ending
    STATUS.RUNNING, and aborts such a commit at ``clear_o``, so no assertion should fire. The
    assertion fires (first at clock 25,167 of the sequencer testbench with ``SEED`` 1), while
-   every property of the wrapper holds. This is open, so ``make formal-sim`` and therefore
-   ``make formal`` fail on the sequencer testbench until the assertion is qualified with the
-   soft reset.
+   every property of the wrapper holds. The assertion is now waived while the soft reset runs,
+   and the sequencer testbench passes.
 5. The credit bound of the resampler input buffer wrapper cast the difference of two 8-bit
    tallies to 32 bits, which widened the operands before the subtraction. Once the tallies
    wrapped, the bound read as a huge number and the environment could send no more groups, so
