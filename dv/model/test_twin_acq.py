@@ -8,6 +8,7 @@ import vn_targets
 import vn_twin_acq
 
 SETTINGS = {"cma_limit": 12, "rde_limit": 0, "foe_block_log2": 7, "foe_blocks": 4, "lock_limit": 40}
+QUEUED = dict(SETTINGS, cma_limit=96, blind_interval=8, blind_delay=32, track_eye=1e-9)
 
 
 def qpsk_case():
@@ -23,6 +24,8 @@ class TwinAcquisitionTest(unittest.TestCase):
         cls.record = vn_twin_acq.front_of(qpsk_case())
         cls.case = vn_twin_acq.Case(cls.record, SETTINGS)
         cls.result = cls.case.run()
+        cls.queued = vn_twin_acq.Case(cls.record, QUEUED)
+        cls.queued_result = cls.queued.run()
 
     def test_checker_matches_the_model_checker(self):
         rng = np.random.default_rng(5)
@@ -69,6 +72,49 @@ class TwinAcquisitionTest(unittest.TestCase):
         values = [self.case.coef_values[index + k][1] for k in range(3)]
         self.assertTrue(np.array_equal(values[1], values[0]))
         self.assertFalse(np.array_equal(values[2], values[1]))
+
+    def test_blind_mimo_mask(self):
+        # cross-polarization filters and taps beyond the acquisition count hold while blind
+        change = self.result["history"][1][0]
+        initial = self.case.coef_values[0][0]
+        outputs, inputs = np.divmod(np.arange(16), 4)
+        cross = outputs // 2 != inputs // 2
+        outer = np.abs(np.arange(vn_twin_acq.MIMO_TAPS) - vn_twin_acq.MIMO_CENTER) > 2
+        blind = [mimo for at, (mimo, _) in zip(self.case.coef_at, self.case.coef_values) if at <= change]
+        self.assertGreater(len(blind), 10)
+        for mimo in blind:
+            self.assertTrue(np.array_equal(mimo[cross], initial[cross]))
+            self.assertTrue(np.array_equal(mimo[:, outer], initial[:, outer]))
+        self.assertFalse(np.array_equal(blind[-1][~cross][:, ~outer], initial[~cross][:, ~outer]))
+        final = self.case.coef_values[-1][0]
+        self.assertFalse(np.array_equal(final[cross], initial[cross]))
+
+    def test_eye_measure_tells_open_from_closed(self):
+        # decision error power of a random phase against that of the locked stream
+        stage = np.array([row[1] for row in self.case.trace])
+        eye = np.array([row[4] for row in self.case.trace])
+        self.assertIsNotNone(self.result["lock"])
+        self.assertLess(np.mean(eye[-10:]), 0.25)
+        self.assertGreater(np.mean(eye[stage == vn_twin_acq.CMA][:4]), 2 * np.mean(eye[-10:]))
+
+    def test_blind_queue_timing(self):
+        # blind updates every 8 vectors applied 32 later, decision-directed ones on the interval
+        history = self.queued_result["history"]
+        self.assertEqual([stage for _, _, stage in history[:3]], [vn_twin_acq.CMA, vn_twin_acq.FOE, vn_twin_acq.DD])
+        self.assertEqual(history[1][0], QUEUED["cma_limit"] * 8 - 1 + 32)
+        blind = [at for at in self.queued.coef_at if 0 < at <= history[2][0]]
+        self.assertTrue(all((at - 31) % 8 == 0 for at in blind))
+        dd = [at for at in self.queued.coef_at if at > history[2][0] + vn_twin_acq.DELAY]
+        self.assertGreater(len(dd), 5)
+        self.assertTrue(np.all(np.diff(dd) == vn_twin_acq.INTERVAL))
+
+    def test_tracking_waits_for_the_eye(self):
+        # with a threshold no eye reaches, the word stays at the last coarse estimate
+        start = self.queued_result["history"][2][0]
+        words = [word for at, word in zip(self.queued.freq_at, self.queued.freq_values) if at > start]
+        self.assertEqual(words, [])
+        tracked = [word for at, word in zip(self.case.freq_at, self.case.freq_values) if at > self.result["history"][2][0]]
+        self.assertGreater(len(tracked), 3)
 
 
 if __name__ == "__main__":

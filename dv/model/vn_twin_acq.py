@@ -47,12 +47,15 @@ DEFAULTS = {
     "acq_taps": 7,
     "bfly_taps": 31,
     "interval": INTERVAL,
+    "blind_interval": INTERVAL,
     "blind_delay": DELAY,
     "cma_shift": 2, "rde_shift": 4, "dd_shift": 7, "da_shift": 7,
-    "mimo_shift": 3, "mimo_dd_shift": 7,
+    "mimo_shift": 2, "mimo_dd_shift": 7,
+    "mimo_acq_taps": 5, "mimo_acq_cross": 0,
     "cma_threshold": 0.0, "cma_limit": 160,
     "rde_threshold": 0.0, "rde_limit": 0,
     "measure_updates": 8,
+    "eye_threshold": 0.0, "foe_min_blocks": 0, "track_eye": 0.0,
     "foe_block_log2": 8, "foe_blocks": 12,
     "track_shift": 1,
     "lock_limit": 200,
@@ -221,6 +224,8 @@ class Case:
         self.ring_thresholds = np.array(vn_adapt.THRESHOLDS[self.mod], dtype=float)
         self.true_freq = float(record["freq_offset"])
         self.interval = max(int(s["interval"]), 1)
+        self.blind_interval = max(int(s["blind_interval"]), 1)
+        self.last_end = -1
         x = np.asarray(record["x"], dtype=float)
         self.vectors = int(record["outputs"]) // 8
         samples = 8 * self.vectors
@@ -251,6 +256,8 @@ class Case:
         self.stage = CMA
         self.stage_updates = 0
         self.measures = []
+        self.eyes = []
+        self.trace = []
         self.start_word = float(s["start_word"])
         self.foe_sum = 0j
         self.foe_blocks = 0
@@ -288,6 +295,16 @@ class Case:
     def tap_mask(self, stage):
         taps = self.s["acq_taps"] if stage < DD else self.s["bfly_taps"]
         return (np.abs(np.arange(BFLY_TAPS) - BFLY_CENTER) <= int(taps) // 2).astype(float)
+
+    def mimo_mask(self, stage):
+        # while blind, only the centered taps adapt, and only within a polarization unless cross
+        # terms are enabled, because every free coefficient adds gradient noise to CMA
+        if stage >= DD:
+            return np.ones((16, MIMO_TAPS))
+        taps = (np.abs(np.arange(MIMO_TAPS) - MIMO_CENTER) <= int(self.s["mimo_acq_taps"]) // 2).astype(float)
+        outputs, inputs = np.divmod(np.arange(16), 4)
+        rows = (outputs // 2 == inputs // 2) | bool(self.s["mimo_acq_cross"])
+        return rows[:, None] * taps[None, :]
 
     # stream one: filters and derotation
     def run_mimo(self, stop):
@@ -413,13 +430,17 @@ class Case:
             radius = self.rings[np.searchsorted(self.ring_thresholds, power, side="right")]
         else:
             radius = np.full(power.shape, self.r2)
-        if stage < DD:
-            e = y * (radius - power) / 2.0**23
-            return e, np.mean(np.abs(radius - power)) / self.r2, np.zeros(2, dtype=int)
         z = self.z[:, t]
         top = self.levels - 1
         d = self.unit * (np.clip(2 * np.floor(z.real / (2 * self.unit)) + 1, -top, top)
                          + 1j * np.clip(2 * np.floor(z.imag / (2 * self.unit)) + 1, -top, top))
+
+        # decision error power after the phase search in squared level units, which tells an
+        # open eye from a closed one where the dispersions do not
+        eye = np.mean(np.abs(d - z) ** 2) / self.unit ** 2
+        if stage < DD:
+            e = y * (radius - power) / 2.0**23
+            return e, np.mean(np.abs(radius - power)) / self.r2, np.zeros(2, dtype=int), eye
         aided = np.zeros(2, dtype=int)
         for k, v in enumerate(vectors):
             reference = self.reference(int(v), int(slots[k]))
@@ -429,7 +450,7 @@ class Case:
                     aided[p] += 1
         phase = 2 * np.pi * (self.nco[t] + self.bps[:, t] / 256)
         e = (d - z) * np.exp(1j * phase)
-        return e, np.mean(np.abs(d - z) ** 2) / self.unit ** 2, aided
+        return e, np.mean(np.abs(d - z) ** 2) / self.unit ** 2, aided, eye
 
     def gradients(self, vectors, e, centers):
         slots = vectors % 4
@@ -457,8 +478,8 @@ class Case:
         # the interval that ends with vector m, applied at m + D with the controller's decision
         s = self.s
         w = m + (int(s["blind_delay"]) if self.stage < DD else DELAY)
-        first = m - self.interval + 1
-        vectors = np.arange(max(first, 0), m + 1)
+        vectors = np.arange(self.last_end + 1, m + 1)
+        self.last_end = m
         current = (self.stage, self.attempt)
         tags = [self.lookup(self.stage_at, self.stage_values, int(v)) for v in vectors]
         vectors = vectors[np.array([tag == current for tag in tags], dtype=bool)]
@@ -471,9 +492,9 @@ class Case:
         mimo, bfly = self.coef_values[-1]
         mimo, bfly = mimo.copy(), bfly.copy()
         stage = self.stage
-        measure = None
+        measure = eye = None
         if len(vectors):
-            e, measure, aided = self.errors(vectors, stage)
+            e, measure, aided, eye = self.errors(vectors, stage)
             grad_b, grad_m = self.gradients(vectors, e, self.centers(vectors))
             if stage < DD:
                 shift = s["rde_shift"] if stage == RDE or (stage == FOE and s["rde_limit"] > 0) else s["cma_shift"]
@@ -482,7 +503,7 @@ class Case:
                 shift = s["da_shift"] if aided.all() else s["dd_shift"]
                 mimo_shift = s["mimo_dd_shift"]
             bfly += grad_b / 2.0 ** (shift + 30) * self.tap_mask(stage)[None, :]
-            mimo += grad_m / 2.0 ** (mimo_shift + 30)
+            mimo += grad_m / 2.0 ** (mimo_shift + 30) * self.mimo_mask(stage)
             if self.guard > 0:
                 bfly[3] = np.conj(self.coef_values[-1][1][0][::-1])
                 bfly[2] = -np.conj(self.coef_values[-1][1][1][::-1])
@@ -492,6 +513,8 @@ class Case:
             self.guard -= 1
         if measure is not None:
             self.measures.append(measure)
+            self.eyes.append(eye)
+            self.trace.append((m, stage, self.attempt, measure, eye))
         self.stage_updates += 1
         self.schedule(self.coef_at, self.coef_values, w, (mimo, bfly))
         self.control(m, w, bfly, guarded)
@@ -500,6 +523,7 @@ class Case:
         self.stage = stage
         self.stage_updates = 0
         self.measures = []
+        self.eyes = []
         self.schedule(self.stage_at, self.stage_values, w, (stage, self.attempt))
         self.history.append((w, self.attempt, stage))
         if stage == FOE:
@@ -510,11 +534,12 @@ class Case:
             self.track_start = w
             self.coarse = self.lookup(self.freq_at, self.freq_values, w)
 
-    def smoothed(self):
+    def smoothed(self, values=None):
+        values = self.measures if values is None else values
         count = int(self.s["measure_updates"])
-        if len(self.measures) < count:
+        if len(values) < count:
             return None
-        return float(np.mean(self.measures[-count:]))
+        return float(np.mean(values[-count:]))
 
     def control(self, m, w, bfly, guarded):
         s = self.s
@@ -536,7 +561,10 @@ class Case:
             if (measure is not None and measure < s["rde_threshold"]) or self.stage_updates >= s["rde_limit"]:
                 self.change(w, FOE)
         elif self.stage == FOE:
-            if self.foe_blocks >= s["foe_blocks"]:
+            eye = self.smoothed(self.eyes)
+            opened = (s["eye_threshold"] > 0 and eye is not None and eye < s["eye_threshold"]
+                      and self.foe_blocks >= s["foe_min_blocks"])
+            if opened or self.foe_blocks >= s["foe_blocks"]:
                 self.change(w, DD)
 
     def restart(self, w, reason):
@@ -582,6 +610,10 @@ class Case:
                     word = self.start_word + np.angle(self.foe_sum) / (8 * np.pi)
                     self.write_freq(b + FOE_DELAY, word)
         elif stage == DD and self.stage == DD and self.track_start is not None and b - size + 1 >= self.track_start:
+            # a closed eye slips the phase search, so tracking waits for the eye to open
+            eye = self.smoothed(self.eyes)
+            if s["track_eye"] > 0 and (eye is None or eye >= s["track_eye"]):
+                return
             advance = np.mean(self.bps[:, 4 * b + 3] - self.bps[:, 4 * (b - size + 1)])
             step = advance / 256 / (4 * size - 1) * 2.0 ** -int(s["track_shift"])
             self.write_freq(b + FOE_DELAY, self.lookup(self.freq_at, self.freq_values, b + FOE_DELAY) + step)
@@ -593,17 +625,26 @@ class Case:
         else:
             self.freq_values[-1] = word
 
+    def current_interval(self):
+        return self.blind_interval if self.stage < DD else self.interval
+
     def run(self):
         size = 1 << int(self.s["foe_block_log2"])
-        interval_ends = list(range(self.interval - 1, self.vectors - DELAY, self.interval))
-        block_ends = list(range(size - 1, self.vectors - FOE_DELAY, size))
-        events = sorted([(b, 0) for b in block_ends] + [(m, 1) for m in interval_ends])
-        for v, kind in events:
-            self.advance(v)
-            if kind == 0:
-                self.block_end(v)
+        block = size - 1
+        end = self.current_interval() - 1
+        while True:
+            blocks = block < self.vectors - FOE_DELAY
+            updates = end < self.vectors - DELAY
+            if not (blocks or updates):
+                break
+            if blocks and (not updates or block <= end):
+                self.advance(block)
+                self.block_end(block)
+                block += size
             else:
-                self.update(v)
+                self.advance(end)
+                self.update(end)
+                end += self.current_interval()
         self.advance(self.vectors - 1)
         return self.result()
 
