@@ -609,9 +609,11 @@ The staged acquisition of the plan (blind, frequency acquisition, decision-direc
 with supervision) is modelled first in ``dv/model/vn_twin_acq.py``, a double-precision twin that
 keeps the block's vector timing. The adaptation engine takes one symbol per polarization per
 vector, in the slot that rotates with the vector index, sums gradients over an interval of K
-vectors and applies them D vectors after the interval's last vector. Each vector carries the
-stage and attempt that were current when it passed, and an update applies only the vectors of
-the current stage and attempt, so the first update after a change is empty. The PRBS lock, the
+vectors and applies them D vectors after the interval's last vector. The blind stages can take
+their own interval and delay (D_CMA), which stands for a short queue of increment sets in
+flight. Each vector carries the stage and attempt that were current when it passed, and an
+update applies only the vectors of the current stage and attempt, so the first update after a
+change is empty. The PRBS lock, the
 locked hypothesis and the phase of the phase search are read with their own vector. A frequency
 word takes effect 24 vectors after the block end that produced it. The checker is the checker of
 the model fed a vector at a time (``test_twin_acq.py`` compares the two on a stream with a loss
@@ -648,8 +650,11 @@ Settings
    * - Interval and delay
      - K = 88, D = 96 for every stage
    * - Blind stage
-     - CMA for 160 updates at step shift 2, MIMO step shift 3, no radius-directed updates,
-       guard for the first 60 updates of an attempt
+     - CMA for 160 updates at step shift 2, no radius-directed updates, guard for the first 60
+       updates of an attempt
+   * - MIMO filter while blind
+     - step shift 2, only the 5 center taps of the four filters within each polarization adapt,
+       the cross-polarization filters hold their initial values
    * - Frequency acquisition
      - 12 blocks of 256 vectors, blind CMA continues
    * - Decision-directed and data-aided
@@ -658,6 +663,16 @@ Settings
      - restart after 200 updates without lock or on a singular determinant (threshold 0,
        so off), initial states identity, 45-degree rotation, circular and their mirror images,
        5 attempts, alias margin 0.01 of the symbol rate
+   * - Eye measure
+     - hand-over threshold 0 and tracking threshold 0, so neither is used
+
+The eye measure is the mean decision error power after the phase search, in units of the
+squared level unit (half the spacing of adjacent levels), with the slicer of the
+decision-directed error applied to every update's symbols and smoothed over 8 updates. A
+closed eye gives about 0.67, because the error is then spread evenly over the decision cell, and
+a locked 16-QAM output at 18 dB gives about 0.35. It can end the frequency acquisition stage
+early (``eye_threshold`` after ``foe_min_blocks`` blocks) and hold fine tracking until the eye
+has opened (``track_eye``).
 
 The stage thresholds are left at zero, so every stage ends on its update limit. Neither the CMA
 nor the radius dispersion told an open eye from a closed one on these records. On case 18 the
@@ -669,6 +684,10 @@ Settings tried
 ^^^^^^^^^^^^^^
 
 Every row ran cases 0 to 19 (ten of each format) with the defaults of the time except as listed.
+Up to the row marked as the defaults, the defaults of the time adapted all 16 MIMO filters on
+all 15 taps at shift 3 while blind. The twin has no random element, so
+``make acquisition-twin ACQ_CASES=20 ACQ_JOBS=2`` with a row's settings in ``ACQ_TWIN_SETTINGS``
+reproduces that row.
 
 .. list-table::
    :header-rows: 1
@@ -713,7 +732,7 @@ Every row ran cases 0 to 19 (ten of each format) with the defaults of the time e
      - 5 of 10
      - 0 of 10
      - 5 of 20
-   * - CMA 160, guard 60, 12 frequency blocks, restart after 200 updates (defaults)
+   * - CMA 160, guard 60, 12 frequency blocks, restart after 200 updates (former defaults)
      - 7 of 10
      - 1 of 10
      - 8 of 20
@@ -746,6 +765,91 @@ Every row ran cases 0 to 19 (ten of each format) with the defaults of the time e
      - 1 of 10
      - 0 of 10
      - 1 of 20
+   * - CMA 60, 8 frequency blocks, decision-directed shift 5, restart after 80 updates
+     - 2 of 10
+     - 0 of 10
+     - 2 of 20
+   * - The same with MIMO decision-directed shift 5
+     - 1 of 10
+     - 0 of 10
+     - 1 of 20
+   * - CMA 40, guard 40, decision-directed once the eye measure is below 0.5 after at least 4
+       frequency blocks (at most 200), tracking only below 0.5, restart after 60 updates
+     - 4 of 10
+     - 0 of 10
+     - 4 of 20
+   * - The same with both eye thresholds at 0.45
+     - 3 of 10
+     - 0 of 10
+     - 3 of 20
+   * - Blind interval 8 and delay 32, CMA shift 2 for 500 updates, guard 600, MIMO shift 0 on 3
+       taps within each polarization while blind, eye hand-over and tracking at 0.45 after 4
+       blocks (at most 60), restart after 100 updates
+     - 4 of 10
+     - 1 of 10
+     - 5 of 20
+   * - The same blind stage with 12 frequency blocks and no eye hand-over or tracking threshold
+     - 3 of 10
+     - 0 of 10
+     - 3 of 20
+   * - The same blind stage, eye hand-over at 0.42, tracking at 0.45, restart after 200 updates,
+       decision-directed shift 5, MIMO decision-directed shift 6
+     - 3 of 10
+     - 2 of 10
+     - 5 of 20
+   * - Defaults with tracking only below an eye of 0.45
+     - 7 of 10
+     - 0 of 10
+     - 7 of 20
+   * - Defaults with MIMO shift 1 on 3 taps within each polarization while blind, tracking only
+       below an eye of 0.45
+     - 6 of 10
+     - 1 of 10
+     - 7 of 20
+   * - Defaults with MIMO adaptation while blind on 7 taps within each polarization
+     - 7 of 10
+     - 2 of 10
+     - 9 of 20
+   * - The same on 5 taps
+     - 8 of 10
+     - 3 of 10
+     - 11 of 20
+   * - The same on 3 taps
+     - 7 of 10
+     - 3 of 10
+     - 10 of 20
+   * - 7 taps within each polarization, MIMO shift 2
+     - 8 of 10
+     - 2 of 10
+     - 10 of 20
+   * - 5 taps within each polarization, MIMO shift 2 (defaults)
+     - 9 of 10
+     - 3 of 10
+     - 12 of 20
+   * - 5 taps within each polarization, MIMO shift 1
+     - 7 of 10
+     - 2 of 10
+     - 9 of 20
+   * - 5 taps of all 16 filters, MIMO shift 2
+     - 5 of 10
+     - 1 of 10
+     - 6 of 20
+   * - CMA 60, then radius-directed 100 at shift 3
+     - 0 of 10
+     - 0 of 10
+     - 0 of 20 (18 words more than 1e-3 of the symbol rate off)
+   * - Decision-directed and MIMO decision-directed shift 6
+     - 8 of 10
+     - 1 of 10
+     - 9 of 20
+   * - CMA 200, 8 frequency blocks
+     - 8 of 10
+     - 2 of 10
+     - 10 of 20
+   * - CMA shift 1
+     - 2 of 10
+     - 0 of 10
+     - 2 of 20
 
 Findings
 ^^^^^^^^
@@ -778,6 +882,37 @@ adaptation from there made the eye worse. Most misses of the full run end with t
 within 1e-3 of the symbol rate (see below), so they come from the equalizer's quality at the
 hand-over more than from the coarse estimate.
 
+On case 0 the MIMO filter, not the butterfly's step, set the pace of the blind stage. The case
+was traced with the start word set to the channel's offset, so that the phase search and the eye
+measure worked from the first symbol. At the former defaults the eye measure under CMA fell from
+0.69 to about 0.5 over 50,000 symbols. It fell no faster with 22 or 44 times the step per vector
+(blind interval 8, delay 32, CMA shift 1 or 0), got worse with MIMO shift 1, and stayed at 0.65
+with the MIMO filter frozen, because the I-Q skews of that case (0.27 and -0.61 symbol) need it.
+Starting the record 40,000 symbols late, with the timing settled, did not help either. With only
+the three center taps of the filters within each polarization adapting at MIMO shift 0 (blind
+interval 8, delay 32, CMA shift 2), the eye reached 0.42 at 20,000 symbols and the checkers
+locked at symbol 24,204. A likely reason is that every free coefficient adds gradient noise, and
+CMA on 16-QAM has a large error even at the best setting, so fewer coefficients allow a faster
+step for the same excess error. On the subset at the former interval and delay, 5 taps at shift
+2 within each polarization did best (12 of 20), and letting the cross-polarization filters adapt
+as well lost half of that.
+
+Decision-directed adaptation needs an eye measure below about 0.5 at the hand-over. On case 0
+with the start word at the channel's offset, tracking off and decision-directed shift 5, it did
+not converge from 0.59 (CMA 60 updates) and reached 0.38 from 0.49 (CMA 160 updates). As a
+hand-over condition the eye measure did not raise the count. With a threshold of 0.5 no 64-QAM
+case of the subset got below it under CMA, and on 16-QAM it handed over cases that then timed
+out without lock. It can only be read once the frequency is acquired, since the phase search
+cannot follow the offset before.
+
+Fine tracking runs the word away when the eye is closed, because the phase search then slips.
+With the start word at the channel's offset, case 0 ended 1.5e-2 of the symbol rate off after a
+hand-over at CMA 60. Holding tracking until the eye measure fell below 0.45 lost one lock of the
+subset at the former defaults. The faster blind stage through the queue (interval 8, delay 32)
+locked cases 2, 4 and 12 between symbols 23,000 and 33,000, against 58,000 to 99,000 at the
+former defaults, but lost most of the others, and no setting of it tried reached the 8 of 20 of
+the former defaults.
+
 Results
 ^^^^^^^
 
@@ -791,13 +926,20 @@ Results
      - Make target
    * - Cases locked within 100,000 symbols in the twin, default settings
      - at least 196 of 200
-     - 68 of 200 (16-QAM 67 of 100, 64-QAM 1 of 100), target missed. Locks from symbol
-       58,900 to 99,964 (median 69,956)
+     - 97 of 200 (16-QAM 89 of 100, 64-QAM 8 of 100), target missed. Locks from symbol
+       52,116 to 99,948 (median 71,028)
      - ``make acquisition-twin ACQ_CASES=200 ACQ_JOBS=2``
+   * - The same with the former MIMO settings while blind (all 16 filters, all 15 taps,
+       shift 3)
+     - at least 196 of 200
+     - 68 of 200 (16-QAM 67 of 100, 64-QAM 1 of 100). Locks from symbol 58,900 to 99,964
+       (median 69,956). Measured at the defaults of the time, which these settings restore
+     - ``make acquisition-twin ACQ_CASES=200 ACQ_JOBS=2 ACQ_TWIN_SETTINGS='{"mimo_shift": 3,
+       "mimo_acq_taps": 15, "mimo_acq_cross": 1}'``
 
-Every miss of the full run ended in the decision-directed stage of its first attempt, because
-no attempt reached the 200 updates without lock that start a restart before the record ended.
-The frequency error counted below is that of the word at the record's end.
+Every miss of the full run at the defaults ended in the decision-directed stage of its first
+attempt, because no attempt reached the 200 updates without lock that start a restart before
+the record ended. The frequency error counted below is that of the word at the record's end.
 
 .. list-table:: Misses of the full run by cause
    :header-rows: 1
@@ -807,18 +949,21 @@ The frequency error counted below is that of the word at the record's end.
      - 16-QAM
      - 64-QAM
    * - Frequency within 1e-3 of the symbol rate, equalizer not good enough to lock
-     - 31
-     - 85
+     - 9
+     - 75
    * - Frequency more than 1e-3 of the symbol rate off
      - 2
-     - 14
+     - 17
 
 The target is not reached in the twin, so the stage sequence and its settings are not ready for
-the specification, the model or the RTL. Not tried yet: K = 22 at a smaller step per vector than
-the defaults (the rows above diverged), stage thresholds on another measure of eye opening, a
-radius-directed or decision-directed stage with a smaller step after CMA for 64-QAM, and the
-alias restart, which no run exercised because no attempt timed out near the edge of the
-frequency range.
+the specification, the model or the RTL. 64-QAM limits the count. On 64-QAM case 1, traced with
+the start word at the channel's offset, the eye measure stayed between 0.66 and 1.0 under CMA
+and at about 0.55 under decision-directed adaptation, and 100 radius-directed updates at shift 3
+after 60 of CMA brought it only to 0.58, against about 0.33 for an output SNR of 21 dB. Not
+tried yet: decision-directed adaptation on the 7-tap butterfly before it opens to 31, K = 22 at
+a smaller step per vector than the defaults (the rows above diverged), restarts early enough for
+a second attempt, and the alias restart, which no run exercised because no attempt timed out
+near the edge of the frequency range.
 
 Timing pull-in study in the twin
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
