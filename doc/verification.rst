@@ -850,6 +850,30 @@ reproduces that row.
      - 2 of 10
      - 0 of 10
      - 2 of 20
+   * - Restart after 100 updates without lock
+     - 9 of 10
+     - 3 of 10
+     - 12 of 20
+   * - 9 butterfly taps while blind
+     - 8 of 10
+     - 2 of 10
+     - 10 of 20
+   * - MIMO decision-directed shift 8
+     - 8 of 10
+     - 2 of 10
+     - 10 of 20
+   * - Decision-directed and data-aided shift 8
+     - 8 of 10
+     - 2 of 10
+     - 10 of 20
+   * - Guard for the first 100 updates
+     - 8 of 10
+     - 1 of 10
+     - 9 of 20
+   * - CMA 120
+     - 7 of 10
+     - 0 of 10
+     - 7 of 20
 
 Findings
 ^^^^^^^^
