@@ -171,20 +171,20 @@ router DRC violation, and no negative setup or hold slack at the slow (WC) and f
 
 | Unit or submodule | Cells | Area | Setup WC | Hold WC | Setup BC | Hold BC | Result |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | --- |
-| vn_outq | 23,174 | 6,802 | 629.6 | 45.4 | 955.9 | 23.0 | pass |
-| vn_sout | 2,699 | 291 | 331.7 | 66.2 | 370.0 | 29.6 | pass |
-| vn_sin | 11,145 | 1,284 | 249.6 | 41.3 | 319.0 | 29.6 | pass |
+| vn_outq | 23,710 | 6,851 | 618.7 | 64.2 | 1,043.8 | 23.6 | pass |
+| vn_sout | 2,698 | 291 | 371.2 | 59.8 | 409.3 | 29.9 | pass |
+| vn_sin | 11,058 | 1,273 | 307.4 | 62.7 | 376.6 | 29.7 | pass |
 | vn_rdma | 42,307 | 11,114 | 278.7 | 48.2 | 781.9 | 22.6 | pass |
 | vn_wdma | 88,315 | 17,182 | 430.5 | 37.1 | 815.3 | 20.1 | pass |
 | vn_ctrl | 90,007 | 11,402 | 193.3 | 49.6 | 773.1 | 26.9 | pass |
 | vn_decide | 37,919 | 4,718 | 290.7 | 30.7 | 815.5 | 25.0 | pass |
 | vn_foe | 95,175 | 12,462 | 322.2 | 40.5 | 1,039.4 | 17.3 | pass |
-| vn_stats | 37,029 | 123,973 | 35.9 | 35.0 | 126.6 | -45.7 | fail (hold BC) |
+| vn_stats | 31,772 | 123,450 | 275.9 | 38.0 | 363.7 | 17.0 | pass |
 | vn_deskew (ingest) | 48,609 | 6,152 | 700.0 | 36.7 | 1,002.0 | 28.1 | pass |
 | vn_dcgain (ingest) | 59,901 | 7,894 | 97.2 | 37.3 | 251.0 | 26.2 | pass |
 | vn_farrow (resampler, 32 instances) | 4,027 | 512 | 280.4 | 32.7 | 1,020.1 | 27.5 | pass |
 | vn_rs_nco (resampler) | 15,109 | 1,775 | 450.6 | 44.6 | 906.2 | 28.1 | pass |
-| vn_rs_loop (resampler) | 2,739 | 332 | -37.3 | 32.8 | 190.2 | 29.3 | fail (setup WC) |
+| vn_rs_loop (resampler) | 2,722 | 331 | 4.0 | 46.4 | 231.0 | 29.6 | pass |
 | vn_atan (timing detector) | 2,917 | 388 | 336.9 | 39.1 | 874.4 | 29.6 | pass |
 | vn_add_tree (MIMO, butterfly) | 505 | 62 | 349.7 | 56.6 | 900.9 | 30.2 | pass |
 | vn_side_delay (MIMO, butterfly) | 100 | 11 | 270.0 | 124.7 | 357.7 | 30.5 | pass |
@@ -198,11 +198,15 @@ router DRC violation, and no negative setup or hold slack at the slow (WC) and f
 | vn_adapt_snap | 75,015 | 8,273 | 84.9 | 45.4 | 682.9 | 27.9 | pass |
 | vn_adapt_err | 36,622 | 4,432 | 133.3 | 53.1 | 248.1 | 27.0 | pass |
 | vn_adapt_grad_scale (2 instances) | 18,534 | 2,219 | 125.0 | 35.2 | 737.5 | 28.5 | pass |
-| vn_adapt_hist (2 instances) | 4,984 | | | | | | fail (1,631 router DRC violations) |
+| vn_adapt_hist (2 instances) | 11,102 | 4,603 | 858.4 | 30.9 | 1,128.1 | 12.3 | pass |
 | vn_stats_acc (statistics) | 15,687 | 2,143 | 292.6 | 44.8 | 851.3 | 27.4 | pass |
 | vn_stats_sum (statistics, 6 instances) | 641 | 85 | 92.9 | 37.9 | 747.4 | 29.6 | pass |
 
-Each row was measured with `make pnr-<unit>` and read with `make pnr-summary`. Not laid out yet,
+Each row was measured with `make pnr-<unit>` and read with `make pnr-summary`. The rows of
+vn_outq, vn_sout, vn_sin, vn_stats, vn_rs_loop and vn_adapt_hist come from the present
+configuration, which times each corner in a mode of its own and places the macros of
+vn_adapt_hist in rows with pin channels. The other rows come from the configuration before,
+which timed both corners in one mode, and have not been rerun. Not laid out yet,
 because each is over 40,000 cells at its only size and has no submodule to split on: the
 anti-alias filter `vn_aaf` (207,000 cells), the phase-search distance lanes `vn_bps_dist` and window
 `vn_bps_window`, the adaptation engine's gradient engines `vn_adapt_grad_bfly`, `vn_adapt_grad_mimo`
@@ -276,19 +280,23 @@ Each line is a target not met, a check not run or a weakness found so far.
   arctangent) and the resampler (-142 ps, the interpolator fraction into its products). A version
   of the MIMO filter that registers its host coefficients on entry removed its -218 ps path but
   missed the estimate by 14 ps in its adder tree, so it was not taken.
-- Layout (see Layout) passes 27 units and submodules and fails 3: the resampler loop alone misses
-  setup by 37.3 ps on its path from input port to output port, which inside the resampler runs from
-  one NCO register to the next; the statistics unit misses hold at the fast corner by 45.7 ps at
-  an output port, because the virtual clock of the port delays follows the slow corner's clock
-  arrival; and the adaptation engine's history RAM leaves 1,631 router DRC violations at the pins
-  of its 12 closely placed register-file macros. Ten modules over 40,000 cells are not laid out
-  (see Layout), so the phase-search window with its 192 register-file macros, which will likely
-  meet the same pin problem, has not been tried.
+- Layout (see Layout) passes all 30 units and submodules laid out so far, but 24 of them were
+  laid out with the configuration before the per-corner timing modes and have not been rerun, so
+  `make pnr` as a whole has not run. Ten modules over 40,000 cells are not laid out, among them
+  the phase-search window with its 192 register-file macros, which will need macro rows like
+  those of the adaptation engine's history RAM. The resampler loop alone meets setup by only
+  4.0 ps on a path from port to port, which inside the resampler runs from one NCO register to the
+  next.
+- Equivalence of the routed netlists is proved for 9 units. The frequency unit's proof gave no
+  answer within the 1,320 s it ran, and the datapath submodules and the units laid out again have
+  not been checked. The gate-level netlists were synthesized before the last change of the
+  sequencer (an assertion, which synthesis drops) and, for the memory build, before the port
+  delays moved to a virtual clock.
 - The port delays of `syn/vn_eq.sdc` now refer to a virtual clock that layout aligns with the
   clock tree. `make synth` has not been run since, so its figures above come from the constraints
   before. Hold repair in layout adds many buffers (10% to 43% of the routed cells of the
-  control and bus units), because the 50 ps clock uncertainty also applies to hold and the virtual clock takes the
-  earliest arrival over both corners.
+  control and bus units, 4,659 in vn_sin), because the 50 ps clock uncertainty also applies to
+  hold.
 - The RAM tiling follows least macro area, which gives 38 small macros for each write-DMA buffer
   and 192 register files for the phase-search window, and layout may prefer fewer, larger tiles.
 - Coverage counts lines and branches as Verilator defines them. The cover points of a test plan
