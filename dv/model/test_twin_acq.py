@@ -89,6 +89,17 @@ class TwinAcquisitionTest(unittest.TestCase):
         final = self.case.coef_values[-1][0]
         self.assertFalse(np.array_equal(final[cross], initial[cross]))
 
+    def test_mimo_masks(self):
+        outputs, inputs = np.divmod(np.arange(16), 4)
+        cross = outputs // 2 != inputs // 2
+        case = vn_twin_acq.Case(self.record, {"mimo_acq_taps": 3, "mimo_dd_taps": 7, "mimo_dd_cross": 0})
+        blind, tracking = case.mimo_mask(vn_twin_acq.CMA), case.mimo_mask(vn_twin_acq.DD)
+        self.assertEqual(blind.sum(), 8 * 3)
+        self.assertEqual(tracking.sum(), 8 * 7)
+        self.assertFalse(blind[cross].any() or tracking[cross].any())
+        self.assertTrue(np.all(blind[~cross][:, 6:9] == 1))
+        self.assertTrue(np.all(self.case.mimo_mask(vn_twin_acq.DD) == 1))
+
     def test_eye_measure_tells_open_from_closed(self):
         # decision error power of a random phase against that of the locked stream
         stage = np.array([row[1] for row in self.case.trace])

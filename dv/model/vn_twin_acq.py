@@ -51,7 +51,7 @@ DEFAULTS = {
     "blind_delay": DELAY,
     "cma_shift": 2, "rde_shift": 4, "dd_shift": 7, "da_shift": 7,
     "mimo_shift": 2, "mimo_dd_shift": 7,
-    "mimo_acq_taps": 5, "mimo_acq_cross": 0,
+    "mimo_acq_taps": 5, "mimo_acq_cross": 0, "mimo_dd_taps": MIMO_TAPS, "mimo_dd_cross": 1,
     "cma_threshold": 0.0, "cma_limit": 160,
     "rde_threshold": 0.0, "rde_limit": 0,
     "measure_updates": 8,
@@ -297,13 +297,13 @@ class Case:
         return (np.abs(np.arange(BFLY_TAPS) - BFLY_CENTER) <= int(taps) // 2).astype(float)
 
     def mimo_mask(self, stage):
-        # while blind, only the centered taps adapt, and only within a polarization unless cross
-        # terms are enabled, because every free coefficient adds gradient noise to CMA
-        if stage >= DD:
-            return np.ones((16, MIMO_TAPS))
-        taps = (np.abs(np.arange(MIMO_TAPS) - MIMO_CENTER) <= int(self.s["mimo_acq_taps"]) // 2).astype(float)
+        # only the centered taps adapt, and only within a polarization unless cross terms are
+        # enabled, because every free coefficient adds gradient noise to CMA
+        kind = "acq" if stage < DD else "dd"
+        count = int(self.s[f"mimo_{kind}_taps"])
+        taps = (np.abs(np.arange(MIMO_TAPS) - MIMO_CENTER) <= count // 2).astype(float)
         outputs, inputs = np.divmod(np.arange(16), 4)
-        rows = (outputs // 2 == inputs // 2) | bool(self.s["mimo_acq_cross"])
+        rows = (outputs // 2 == inputs // 2) | bool(self.s[f"mimo_{kind}_cross"])
         return rows[:, None] * taps[None, :]
 
     # stream one: filters and derotation
