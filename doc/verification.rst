@@ -658,7 +658,8 @@ Settings
    * - Frequency acquisition
      - 12 blocks of 256 vectors, blind CMA continues
    * - Decision-directed and data-aided
-     - step shift 7, MIMO step shift 7, fine tracking with gain shift 1 per 256-vector block
+     - step shift 7, MIMO step shift 7 on every tap of all 16 filters, fine tracking with gain
+       shift 1 per 256-vector block
    * - Supervision
      - restart after 200 updates without lock or on a singular determinant (threshold 0,
        so off), initial states identity, 45-degree rotation, circular and their mirror images,
@@ -874,6 +875,10 @@ reproduces that row.
      - 7 of 10
      - 0 of 10
      - 7 of 20
+   * - MIMO decision-directed adaptation within each polarization only, on 5 taps or on all 15
+     - 8 of 10 each
+     - 2 of 10 each
+     - 10 of 20 each
 
 Findings
 ^^^^^^^^
