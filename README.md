@@ -142,7 +142,7 @@ Build products go to `build/`. The tools and the commands for them are described
 | Throughput, memory build, 1,000,000 symbols, 2 samples per symbol, 8-bit samples, 200-clock read latency, 10% of R and W beats stalled | at least 3.8 symbols per clock per polarization | 3.99 with the loops open and 3.99 with the timing and frequency loops closed (1,000,000 symbols in 250,496 clocks each, results bit-exact with the model) | `make throughput` |
 | Accuracy: output SNR against the double-precision twin, 16-QAM at 18 dB and 64-QAM at 24 dB with the full impairment set | within 0.3 dB | Not met. 16-QAM: 0.32 dB below the twin (13.95 / 14.53 dB against 14.26 / 14.72 dB, X / Y, over the 4,516 symbols after the lock at symbol 58,396 of 64,000). 64-QAM: no PRBS lock held to the record's end, in the RTL or in the twin. The RTL output is bit-exact with the model on both records. | `make accuracy` |
 | Acquisition: seeded random polarization states and impairment sets locked within 100,000 symbols from center taps | at least 196 of 200 | Not met: 30 of 200 with the settings of the accuracy records (30 of the 100 16-QAM cases, none of the 64-QAM cases), 4 of 200 with the earlier settings; the full set takes about an hour with `ACQ_JOBS=3` | `make acquisition ACQ_CASES=200` |
-| Acquisition of the same 200 draws by the staged sequence in the double-precision twin (not yet in the block) | at least 196 of 200 | Not met: 68 of 200 (16-QAM 67 of 100, 64-QAM 1 of 100) | `make acquisition-twin ACQ_CASES=200 ACQ_JOBS=2` |
+| Acquisition of the same 200 draws by the staged sequence in the double-precision twin (not yet in the block) | at least 196 of 200 | Not met: 97 of 200 (16-QAM 89 of 100, 64-QAM 8 of 100) | `make acquisition-twin ACQ_CASES=200 ACQ_JOBS=2` |
 | Symbol count within one of samples divided by the ratio, over the front end of the 200 acquisition draws, with the timing pull-in of the twin (not yet in the block) | 200 of 200 | 200 of 200, worst 0.544 symbol, no slip (the block's present loop misses 79 of 200 on the same front end) | `make timing-twin ACQ_CASES=200 ACQ_JOBS=2` |
 | Setup slack at the ASAP7 slow corner, 2,500 ps clock, layout estimate of the synthesis tool, measured before the port delays moved to a virtual clock (see Layout) | 0 ps or more | memory build 12.3 ps (butterfly adder tree), stream build 50.8 ps (butterfly gradient products); every unit synthesized alone meets it, the least being the adaptation engine with 3.1 ps and the resampler with 6.4 ps | `make synth` |
 | Cells of the full-size builds | | memory build 3.37 million (0.495 million registers), 0.691 mm2; stream build 3.28 million (0.479 million registers), 0.667 mm2 | `make synth` |
@@ -229,10 +229,11 @@ Each line is a target not met, a check not run or a weakness found so far.
   The twin fails the same way, so the algorithms, not the fixed-point arithmetic, limit it. These
   settings were chosen by the test, not by the specification.
 - The staged acquisition (blind, frequency acquisition, decision-directed, data-aided, with
-  restarts) exists only in the double-precision twin, and there it locks 68 of the 200 draws (1 of
-  the 100 64-QAM draws). Blind CMA with a delay of 96 vectors stalls at 8 to 13 dB, where the
-  phase search slips, and neither the CMA nor the radius dispersion tells an open eye from a closed
-  one, so every stage ends on its update limit. The specification, the model and the RTL keep the
+  restarts) exists only in the double-precision twin, and there it locks 97 of the 200 draws (8 of
+  the 100 64-QAM draws). The first stage sets the pace of the blind stage, so only its center taps
+  within each polarization adapt while blind. Decision-directed adaptation does not converge from
+  the eye that 64-QAM reaches under CMA, and neither the CMA nor the radius dispersion tells an
+  open eye from a closed one, so every stage ends on its update limit. The specification, the model and the RTL keep the
   count-driven mode sequence until a sequence meets the target in the twin.
 - The power-of-two scaling of each symbol pair in the frequency estimator (specified and built)
   makes a pair's weight depend on its angle and biases the estimate (-0.0743 read for -0.062 of
