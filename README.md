@@ -115,6 +115,10 @@ The test command, run by CI on a clean clone, is:
 make -j6 lint elab && make -j6 throughput test formal mutants coverage
 ```
 
+A run of `.ci/run` on a clean clone with an empty HOME took 36 minutes on an 8-core machine (50
+minutes while other jobs loaded it). The command before, which built a second pair of Verilator
+models for coverage and ran the mutant rows one at a time, took 81 to 100 minutes.
+
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on both builds. Waivers are in `rtl/lint/waivers.vlt` and beside the lines they cover, each with its reason. |
