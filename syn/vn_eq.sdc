@@ -6,7 +6,11 @@ create_clock -name clk -period $clock_period [get_ports clk_i]
 # registers sit on a tree like ours. The router gives it the latency of our tree at each corner,
 # so that a port path is not charged the insertion delay on one side only.
 create_clock -name clk_port -period $clock_period
-set_clock_uncertainty 50 [all_clocks]
+# Setup is charged 50 ps for period jitter and for the skew that the ideal clock before the tree
+# does not show. Hold compares the launch and capture of one edge, where period jitter cancels, so
+# it is charged only the 20 ps of skew and on-chip variation that the extracted tree may miss.
+set_clock_uncertainty -setup 50 [all_clocks]
+set_clock_uncertainty -hold 20 [all_clocks]
 
 # every port is registered on both sides of the boundary, so a fixed share of the cycle
 # is left to the neighbour
