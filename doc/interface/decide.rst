@@ -161,11 +161,21 @@ prediction from its own past, and it is a mismatch when
 vectors. It ends with the first vector at which the count of checked bits in the window reaches
 1,024 or more, and the next window starts with the following data vector.
 
-When a window ends at data vector ``n``, every hypothesis with at most 128 mismatches in the window
-passes, and the checker selects the passing hypothesis with the lowest index. The
-``sync_attempts`` counter counts every window that ends. If a hypothesis passed, the checker locks
-at data vector ``n + 4``. Vectors ``n + 1`` to ``n + 3`` are hunted as usual (they open a new window,
-which the lock abandons). If none passed, the hunt simply goes on.
+When a window ends at data vector ``n``, every hypothesis with at most 128 mismatches and at least
+256 one bits among the window's checked bits passes, and the checker selects the passing
+hypothesis with the lowest index. The ``sync_attempts`` counter counts every window that ends. If
+a hypothesis passed, the checker locks at data vector ``n + 4``. Vectors ``n + 1`` to ``n + 3`` are
+hunted as usual (they open a new window, which the lock abandons). If none passed, the hunt simply
+goes on.
+
+The count of one bits keeps the checker from locking on a stream that is zero or nearly so. Such a
+stream meets every recursion of the form above, and an equalizer that has collapsed, or a record
+whose PRBS was started from an all-zero state, produces one. A window of a true PRBS stream holds
+about 512 ones in 1,024 checked bits, and 128 bit errors move that by at most 128.
+
+At data vector ``n + 4`` the checker also refuses the lock if the 31 seed bits (below) are all
+zero. The hunt then goes on in the window that vector ``n + 1`` opened, as if no hypothesis had
+passed.
 
 The four-vector delay is the clock latency of the error pipeline, counted in data vectors so that
 the result depends on the record alone.
