@@ -15,10 +15,12 @@ export ADDITIONAL_LIBS = $(foreach macro,$(LAYOUT_MACROS),$(FLOW_HOME)/platforms
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
-# Units whose macros have their pins on every third track of one edge get rows of their own,
-# with a channel on each pin side, and a die that leaves these channels 6 um or more.
+# Units whose register-file macros have all their signal pins on one short edge get rows of
+# their own, with a channel on each pin side, and a die that leaves these channels 6 um or more.
 MACRO_PLACEMENT_TCL_vn_adapt_hist = $(LAYOUT_DIR)/macro_rows.tcl
 UTILIZATION_vn_adapt_hist = 30
+MACRO_PLACEMENT_TCL_vn_bps_window = $(LAYOUT_DIR)/macro_rows.tcl
+UTILIZATION_vn_bps_window = 30
 export MACRO_PLACEMENT_TCL = $(MACRO_PLACEMENT_TCL_$(LAYOUT_UNIT))
 
 # Setup is timed at the slow corner and hold at both. The flow's own CORNERS would put both

@@ -24,6 +24,7 @@ set block [ord::get_db_block]
 set units [$block getDefUnits]
 set cells 0
 set macros 0
+set hold_buffers 0
 set area 0.0
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
@@ -35,11 +36,16 @@ foreach inst [$block getInsts] {
   } else {
     incr cells
   }
+  # hold repair names its buffers hold<n>
+  if {[regexp {^hold[0-9]+$} [$inst getName]]} {
+    incr hold_buffers
+  }
   set area [expr {$area + double([$master getWidth]) * [$master getHeight] / $units / $units}]
 }
 set die [$block getDieArea]
 puts $summary "cells $cells"
 puts $summary "macros $macros"
+puts $summary "hold_buffers $hold_buffers"
 puts $summary [format "area %.1f" $area]
 puts $summary [format "die_area %.1f" [expr {double([$die dx]) * [$die dy] / $units / $units}]]
 

@@ -1,7 +1,7 @@
 # Macros are set in rows, all turned alike, with a channel on the pin side of every macro. The
-# RAM macros have their signal pins on one short edge, on every third track of it, and obstruct
-# every layer up to M4. The router can reach them only from a channel that no other macro, die
-# edge or pin edge shares.
+# register-file macros have their signal pins on one short edge, on every second or third track
+# of it, and obstruct every layer up to M4. The router can reach them only from a channel that
+# no other macro, die edge or pin edge shares.
 set block [ord::get_db_block]
 set core [$block getCoreArea]
 set core_left [ord::dbu_to_microns [$core xMin]]
@@ -41,7 +41,7 @@ while {1} {
 }
 set row_gap [expr {($core_height - $rows * $height) / ($rows + 1)}]
 
-# Signal pins are on the left edge in R0, 0.048 um above a multiple of 0.144 um in the macro.
+# Signal pins are on the left edge in R0, each centred 0.012 um past a multiple of 0.048 um.
 # The edge is set at 0.123 um past a multiple of 0.144 um, where no M3 track (0.009 um past
 # 0.036 um steps) and no M5 track (0.012 um past 0.048 um steps) crosses a pin, so that every
 # pin is reached along its M4 track. A via on a pin would reach into the macro's power stripe

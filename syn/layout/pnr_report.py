@@ -9,11 +9,11 @@ import sys
 
 CORNERS = ("WC", "BC")
 SLACKS = [f"{check}_{corner}" for corner in CORNERS for check in ("setup", "hold")]
-COUNTS = ("cells", "macros", "nets", "unrouted")
+COUNTS = ("cells", "macros", "hold_buffers", "nets", "unrouted")
 AREAS = ("area", "die_area")
 DRC_METRIC = "detailedroute__route__drc_errors"
 COLUMNS = (
-    ("unit", 12), ("cells", 7), ("macros", 6), ("area_um2", 9), ("die_um2", 9),
+    ("unit", 19), ("cells", 7), ("macros", 6), ("hold_bufs", 9), ("area_um2", 9), ("die_um2", 9),
     ("setup_WC", 9), ("hold_WC", 8), ("setup_BC", 9), ("hold_BC", 8),
     ("nets", 7), ("unrouted", 8), ("drc", 5), ("result", 6),
 )
@@ -106,7 +106,8 @@ def main():
         if row["result"] != "pass":
             status = 1
         lines.append(format_row([
-            unit, row["cells"], row["macros"], f"{row['area']:.1f}", f"{row['die_area']:.1f}",
+            unit, row["cells"], row["macros"], row["hold_buffers"],
+            f"{row['area']:.1f}", f"{row['die_area']:.1f}",
             *(f"{row[name]:.1f}" for name in ("setup_WC", "hold_WC", "setup_BC", "hold_BC")),
             row["nets"], row["unrouted"], row["drc"], row["result"],
         ]))
