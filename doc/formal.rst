@@ -26,6 +26,11 @@ Soft reset is covered through the units' own clear inputs, which the environment
 whenever the specification allows. Inputs not constrained by an assumption are free in every
 clock.
 
+The wrappers take this start from the proof-only module ``vn_formal_start``, which also holds the
+watched index (``watch_i``, the number of the item that a wrapper follows through the unit) at its
+value of the first clock. The wrappers of the output queue, the read DMA and the sequencer follow
+no numbered item and tie the index to zero.
+
 Induction proofs use k-induction with the depth k given in the tables. Some properties refer to
 the unit's internal state (named "link" in the wrappers). These strengthen the induction and are
 proved together with the others. A bounded proof holds only for the stated number of clocks from

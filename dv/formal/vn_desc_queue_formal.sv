@@ -142,25 +142,15 @@ module vn_desc_queue_formal
   `VN_ASSERT(dq_watch_popped, watch_pop |-> watch_held_q)
 
 `ifdef FORMAL
-  logic init_q = 1'b1;
-
-  always_ff @(posedge clk_i) begin
-    init_q <= 1'b0;
-  end
-
-  logic [TALLY_W-1:0] watch_first_q;
-
-  always_ff @(posedge clk_i) begin
-    if (init_q) begin
-      watch_first_q <= watch_i;
-    end
-  end
+  vn_formal_start #(
+      .WATCH_W(TALLY_W)
+  ) u_start (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .watch_i(watch_i)
+  );
 
   always_comb begin
-    assume (rst_ni == !init_q);
-    if (!init_q) begin
-      assume (watch_i == watch_first_q);
-    end
     if (pop_i) begin
       assume (!empty);
     end

@@ -15,9 +15,9 @@ prove6: abc pdr
 cover: smtbmc yices
 
 [script]
-prove4: read_slang -DFORMAL -I. vn_ram_pkg.sv vn_fifo_sp.sv vn_ram_1rw.sv vn_fifo_sp_formal.sv --top vn_fifo_sp_formal -G DEPTH=4 -G WIDTH=1 -G TALLY_W=4
-prove6: read_slang -DFORMAL -I. vn_ram_pkg.sv vn_fifo_sp.sv vn_ram_1rw.sv vn_fifo_sp_formal.sv --top vn_fifo_sp_formal -G DEPTH=6 -G WIDTH=1 -G TALLY_W=4
-cover: read_slang -DFORMAL -I. vn_ram_pkg.sv vn_fifo_sp.sv vn_ram_1rw.sv vn_fifo_sp_formal.sv --top vn_fifo_sp_formal -G DEPTH=8 -G WIDTH=2 -G TALLY_W=5
+prove4: read_slang -DFORMAL -I. vn_ram_pkg.sv vn_fifo_sp.sv vn_ram_1rw.sv vn_formal_start.sv vn_fifo_sp_formal.sv --top vn_fifo_sp_formal -G DEPTH=4 -G WIDTH=1 -G TALLY_W=4
+prove6: read_slang -DFORMAL -I. vn_ram_pkg.sv vn_fifo_sp.sv vn_ram_1rw.sv vn_formal_start.sv vn_fifo_sp_formal.sv --top vn_fifo_sp_formal -G DEPTH=6 -G WIDTH=1 -G TALLY_W=4
+cover: read_slang -DFORMAL -I. vn_ram_pkg.sv vn_fifo_sp.sv vn_ram_1rw.sv vn_formal_start.sv vn_fifo_sp_formal.sv --top vn_fifo_sp_formal -G DEPTH=8 -G WIDTH=2 -G TALLY_W=5
 prep -top vn_fifo_sp_formal
 
 [files]
@@ -25,4 +25,5 @@ rtl/include/vn_assert.svh
 rtl/common/vn_ram_pkg.sv
 rtl/common/vn_fifo_sp.sv
 rtl/common/vn_ram_1rw.sv
+dv/formal/vn_formal_start.sv
 dv/formal/vn_fifo_sp_formal.sv

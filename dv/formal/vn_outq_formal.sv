@@ -119,14 +119,13 @@ module vn_outq_formal
   `VN_ASSERT(outq_no_overflow, data_vec |-> !u_dut.full)
 
 `ifdef FORMAL
-  logic init_q = 1'b1;
-
-  always_ff @(posedge clk_i) begin
-    init_q <= 1'b0;
-  end
+  vn_formal_start u_start (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .watch_i(1'b0)
+  );
 
   always_comb begin
-    assume (rst_ni == !init_q);
     if (data_vec) begin
       assume (credits_q != '0);
       assume (32'(vec_i.side.nvalid) <= VEC_SAMPLES);

@@ -331,16 +331,19 @@ module vn_rdma_formal
   `VN_ASSERT(rdma_idle, idle |-> !open_q && owed_q == '0 && !arvalid && !final_due_q)
 
 `ifdef FORMAL
-  logic init_q = 1'b1;
+  vn_formal_start u_start (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .watch_i(1'b0)
+  );
+
   logic stop_before_q;
 
   always_ff @(posedge clk_i) begin
-    init_q        <= 1'b0;
     stop_before_q <= stop_i;
   end
 
   always_comb begin
-    assume (rst_ni == !init_q);
     if (m_axi_rvalid_i) begin
       assume (owed_q != '0 && m_axi_rid_i == '0);
 `ifdef RDMA_BURST_MODEL

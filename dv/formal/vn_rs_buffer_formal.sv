@@ -147,29 +147,15 @@ module vn_rs_buffer_formal
   `VN_ASSERT(rsb_window_order, check_q[1] |-> window_match)
 
 `ifdef FORMAL
-  logic init_q = 1'b1;
-
-  always_ff @(posedge clk_i) begin
-    init_q <= 1'b0;
-  end
-
-  // the watched index is one constant of the run
-  logic [TALLY_W-1:0] watch_first_q;
-
-  always_ff @(posedge clk_i) begin
-    if (init_q) begin
-      watch_first_q <= watch_i;
-    end
-  end
+  vn_formal_start #(
+      .WATCH_W(TALLY_W)
+  ) u_start (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .watch_i(watch_i)
+  );
 
   always_comb begin
-    if (!init_q) begin
-      assume (watch_i == watch_first_q);
-    end
-  end
-
-  always_comb begin
-    assume (rst_ni == !init_q);
     if (grp_i.valid) begin
       assume (grp_i.count <= GRP_COUNT_W'(GRP_SAMPLES));
     end

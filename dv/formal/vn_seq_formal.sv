@@ -233,15 +233,13 @@ module vn_seq_formal
   `VN_ASSERT(seq_clear_needs_idle, clear |-> idle_run_q == 2'd2)
 
 `ifdef FORMAL
-  // hardware reset in the first clock only
-  logic init_q = 1'b1;
-
-  always_ff @(posedge clk_i) begin
-    init_q <= 1'b0;
-  end
+  vn_formal_start u_start (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .watch_i(1'b0)
+  );
 
   always_comb begin
-    assume (rst_ni == !init_q);
     if (rst_ni) begin
       assume (!commit_launch_i || commit_req);
       assume (!commit_exit_i || marker_q);

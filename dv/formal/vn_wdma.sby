@@ -13,7 +13,7 @@ prove: smtbmc yices
 cover: smtbmc yices
 
 [script]
-read_slang -DFORMAL -I. vn_eq_pkg.sv vn_fifo_flop.sv vn_fifo_sp_stub.sv vn_wdma.sv vn_wdma_formal.sv --top vn_wdma_formal
+read_slang -DFORMAL -I. vn_eq_pkg.sv vn_fifo_flop.sv vn_fifo_sp_stub.sv vn_wdma.sv vn_formal_start.sv vn_wdma_formal.sv --top vn_wdma_formal
 prep -top vn_wdma_formal
 
 [files]
@@ -22,4 +22,5 @@ rtl/pkg/vn_eq_pkg.sv
 rtl/common/vn_fifo_flop.sv
 dv/formal/vn_fifo_sp_stub.sv
 rtl/bus/vn_wdma.sv
+dv/formal/vn_formal_start.sv
 dv/formal/vn_wdma_formal.sv

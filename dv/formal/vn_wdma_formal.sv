@@ -232,25 +232,15 @@ module vn_wdma_formal
              idle |-> b_owed == '0 && aw_ahead == '0 && beat_q == '0 && !awvalid && !wvalid)
 
 `ifdef FORMAL
-  logic init_q = 1'b1;
-
-  always_ff @(posedge clk_i) begin
-    init_q <= 1'b0;
-  end
-
-  logic [TALLY_W-1:0] watch_first_q;
-
-  always_ff @(posedge clk_i) begin
-    if (init_q) begin
-      watch_first_q <= watch_i;
-    end
-  end
+  vn_formal_start #(
+      .WATCH_W(TALLY_W)
+  ) u_start (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .watch_i(watch_i)
+  );
 
   always_comb begin
-    assume (rst_ni == !init_q);
-    if (!init_q) begin
-      assume (watch_i == watch_first_q);
-    end
     if (m_axi_bvalid_i) begin
       assume (b_open != '0 && m_axi_bid_i == '0);
     end
