@@ -3,13 +3,14 @@ BUILD ?= $(ROOT)/build/unit/resampler
 PYTHON ?= python3
 SEED ?= 1
 RANDOM_RECORDS ?= 24
+VL_JOBS ?= 0
 
 RTL := $(ROOT)/rtl/pkg/vn_eq_pkg.sv $(ROOT)/rtl/common/vn_fifo_flop.sv $(ROOT)/rtl/common/vn_atan.sv \
 	$(wildcard $(ROOT)/rtl/resampler/*.sv)
 TB := $(ROOT)/dv/unit/resampler/tb_resampler.sv
 MODEL := $(ROOT)/dv/model/vn_resampler.py $(ROOT)/dv/unit/resampler/gen_cases.py
 
-VERILATOR_FLAGS := --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style \
+VERILATOR_FLAGS := --binary --timing --assert -j $(VL_JOBS) -Wno-fatal -Wno-lint -Wno-style \
 	--timescale 1ns/1ps --x-assign unique --x-initial unique -I$(ROOT)/rtl/include --top-module tb_resampler
 
 .PHONY: test clean

@@ -9,6 +9,7 @@ import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
 
+import vn_channel  # noqa: E402
 import vn_resampler  # noqa: E402
 
 ONE = 1 << 28
@@ -32,6 +33,14 @@ def make_samples(rng, count, amplitude):
     return np.clip(np.round(amplitude * tone + noise), -2048, 2047).astype(np.int64)
 
 
+def channel_samples(samples_per_symbol, ppm, symbols, modulation, seed):
+    # 8-bit ADC codes of a shaped dual-polarization signal, scaled to the 12-bit sample range
+    channel = vn_channel.generate({"modulation": modulation, "pulse": "rc", "rolloff": 0.3,
+                                   "symbols": symbols, "sps": samples_per_symbol, "ppm": ppm,
+                                   "snr_db": 25, "adc_bits": 8, "seed": seed})
+    return channel["codes"].T * 16
+
+
 def make_groups(rng, count, gap_percent, full_groups, error):
     groups = []
     left = count
@@ -50,27 +59,54 @@ def make_groups(rng, count, gap_percent, full_groups, error):
 
 def write_case(out, rng, ratio, count, *, error=False, half=False, block_log2=0,
                commit_at=-1, gap_percent=0, full_groups=False, amplitude="full",
-               abort=0, abort_at=0):
-    samples = make_samples(rng, count, amplitude)
+               abort=0, abort_at=0, samples=None, loop=None):
+    if samples is None:
+        samples = make_samples(rng, count, amplitude)
+    count = samples.shape[1]
     groups = make_groups(rng, count, gap_percent, full_groups, error)
-    vec = vn_resampler.process(samples, ratio, input_error=error)
+    loop = loop or {"timing_closed": 0, "timing_kp_shift": 0, "timing_ki_shift": 0,
+                    "timing_clamp": 0}
+    blk_sets = [loop] if loop["timing_closed"] else None
+    vec = vn_resampler.process(samples, ratio, input_error=error, blk_sets=blk_sets)
     total = len(vec)
     data = int(np.sum(vec.side["flush"] == 0))
+    integ = int(vec.timing["integ"]) & 0xFFFF_FFFF
     out.write(f"R {ratio:08x} {count} {int(error)} {int(half)} {block_log2} {commit_at} "
-              f"{data} {total} {vec.s_min} {len(groups)} {abort} {abort_at}\n")
+              f"{data} {total} {vec.s_min} {len(groups)} {abort} {abort_at} "
+              f"{loop['timing_closed']} {loop['timing_kp_shift']} {loop['timing_ki_shift']} "
+              f"{loop['timing_clamp']} {integ:08x}\n")
     for t in range(count):
         out.write("S " + " ".join(f"{int(v) & 0xfff:03x}" for v in samples[:, t]) + "\n")
     for size, gap in groups:
         out.write(f"G {size} {gap}\n")
     samp = vec.data["samp"]
     retired = vec.data["retired"]
+    step = vec.data["step"]
     for n in range(total):
         bits = 0
         for position, name in enumerate(SIDE_BITS):
             bits |= int(vec.side[name][n]) << position
         words = " ".join(f"{int(samp[n, k, s]) & 0xfff:03x}"
                          for k in range(4) for s in range(8))
-        out.write(f"V {bits:02x} {int(vec.side['nvalid'][n])} {int(retired[n])} {words}\n")
+        out.write(f"V {bits:02x} {int(vec.side['nvalid'][n])} {int(retired[n])} "
+                  f"{int(step[n]):08x} {words}\n")
+    return vec
+
+
+def write_loop_case(out, rng, samples_per_symbol, ppm, symbols, clamp, *, modulation="qpsk",
+                    seed=1, **options):
+    loop = {"timing_closed": 1, "timing_kp_shift": 10, "timing_ki_shift": 16,
+            "timing_clamp": clamp}
+    ratio = ratio_of(samples_per_symbol)
+    samples = channel_samples(samples_per_symbol, ppm, symbols, modulation, seed)
+    vec = write_case(out, rng, ratio, samples.shape[1], samples=samples, loop=loop, **options)
+
+    # the record must leave the loop tracking, or it tests little more than the open loop
+    steps = vec.data["step"][vec.side["flush"] == 0]
+    tracked = (np.mean(steps[-200:]) / vn_resampler.clamp_step(ratio) - 1) * 1e6
+    if abs(tracked - ppm) > 0.5 * abs(ppm):
+        raise SystemExit(f"loop record at {samples_per_symbol} samples per symbol and {ppm} ppm "
+                         f"ends at {tracked:.1f} ppm")
 
 
 def main():
@@ -131,6 +167,15 @@ def main():
                        commit_at=int(rng.integers(-1, 200)),
                        gap_percent=int(rng.choice([0, 10, 50])),
                        amplitude=("full", "edge", 300.0, 1800.0)[int(rng.integers(0, 4))])
+
+        # timing loop closed against a sample-clock offset inside the tracking range of its
+        # clamp (244 ppm at 2 samples per symbol, 148 ppm at 3.3 with the largest clamp)
+        write_loop_case(out, rng, 2.0, 200, 7000, 65535, full_groups=True, seed=11)
+        write_loop_case(out, rng, 2.0, -200, 7000, 65535, modulation="qam16", gap_percent=20,
+                        seed=12)
+        write_loop_case(out, rng, 2.0, 50, 7000, 16384, half=True, error=True, seed=13)
+        write_loop_case(out, rng, 3.3, 100, 4900, 65535, full_groups=True, seed=14)
+        write_loop_case(out, rng, 3.3, -100, 4900, 65535, gap_percent=10, seed=15)
 
 
 if __name__ == "__main__":

@@ -70,6 +70,11 @@ module tb_resampler;
   int                group_count;
   int                abort_kind;
   int                abort_at;
+  int                loop_closed;
+  int                loop_kp_shift;
+  int                loop_ki_shift;
+  int                loop_clamp;
+  logic [RATIO_W-1:0] expect_integ;
 
   vn_samp_t          samples            [MAX_SAMPLES] [NUM_TRIB];
   int                group_size         [ MAX_GROUPS];
@@ -77,6 +82,7 @@ module tb_resampler;
   logic        [7:0] exp_bits           [MAX_VECTORS];
   int                exp_nvalid         [MAX_VECTORS];
   int                exp_retired        [MAX_VECTORS];
+  logic [RATIO_W-1:0] exp_step          [MAX_VECTORS];
   vn_samp_t          exp_samp           [MAX_VECTORS] [NUM_TRIB] [VEC_SAMPLES];
 
   // scoreboard state
@@ -88,6 +94,7 @@ module tb_resampler;
   int                pulse_clock        [MAX_VECTORS];
   int                outstanding;
   int                launched_vidx;
+  logic [RATIO_W-1:0] shown_step;
   int                expect_launch_vidx;
   int                issued_data;
   int                first_data_clock;
@@ -136,6 +143,7 @@ module tb_resampler;
                   exp_retired[issued_data] - expect_s_min)
           ));
         end
+        if (issued_data < data_vectors) shown_step = exp_step[issued_data];
         if (issued_data < MAX_VECTORS) pulse_clock[issued_data] = clock_count;
         issued_data++;
       end
@@ -212,10 +220,12 @@ module tb_resampler;
       if (s_min_valid) begin
         void'(check(int'(s_min) == expect_s_min,
                     $sformatf("s_min %0d, expected %0d", s_min, expect_s_min)));
-        // the loop is open in every record here, so the step is the clamped ratio
-        void'(check(timing_step == expect_step,
-                    $sformatf("timing step %h, expected %h", timing_step, expect_step)));
-        void'(check(timing_integ == '0, $sformatf("timing integrator %h", timing_integ)));
+        void'(check(timing_step == shown_step,
+                    $sformatf("timing step %h after %0d issues, expected %h", timing_step,
+                              issued_data, shown_step)));
+        void'(check($signed(timing_integ) <= loop_clamp && $signed(timing_integ) >= -loop_clamp,
+                    $sformatf("timing integrator %h outside the clamp %0d", timing_integ,
+                              loop_clamp)));
       end
       prev_vec_valid  = vec.valid;
       prev_commit_req = commit_req;
@@ -238,7 +248,7 @@ module tb_resampler;
     if (tag != "R") $fatal(1, "case file out of step: %s", tag);
     code = $fscanf(
         fd,
-        " %h %d %d %d %d %d %d %d %d %d %d %d",
+        " %h %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %h",
         ratio,
         count,
         rec_error,
@@ -250,9 +260,14 @@ module tb_resampler;
         expect_s_min,
         group_count,
         abort_kind,
-        abort_at
+        abort_at,
+        loop_closed,
+        loop_kp_shift,
+        loop_ki_shift,
+        loop_clamp,
+        expect_integ
     );
-    if (code != 12) $fatal(1, "bad record line");
+    if (code != 17) $fatal(1, "bad record line");
     if (ratio < 32'h0A00_0000) expect_step = 32'h0A00_0000;
     else if (ratio > 32'h4000_0000) expect_step = 32'h4000_0000;
     else expect_step = ratio;
@@ -266,7 +281,7 @@ module tb_resampler;
       code = $fscanf(fd, " G %d %d", group_size[g], group_gap[g]);
     end
     for (int n = 0; n < total_vectors; n++) begin
-      code = $fscanf(fd, " V %h %d %d", exp_bits[n], exp_nvalid[n], exp_retired[n]);
+      code = $fscanf(fd, " V %h %d %d %h", exp_bits[n], exp_nvalid[n], exp_retired[n], exp_step[n]);
       for (int k = 0; k < NUM_TRIB; k++) begin
         for (int s = 0; s < VEC_SAMPLES; s++) begin
           code = $fscanf(fd, " %h", value[0]);
@@ -356,6 +371,15 @@ module tb_resampler;
     blk_pend = '0;
     blk_act.bps_phases = half ? BPS_PHASES_64 : BPS_PHASES_8;
     blk_pend.bps_phases = half ? BPS_PHASES_64 : BPS_PHASES_32;
+    blk_act.timing_closed = loop_closed != 0;
+    blk_act.timing_kp_shift = 5'(loop_kp_shift);
+    blk_act.timing_ki_shift = 5'(loop_ki_shift);
+    blk_act.timing_clamp = 16'(loop_clamp);
+    blk_pend.timing_closed = blk_act.timing_closed;
+    blk_pend.timing_kp_shift = blk_act.timing_kp_shift;
+    blk_pend.timing_ki_shift = blk_act.timing_ki_shift;
+    blk_pend.timing_clamp = blk_act.timing_clamp;
+    shown_step = expect_step;
     block_log2 = BLOCK_LOG2_W'(log2_block);
     active = 1'b1;
 
@@ -380,6 +404,9 @@ module tb_resampler;
           !s_min_valid && !ocred_ret_valid && !commit_launch && samp_credit_ret == '0,
           "outputs quiet after clear or reset"
       ));
+      void'(check(timing_step == '0 && timing_integ == '0,
+                  $sformatf("timing step %h and integrator %h after clear or reset",
+                            timing_step, timing_integ)));
       void'(check(seen_vectors < total_vectors, "abort came after the record had finished"));
     end else begin
       fork
@@ -400,6 +427,12 @@ module tb_resampler;
       ));
       void'(check(outstanding == 0, $sformatf("%0d sample credits not returned", outstanding)));
       void'(check(!s_min_valid, "s_min still valid after the record"));
+      void'(check(timing_step == exp_step[data_vectors-1],
+                  $sformatf("timing step %h after the record, expected %h", timing_step,
+                            exp_step[data_vectors-1])));
+      void'(check(timing_integ == expect_integ,
+                  $sformatf("timing integrator %h after the record, expected %h", timing_integ,
+                            expect_integ)));
       if (commit_at >= 0 && expect_launch_vidx >= 0) begin
         void'(check(launch_seen, "commit requested but never launched"));
       end
