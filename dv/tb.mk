@@ -36,6 +36,7 @@ TB_TESTS_CI = \
   mem_slverr:mem:tb_read_errors:all \
   mem_decerr:mem:tb_read_errors:all \
   mem_bresp:mem:tb_write_error:all \
+  mem_stop:mem:tb_stop:all \
   stream_gaps:stream:tb_stream_traffic:all \
   stream_tlast:stream:tb_stream_tlast:all \
   ratios:mem:resample_ratios:all \

@@ -204,6 +204,7 @@ package vn_tb_tests_pkg;
         "mem_slverr": read_error(RESP_SLVERR);
         "mem_decerr": read_error(RESP_DECERR);
         "mem_bresp": write_error();
+        "mem_stop": source_stop();
         "stream_tlast": stream_tlast();
         "throughput": throughput();
         "coef_access": coef_access();
@@ -783,6 +784,90 @@ package vn_tb_tests_pkg;
       env.expect_reg(REG_REC_COUNT, env.rec_count, '1, "REC_COUNT while halted");
       env.host.wr(REG_INT_STATUS, 32'h1 << IRQ_WR_ERR);
       env.wait_done(1);
+      env.finish();
+    endtask
+
+    // last symbol beat of a record, from its length and the ratio and format it is pushed with
+    function automatic int unsigned last_symbol_beat(int unsigned k);
+      word_t ratio = 32'h1000_0000;
+      word_t format = 32'h80;
+      real symbols;
+      int unsigned low, high;
+      foreach (env.records[k].cmds[i]) begin
+        if (env.records[k].cmds[i].kind != CMD_WRITE) continue;
+        if (env.records[k].cmds[i].addr == REG_REC_RATIO) ratio = env.records[k].cmds[i].data;
+        if (env.records[k].cmds[i].addr == REG_REC_FORMAT) format = env.records[k].cmds[i].data;
+      end
+      symbols = real'(env.records[k].length) / (format[0] ? 8.0 : 4.0)
+                / (2.0 * real'(ratio) / real'(64'h1 << RATIO_FRAC));
+      low = (8 * int'(symbols - 1.0) - 1) / 64;
+      high = (8 * int'(symbols + 1.0) - 1) / 64;
+      if (low != high)
+        fail($sformatf("case: record %0d ends too close to a beat boundary for the test", k));
+      return high;
+    endfunction
+
+    // source stop from a write error, during the input and after it has ended
+    task automatic source_stop();
+      localparam int ST_SRC_STOP = 5;
+      run_opts_t opt = options();
+      word_t value;
+      load_case();
+      enable_interrupts();
+      monitors_on = 1;
+      if (env.records.size() < 4) fail("mem_stop: the case must hold four records");
+      env.mem.wr_err_store = 1;
+      env.mem.rd_lat_min = 150;
+      env.mem.rd_lat_max = 300;
+      env.mem.r_stall_pct = 20;
+      env.mem.b_lat_min = 20;
+      env.mem.b_lat_max = 60;
+      env.wr_err_beat[0] = 2;
+      env.wr_err_beat[2] = last_symbol_beat(2);
+
+      for (int unsigned k = 0; k < 4; k += 2) begin
+        env.start_record(k, env.case_dir, opt);
+
+        // record 0 must still be reading when the stop rises
+        if (k == 0) begin
+          env.poll(REG_STATUS, 32'h1 << ST_SRC_STOP, 32'h1 << ST_SRC_STOP, "STATUS.SRC_STOP",
+                   200_000, 4);
+          if (env.mem.rd_outstanding() == 0)
+            $display("record 0: no read burst outstanding when SRC_STOP was read");
+          env.expect_reg(REG_STATUS, 32'h1 << ST_RUNNING, 32'h1 << ST_RUNNING,
+                         "STATUS.RUNNING with SRC_STOP");
+          env.expect_reg(REG_INT_STATUS, 32'h1 << IRQ_WR_ERR, 32'h1 << IRQ_WR_ERR,
+                         "INT_STATUS.WR_ERR with SRC_STOP");
+          if (env.sys.irq_o !== 1'b1) fail("irq_o low with WR_ERR set and enabled");
+        end
+
+        env.wait_done(k);
+        env.expect_reg(REG_STATUS, 32'h1 << ST_HALTED,
+                       (32'h1 << ST_RUNNING) | (32'h1 << ST_HALTED) | (32'h1 << ST_SRC_STOP),
+                       $sformatf("STATUS after record %0d", k));
+        if (env.mem.rd_outstanding() != 0)
+          fail($sformatf("record %0d: %0d read bursts outstanding after completion", k,
+                         env.mem.rd_outstanding()));
+        if (k == 0 && !(env.expects[k].input_error && env.expects[k].input_bytes > 0 &&
+                        env.expects[k].input_bytes < env.expects[k].length))
+          fail($sformatf(
+               "record 0: ingest took %0d of %0d bytes (error %0d), expected a cut with an error beat",
+               env.expects[k].input_bytes, env.expects[k].length, env.expects[k].input_error));
+        if (k == 2 && (env.expects[k].input_error || env.expects[k].input_bytes != env.expects[k].length))
+          fail($sformatf(
+               "record 2: ingest took %0d of %0d bytes (error %0d) from a stop after the input ended",
+               env.expects[k].input_bytes, env.expects[k].length, env.expects[k].input_error));
+
+        // the next record waits in the halted queue until the host clears WR_ERR
+        env.start_record(k + 1, env.case_dir, opt);
+        env.clocks(600);
+        env.expect_reg(REG_STATUS, 32'h0000_0104, 32'h0000_0F27, "halted queue with one entry");
+        env.expect_reg(REG_REC_COUNT, env.rec_count, '1, "REC_COUNT while halted");
+        env.host.wr(REG_INT_STATUS, 32'h1 << IRQ_WR_ERR);
+        env.rd(REG_STATUS, value);
+        if (value[ST_HALTED]) fail("queue still halted after clearing WR_ERR");
+        env.wait_done(k + 1);
+      end
       env.finish();
     endtask
 
