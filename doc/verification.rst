@@ -165,6 +165,16 @@ Tests
      - SLVERR on a write burst of the symbol region: WR_ERR, the input stopped early, the record
        completed and checked for the input that entered ingest, the halted queue and the resume.
      - BRESP error
+   * - ``mem_stop``
+     - memory
+     - A write error on the third symbol beat of a long record, read at 150 to 300 clocks of
+       latency with 20 % R stalls. STATUS.SRC_STOP and INT_STATUS.WR_ERR must be seen while the
+       record runs, the input must end early with an error beat, and after the record STATUS must
+       show the halted queue with SRC_STOP clear and no read burst outstanding. A write error on
+       the last symbol beat of a short record comes after its input has ended, which must then be
+       complete. Each record is followed by one that waits in the halted queue until the host
+       clears WR_ERR.
+     - Source stop
    * - ``stream_gaps``
      - stream
      - Three records with TVALID gaps and TREADY backpressure.
@@ -338,7 +348,8 @@ Unit testbenches
 ----------------
 
 Units whose ports are not reachable in full from the top level have their own testbenches, which
-run under the simulator in ``make test-units``.
+run in ``make test-units``. The stream input and ingest testbenches run under the simulator, and
+the others under Verilator.
 
 .. list-table::
    :header-rows: 1
@@ -355,6 +366,18 @@ run under the simulator in ``make test-units``.
        the rest of the packet, and ``stop_i`` after the input has ended must have no effect. An
        abort in mid-packet, followed by ``clear_i``, must drop the held beats, keep TREADY low
        and make the next record skip the rest of the aborted packet.
+   * - ``test-resampler``
+     - ``vn_resampler`` with groups of 0 to 16 samples at random gaps, from random initial state.
+       Every output vector, its sideband and the clock it leaves, every output credit, the sample
+       credits, each commit marker, ``s_min_o`` and TIMING_STEP after every issue are compared
+       with the model's resampler. The records cover ratios at both ends of the range and beyond
+       it, saturation, empty and short records, 64 test phases, commit markers, a clear and a
+       hardware reset in mid-record and 24 random records. Five more close the timing loop
+       (``timing_kp_shift`` 10, ``timing_ki_shift`` 16) against a sample clock offset by plus and
+       minus 200 ppm with the largest clamp and by 50 ppm with a clamp of 16,384 at 2 samples per
+       symbol, and by plus and minus 100 ppm at 3.3 samples per symbol. The model must track each
+       offset to within half of it over the last 200 vectors. TIMING_INTEG must stay within the
+       clamp and equal the model's after every record.
    * - ``test-adapt``
      - ``vn_adapt`` between the real ``vn_mimo``, ``vn_butterfly``, ``vn_foe`` and ``vn_bps``,
        driven with the model's resampler output at random gaps, from random initial state. Every
@@ -1306,8 +1329,10 @@ reset value, so the DC and gain loops load what they already hold. The proof wit
 black boxes shows only that load pulse at their pins, and the proof with the loops built in ended
 without an answer after 20 minutes.
 
-Only the unit testbench kills M12, because no top-level test of the stream build drives
-``stop_i`` of the stream input.
+Only the unit testbench kills M12. In the stream build no top-level test can raise ``stop_i``
+of the stream input, because the sequencer raises ``src_stop_o`` only after a write error and the
+stream output reports none. ``mem_stop`` drives the same stop in the memory build, where it
+reaches the read DMA instead.
 
 Netlist checks
 --------------
