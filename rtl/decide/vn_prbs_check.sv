@@ -30,6 +30,7 @@ module vn_prbs_check
   localparam int unsigned CNT_BITS_W = 11;
   localparam int unsigned WINDOW_BITS = 1024;
   localparam int unsigned ERR_LIMIT = 128;
+  localparam int unsigned ONES_MIN = 256;
   localparam int unsigned APPLY_DELAY = 4;
   localparam int unsigned PC_W = $clog2(BITS + 1);
 
@@ -186,6 +187,7 @@ module vn_prbs_check
   logic                   lock_q;
   logic        [     3:0] hyp_q;
   vn_hist_t    [HYPS-1:0] hist_q;
+  logic        [HYPS-1:0] seed_nonzero_q;
   vn_hist_t               ref_q;
   logic        [     4:0] fill_q;
   vn_cnt_t                count_q;
@@ -228,8 +230,10 @@ module vn_prbs_check
   logic [3:0] hyp_eff;
   logic first;
 
+  // The all-zero seed test reads a flag registered with the history, to keep a 16-way mux of
+  // 31-bit histories and its OR tree off the path into the lock and window logic.
   assign apply      = c_data_q && !c_sor_q && pend_q && (pend_cnt_q == '0);
-  assign apply_lock = apply && !lock_q && any_pass_q;
+  assign apply_lock = apply && !lock_q && any_pass_q && seed_nonzero_q[select_q];
   assign apply_loss = apply && lock_q && loss_q;
   assign lock_eff   = c_sor_q ? 1'b0 : ((lock_q && !apply_loss) || apply_lock);
   assign hyp_eff    = apply_lock ? select_q : hyp_q;
@@ -281,25 +285,27 @@ module vn_prbs_check
   // state update
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lock_q     <= 1'b0;
-      hyp_q      <= '0;
-      hist_q     <= '0;
-      ref_q      <= '0;
-      fill_q     <= '0;
-      count_q    <= '0;
-      start_q    <= 1'b1;
-      pend_q     <= 1'b0;
-      pend_cnt_q <= '0;
+      lock_q         <= 1'b0;
+      hyp_q          <= '0;
+      hist_q         <= '0;
+      seed_nonzero_q <= '0;
+      ref_q          <= '0;
+      fill_q         <= '0;
+      count_q        <= '0;
+      start_q        <= 1'b1;
+      pend_q         <= 1'b0;
+      pend_cnt_q     <= '0;
     end else if (clear_i) begin
-      lock_q     <= 1'b0;
-      hyp_q      <= '0;
-      hist_q     <= '0;
-      ref_q      <= '0;
-      fill_q     <= '0;
-      count_q    <= '0;
-      start_q    <= 1'b1;
-      pend_q     <= 1'b0;
-      pend_cnt_q <= '0;
+      lock_q         <= 1'b0;
+      hyp_q          <= '0;
+      hist_q         <= '0;
+      seed_nonzero_q <= '0;
+      ref_q          <= '0;
+      fill_q         <= '0;
+      count_q        <= '0;
+      start_q        <= 1'b1;
+      pend_q         <= 1'b0;
+      pend_cnt_q     <= '0;
     end else if (c_data_q) begin
       lock_q  <= lock_eff;
       hyp_q   <= c_sor_q ? '0 : hyp_eff;
@@ -308,6 +314,9 @@ module vn_prbs_check
       fill_q  <= (6'(fill) + 6'(c_nbits_q) >= 6'(HIST)) ? 5'(HIST) : fill + c_nbits_q;
       count_q <= count_end ? '0 : count_sum;
       start_q <= count_end;
+      for (int h = 0; h < HYPS; h++) begin
+        seed_nonzero_q[h] <= hist_next[h] != '0;
+      end
       if (count_end) begin
         pend_q     <= 1'b1;
         pend_cnt_q <= 2'(APPLY_DELAY - 1);
@@ -330,6 +339,8 @@ module vn_prbs_check
   logic     [     4:0] e_nbits_q;
   logic     [     2:0] e_slips_q;
   vn_bits_t [HYPS-1:0] e_mismatch_q;
+  vn_bits_t [HYPS-1:0] e_stream_q;
+  vn_bits_t            e_checked_q;
   vn_bits_t            e_ref_error_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -354,6 +365,10 @@ module vn_prbs_check
 
   always_ff @(posedge clk_i) begin
     e_mismatch_q  <= mismatch;
+    // The ones are masked with checked a stage later, because checked already loads the
+    // decoded prbs_i with every mismatch bit of the 16 hypotheses.
+    e_stream_q    <= c_stream_q;
+    e_checked_q   <= checked;
     e_ref_error_q <= ref_error;
   end
 
@@ -362,6 +377,7 @@ module vn_prbs_check
   logic              p_first_q;
   logic              p_end_q;
   vn_pc_t [HYPS-1:0] p_count_q;
+  vn_pc_t [HYPS-1:0] p_ones_q;
   vn_pc_t            p_ref_count_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -386,6 +402,7 @@ module vn_prbs_check
   always_ff @(posedge clk_i) begin
     for (int h = 0; h < HYPS; h++) begin
       p_count_q[h] <= popcount(e_mismatch_q[h]);
+      p_ones_q[h]  <= popcount(e_stream_q[h] & e_checked_q);
     end
     p_ref_count_q <= popcount(e_ref_error_q);
   end
@@ -393,16 +410,20 @@ module vn_prbs_check
   // error pipeline: window and block sums
   vn_cnt_t [HYPS-1:0] window_err_q;
   vn_cnt_t [HYPS-1:0] window_sum;
+  vn_cnt_t [HYPS-1:0] window_ones_q;
+  vn_cnt_t [HYPS-1:0] window_ones_sum;
   vn_cnt_t            block_err_q;
   vn_cnt_t            block_sum;
   vn_cnt_t [HYPS-1:0] final_q;
+  vn_cnt_t [HYPS-1:0] final_ones_q;
   vn_cnt_t            block_final_q;
   logic               final_hunt_q;
   logic               final_lock_q;
 
   always_comb begin
     for (int h = 0; h < HYPS; h++) begin
-      window_sum[h] = (p_first_q ? '0 : window_err_q[h]) + vn_cnt_t'(p_count_q[h]);
+      window_sum[h]      = (p_first_q ? '0 : window_err_q[h]) + vn_cnt_t'(p_count_q[h]);
+      window_ones_sum[h] = (p_first_q ? '0 : window_ones_q[h]) + vn_cnt_t'(p_ones_q[h]);
     end
     block_sum = (p_first_q ? '0 : block_err_q) + vn_cnt_t'(p_ref_count_q);
   end
@@ -410,15 +431,19 @@ module vn_prbs_check
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       window_err_q  <= '0;
+      window_ones_q <= '0;
       block_err_q   <= '0;
       final_q       <= '0;
+      final_ones_q  <= '0;
       block_final_q <= '0;
       final_hunt_q  <= 1'b0;
       final_lock_q  <= 1'b0;
     end else if (clear_i) begin
       window_err_q  <= '0;
+      window_ones_q <= '0;
       block_err_q   <= '0;
       final_q       <= '0;
+      final_ones_q  <= '0;
       block_final_q <= '0;
       final_hunt_q  <= 1'b0;
       final_lock_q  <= 1'b0;
@@ -427,11 +452,13 @@ module vn_prbs_check
       final_lock_q <= p_lock_q && p_end_q;
       if (p_hunt_q) begin
         for (int h = 0; h < HYPS; h++) begin
-          window_err_q[h] <= window_sum[h];
+          window_err_q[h]  <= window_sum[h];
+          window_ones_q[h] <= window_ones_sum[h];
         end
         if (p_end_q) begin
           for (int h = 0; h < HYPS; h++) begin
-            final_q[h] <= window_sum[h];
+            final_q[h]      <= window_sum[h];
+            final_ones_q[h] <= window_ones_sum[h];
           end
         end
       end
@@ -459,7 +486,7 @@ module vn_prbs_check
         any_pass_q <= 1'b0;
         select_q   <= '0;
         for (int h = HYPS - 1; h >= 0; h--) begin
-          if (final_q[h] <= vn_cnt_t'(ERR_LIMIT)) begin
+          if (final_q[h] <= vn_cnt_t'(ERR_LIMIT) && final_ones_q[h] >= vn_cnt_t'(ONES_MIN)) begin
             any_pass_q <= 1'b1;
             select_q   <= 4'(h);
           end
@@ -520,7 +547,13 @@ module vn_prbs_check
   `VN_ASSERT(nbits_range_a, c_data_q |-> c_nbits_q <= 5'(BITS))
   `VN_ASSERT(one_decision_a, pend_q && c_data_q && !c_sor_q |-> !count_end || apply)
   `VN_ASSERT(decision_ready_a, apply |-> !final_hunt_q && !final_lock_q && !p_end_q && !e_end_q)
+  `VN_ASSERT(lock_errors_a, apply_lock |-> final_q[select_q] <= vn_cnt_t'(ERR_LIMIT))
+  `VN_ASSERT(lock_ones_a, apply_lock |-> final_ones_q[select_q] >= vn_cnt_t'(ONES_MIN))
+  `VN_ASSERT(lock_seed_a, apply_lock |-> hist[select_q] != '0)
   `VN_COVER(lock_c, apply_lock)
   `VN_COVER(loss_c, apply_loss)
+  `VN_COVER(few_ones_c, final_hunt_q && final_q[0] <= vn_cnt_t'(ERR_LIMIT)
+            && final_ones_q[0] < vn_cnt_t'(ONES_MIN))
+  `VN_COVER(zero_seed_c, apply && !lock_q && any_pass_q && !seed_nonzero_q[select_q])
 
 endmodule
