@@ -276,8 +276,10 @@ give the same record on every machine.
        length in symbols.
    * - ``prbs_x``, ``prbs_y``
      - ``prbs15``
-     - Polynomial of each polarization. ``prbs_seed_x`` and ``prbs_seed_y`` fix the start state,
-       which is drawn from the seed otherwise.
+     - Polynomial of each polarization. ``prbs_seed_x`` and ``prbs_seed_y`` fix the start state
+       (bit k of the value is stream bit k), which is drawn from the seed otherwise. A start
+       state of 0 is accepted and gives the all-zero sequence, so that polarization sends one
+       constellation point throughout.
    * - ``hypothesis``
      - 0
      - Ambiguity of the checker (0 to 15) under which the transmitted PRBS is recovered. The
@@ -535,3 +537,7 @@ listed.
   without it both pass a verification window, and the checker takes the lowest index as the
   specification states. A channel sent under hypothesis 8 to 15 is then reported as the
   hypothesis 8 lower.
+* The checker refuses a lock when the 31 bits ahead of the lock vector are all zero, for every
+  polynomial. For PRBS7 to PRBS23 the local generator is seeded from the last 7 to 23 of those
+  bits only, so a lock whose generator starts from zero is possible and then runs against an
+  all-zero reference.

@@ -239,6 +239,64 @@ class DecideTest(unittest.TestCase):
         self.assertEqual(locked[392], 0)
         self.assertEqual(locked[523], 1)
 
+    def window_counts(self, stream, poly="prbs15", first=15, end=1040):
+        degree, tap = vn_prbs.POLYNOMIALS[poly]
+        mismatches = sum(int(stream[m] ^ stream[m - degree] ^ stream[m - tap]) for m in range(first, end))
+        return mismatches, int(stream[first:end].sum())
+
+    def test_zero_stream_never_locks(self):
+        checker = vn_decide.Checker()
+        locked = checker.run(np.zeros((16, 8 * 600), dtype=np.uint8), np.full(600, 8), "prbs15")
+        # windows end at vectors 129, 257, 385 and 513
+        self.assertEqual(int(locked.sum()), 0)
+        self.assertEqual((checker.lock, checker.sync_attempts, checker.bits, checker.errors), (0, 4, 0, 0))
+
+    def test_ones_threshold(self):
+        # zeros, then the sequence from bit start on, placed so that the first window's checked
+        # bits (15 to 1,039) hold 255 or 256 ones and only the mismatches of the junction
+        prbs = vn_prbs.prbs_bits("prbs15", 8 * 600)
+        length = int(np.argmax(np.cumsum(prbs) == 256)) + 1
+        for ones, first_lock in ((255, 261), (256, 133)):
+            start = 1040 - length + (256 - ones)
+            stream = np.zeros(8 * 600, dtype=np.uint8)
+            stream[start:] = prbs[:8 * 600 - start]
+            mismatches, counted = self.window_counts(stream)
+            self.assertEqual(counted, ones)
+            self.assertLessEqual(mismatches, 128)
+            checker, locked = self.checker_run(8, stream)
+            self.assertEqual(int(np.argmax(locked)), first_lock, ones)
+            self.assertEqual((checker.lock, checker.hypothesis, checker.errors), (1, 0, 0))
+            self.assertEqual(checker.sync_attempts, 1 if ones == 256 else 2)
+            self.assertEqual(checker.bits, 8 * (600 - first_lock))
+
+    def test_zero_seed_refused(self):
+        # the first window passes, the 31 bits ahead of vector 133 (bits 1,033 to 1,063) are zero,
+        # and the window that vector 130 opened passes at 257
+        stream = vn_prbs.prbs_bits("prbs15", 8 * 600)
+        stream[1000:1100] = 0
+        mismatches, ones = self.window_counts(stream)
+        self.assertLessEqual(mismatches, 128)
+        self.assertGreaterEqual(ones, 256)
+        checker, locked = self.checker_run(8, stream)
+        self.assertEqual(int(np.argmax(locked)), 261)
+        self.assertEqual((checker.lock, checker.sync_attempts, checker.lock_losses, checker.errors), (1, 2, 0, 0))
+        self.assertEqual(checker.bits, 8 * (600 - 261))
+
+        # with the stream zero from there on, no later window passes
+        stream[1100:] = 0
+        checker, locked = self.checker_run(8, stream)
+        self.assertEqual(int(locked.sum()), 0)
+        self.assertEqual((checker.lock, checker.sync_attempts, checker.bits), (0, 4, 0))
+
+    def test_seed_of_31_bits(self):
+        # the 15 bits that seed the generator are zero, the 31 seed bits are not
+        stream = vn_prbs.prbs_bits("prbs15", 8 * 600)
+        stream[1049:] = 0
+        self.assertTrue(stream[1033:1064].any())
+        checker, locked = self.checker_run(8, stream)
+        self.assertEqual(int(np.argmax(locked)), 133)
+        self.assertEqual((checker.lock, checker.errors, checker.bits), (1, 0, 8 * (600 - 133)))
+
 
 class RecordRulesTest(unittest.TestCase):
     CHANNEL = {"modulation": "qpsk", "pulse": "rc", "rolloff": 0.3, "symbols": 1200, "snr_db": 30,
@@ -260,6 +318,14 @@ class RecordRulesTest(unittest.TestCase):
             for pol in range(2):
                 stat = result.ber[pol]
                 self.assertEqual((stat["lock"], stat["hypothesis"], stat["errors"]), (1, expected, 0), prbs_y)
+
+    def test_constant_record(self):
+        # a PRBS started from an all-zero state sends one constellation point throughout
+        result = vn_model.Model().run(self.record(prbs_seed_x=0, prbs_seed_y=0))
+        for pol in range(2):
+            stat = result.ber[pol]
+            self.assertEqual((stat["lock"], stat["bits"], stat["errors"], stat["sync_attempts"]), (0, 0, 0, 2))
+        self.assertEqual(int(result.streams["dec"].data["lock"].sum()), 0)
 
     def test_lock_on_slots_ahead_of_a_record(self):
         model = vn_model.Model()

@@ -46,6 +46,13 @@ class PrbsTest(unittest.TestCase):
             self.assertFalse(np.array_equal(bits[:200], bits[period // 2:period // 2 + 200]))
             self.assertEqual(int(bits[:period].sum()), (period + 1) // 2)
 
+    def test_zero_seed(self):
+        for poly, (degree, _) in vn_prbs.POLYNOMIALS.items():
+            bits = vn_prbs.prbs_bits(poly, 5000, np.zeros(degree, dtype=np.uint8))
+            self.assertEqual((len(bits), int(bits.sum())), (5000, 0), poly)
+        with self.assertRaises(ValueError):
+            vn_prbs.prbs_bits("prbs15", 100, np.zeros(14, dtype=np.uint8))
+
 
 class GrayTest(unittest.TestCase):
     def test_sixteen_qam_table(self):

@@ -6,6 +6,8 @@ from vn_vectors import Vectors
 CNT_MAX = (1 << 48) - 1
 WINDOW_BITS = 1024
 PASS_LIMIT = 128
+ONES_MIN = 256
+SEED_BITS = 31
 DELAY = 4
 LEVEL_UNIT = {0: 2048, 1: 916, 2: 447}
 BITS = {0: 1, 1: 2, 2: 3}
@@ -91,6 +93,10 @@ class Checker:
             mismatch[:, degree:] = streams[:, degree:] ^ streams[:, :-degree] ^ streams[:, degree - tap:total - tap]
         mismatch_prefix = np.zeros((16, vectors + 1), dtype=np.int64)
         np.cumsum(segment_sums(mismatch, edges), axis=1, out=mismatch_prefix[:, 1:])
+        ones = np.zeros_like(streams)
+        ones[:, degree:] = streams[:, degree:]
+        ones_prefix = np.zeros((16, vectors + 1), dtype=np.int64)
+        np.cumsum(segment_sums(ones, edges), axis=1, out=ones_prefix[:, 1:])
         checked = np.maximum(np.minimum(edges[1:], total) - np.maximum(edges[:-1], degree), 0)
 
         self.lock = 0
@@ -109,19 +115,22 @@ class Checker:
             if pending is not None and pending[0] == n:
                 action = pending
                 pending = None
+                start = edges[n]
                 if action[1] == "lock":
-                    hunting = False
-                    self.lock = 1
-                    self.hypothesis = action[2]
-                    start = edges[n]
-                    seed = streams[action[2], start - degree:start]
-                    reference = vn_prbs.prbs_bits(poly, total - start + degree, seed)[degree:]
-                    errors = np.zeros(total, dtype=np.uint8)
-                    errors[start:] = streams[action[2], start:] ^ reference
-                    error_prefix = np.zeros(vectors + 1, dtype=np.int64)
-                    np.cumsum(segment_sums(errors[None, :], edges)[0], out=error_prefix[1:])
-                    block_bits = 0
-                    block_errors = 0
+                    # an all-zero seed refuses the lock, and the window opened after the pass goes on
+                    seed_bits = streams[action[2], max(start - SEED_BITS, 0):start]
+                    if seed_bits.any():
+                        hunting = False
+                        self.lock = 1
+                        self.hypothesis = action[2]
+                        seed = streams[action[2], start - degree:start]
+                        reference = vn_prbs.prbs_bits(poly, total - start + degree, seed)[degree:]
+                        errors = np.zeros(total, dtype=np.uint8)
+                        errors[start:] = streams[action[2], start:] ^ reference
+                        error_prefix = np.zeros(vectors + 1, dtype=np.int64)
+                        np.cumsum(segment_sums(errors[None, :], edges)[0], out=error_prefix[1:])
+                        block_bits = 0
+                        block_errors = 0
                 else:
                     hunting = True
                     self.lock = 0
@@ -134,7 +143,8 @@ class Checker:
                 if window_bits >= WINDOW_BITS:
                     self.sync_attempts = min(self.sync_attempts + 1, CNT_MAX)
                     counts = mismatch_prefix[:, n + 1] - mismatch_prefix[:, window_start]
-                    passing = np.nonzero(counts <= PASS_LIMIT)[0]
+                    ones_count = ones_prefix[:, n + 1] - ones_prefix[:, window_start]
+                    passing = np.nonzero((counts <= PASS_LIMIT) & (ones_count >= ONES_MIN))[0]
                     if len(passing) and pending is None:
                         pending = (n + DELAY, "lock", int(passing[0]))
                     window_bits = 0

@@ -29,8 +29,8 @@ def prbs_bits(poly, count, seed_state=None):
         seed = np.ones(degree, dtype=np.uint8)
     else:
         seed = np.asarray(seed_state, dtype=np.uint8) & 1
-        if seed.size != degree or not seed.any():
-            raise ValueError("PRBS seed must be degree bits and not all zero")
+        if seed.size != degree:
+            raise ValueError("PRBS seed must be degree bits")
     total = max(count, degree)
     bits = np.zeros(total + degree, dtype=np.uint8)
     bits[:degree] = seed
