@@ -213,6 +213,13 @@ Tests
      - PRBS sync for every polynomial and format and each of the 16 hypotheses, with counters
        compared with the model.
      - Decision and BER
+   * - ``prbs_zero``
+     - both
+     - Three records (QPSK and 16-QAM, all four polynomials) whose PRBS starts from an all-zero
+       state, so every symbol is one constellation point. The zero stream meets every recursion,
+       and the lock must still be refused. Neither polarization locks, every window is counted in
+       ``sync_attempts`` and no bit is checked.
+     - PRBS lock on a zero stream
    * - ``cycle_slip``
      - memory
      - Phase steps that force cycle slips, loss of lock and a PRBS resync.

@@ -45,6 +45,8 @@ TB_TESTS_CI = \
   equalizer:mem:equalizer_taps:all \
   phase_search:mem:phase_search:all \
   prbs_sync:mem:prbs_sync:all \
+  prbs_zero:mem:prbs_zero:all \
+  prbs_zero:stream:prbs_zero:all \
   cycle_slip:mem:cycle_slip:all \
   coef_access:mem:none:none \
   dc_limits:mem:ingest_dc_limits:all \
