@@ -19,6 +19,7 @@ rtl/common/vn_ram_1r1w.sv
 rtl/common/vn_fifo_flop.sv
 rtl/common/vn_fifo_sp.sv
 rtl/common/vn_atan.sv
+rtl/common/vn_csel_add.sv
 rtl/ctrl/vn_regs_fields_pkg.sv
 rtl/ctrl/vn_axil_slave.sv
 rtl/ctrl/vn_coef_shadow.sv

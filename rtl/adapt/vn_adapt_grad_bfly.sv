@@ -36,8 +36,6 @@ module vn_adapt_grad_bfly
   // sums over intervals of up to 255 vectors
   localparam int unsigned INTERVAL_W = 8;
   localparam int unsigned SUM_W = ERR_W + REG_W + INTERVAL_W;
-  localparam int unsigned LOW_W = SUM_W / 2;
-  localparam int unsigned HIGH_W = SUM_W - LOW_W;
   localparam int unsigned WORDS = BFLY_FILTERS * TAPS * 2;
   localparam int unsigned GROUP_TAPS = 8;
   localparam int unsigned GROUPS = (TAPS + GROUP_TAPS - 1) / GROUP_TAPS;
@@ -153,22 +151,9 @@ module vn_adapt_grad_bfly
     end
   end
 
-  // Synthesis builds these sums as ripple-carry adders. The upper half is added for both carries
-  // and picked by the carry out of the lower half, which halves the carry chain.
-  function automatic vn_sum_t add3(vn_sum_t a, vn_sum_t b, vn_sum_t c, logic carry);
-    vn_sum_t              save;
-    vn_sum_t              majority;
-    vn_sum_t              carries;
-    logic    [   LOW_W:0] low;
-    logic    [HIGH_W-1:0] high;
-    logic    [HIGH_W-1:0] high_carry;
-    save       = a ^ b ^ c;
-    majority   = (a & b) | (a & c) | (b & c);
-    carries    = (majority << 1) | SUM_W'(carry);
-    low        = (LOW_W + 1)'(save[LOW_W-1:0]) + (LOW_W + 1)'(carries[LOW_W-1:0]);
-    high       = save[SUM_W-1:LOW_W] + carries[SUM_W-1:LOW_W];
-    high_carry = save[SUM_W-1:LOW_W] + carries[SUM_W-1:LOW_W] + 1'b1;
-    return {low[LOW_W] ? high_carry : high, low[LOW_W-1:0]};
+  // 3:2 compression ahead of the carry-select add
+  function automatic vn_sum_t [1:0] carry_save(vn_sum_t a, vn_sum_t b, vn_sum_t c);
+    return {a ^ b ^ c, ((a & b) | (a & c) | (b & c)) << 1};
   endfunction
 
   // Interval sums, handed to the hold register at the interval end. A record's first error clears
@@ -176,14 +161,34 @@ module vn_adapt_grad_bfly
   vn_sum_set_t acc_q;
   vn_sum_set_t sum;
 
-  always_comb begin
-    for (int f = 0; f < BFLY_FILTERS; f++) begin
-      for (int k = 0; k < TAPS; k++) begin
-        sum[f][k].re =
-            add3(acc_q[f][k].re, SUM_W'(prod3_q[f][k].k1), ~SUM_W'(prod3_q[f][k].k3), 1'b1);
-        sum[f][k].im =
-            add3(acc_q[f][k].im, SUM_W'(prod3_q[f][k].k1), SUM_W'(prod3_q[f][k].k2), 1'b0);
-      end
+  for (genvar f = 0; f < BFLY_FILTERS; f++) begin : g_filter
+    for (genvar k = 0; k < TAPS; k++) begin : g_tap
+      vn_sum_t [1:0] re_parts;
+      vn_sum_t [1:0] im_parts;
+
+      // re = acc + k1 - k3, the one of the negation entering as carry
+      assign re_parts =
+          carry_save(acc_q[f][k].re, SUM_W'(prod3_q[f][k].k1), ~SUM_W'(prod3_q[f][k].k3));
+      assign im_parts =
+          carry_save(acc_q[f][k].im, SUM_W'(prod3_q[f][k].k1), SUM_W'(prod3_q[f][k].k2));
+
+      vn_csel_add #(
+          .WIDTH(SUM_W)
+      ) u_re (
+          .a_i    (re_parts[1]),
+          .b_i    (re_parts[0]),
+          .carry_i(1'b1),
+          .sum_o  (sum[f][k].re)
+      );
+
+      vn_csel_add #(
+          .WIDTH(SUM_W)
+      ) u_im (
+          .a_i    (im_parts[1]),
+          .b_i    (im_parts[0]),
+          .carry_i(1'b0),
+          .sum_o  (sum[f][k].im)
+      );
     end
   end
 

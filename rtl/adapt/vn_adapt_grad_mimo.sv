@@ -36,8 +36,6 @@ module vn_adapt_grad_mimo
   // sums over intervals of up to 255 vectors
   localparam int unsigned INTERVAL_W = 8;
   localparam int unsigned SUM_W = PROD_W + INTERVAL_W;
-  localparam int unsigned LOW_W = SUM_W / 2;
-  localparam int unsigned HIGH_W = SUM_W - LOW_W;
   localparam int unsigned WORDS = MIMO_FILTERS * TAPS;
 
   typedef logic signed [MAP_PROD_W-1:0] vn_map_prod_t;
@@ -193,28 +191,21 @@ module vn_adapt_grad_mimo
     end
   end
 
-  // Synthesis builds these sums as ripple-carry adders. The upper half is added for both carries
-  // and picked by the carry out of the lower half, which halves the carry chain.
-  function automatic vn_sum_t add2(vn_sum_t a, vn_sum_t b);
-    logic [   LOW_W:0] low;
-    logic [HIGH_W-1:0] high;
-    logic [HIGH_W-1:0] high_carry;
-    low        = (LOW_W + 1)'(a[LOW_W-1:0]) + (LOW_W + 1)'(b[LOW_W-1:0]);
-    high       = a[SUM_W-1:LOW_W] + b[SUM_W-1:LOW_W];
-    high_carry = a[SUM_W-1:LOW_W] + b[SUM_W-1:LOW_W] + 1'b1;
-    return {low[LOW_W] ? high_carry : high, low[LOW_W-1:0]};
-  endfunction
-
   // Interval sums, handed to the hold register at the interval end. A record's first error clears
   // them on entry, so the adders need no select. No other error is in flight at that point.
   vn_sum_t [MIMO_FILTERS-1:0][TAPS-1:0] acc_q;
   vn_sum_t [MIMO_FILTERS-1:0][TAPS-1:0] sum;
 
-  always_comb begin
-    for (int f = 0; f < MIMO_FILTERS; f++) begin
-      for (int k = 0; k < TAPS; k++) begin
-        sum[f][k] = add2(acc_q[f][k], SUM_W'(prod5_q[f][k]));
-      end
+  for (genvar f = 0; f < MIMO_FILTERS; f++) begin : g_filter
+    for (genvar k = 0; k < TAPS; k++) begin : g_tap
+      vn_csel_add #(
+          .WIDTH(SUM_W)
+      ) u_add (
+          .a_i    (acc_q[f][k]),
+          .b_i    (SUM_W'(prod5_q[f][k])),
+          .carry_i(1'b0),
+          .sum_o  (sum[f][k])
+      );
     end
   end
 

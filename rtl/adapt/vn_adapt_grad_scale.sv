@@ -23,8 +23,6 @@ module vn_adapt_grad_scale
 );
 
   localparam int unsigned BIASED_W = IN_W + 1;
-  localparam int unsigned LOW_W = BIASED_W / 2;
-  localparam int unsigned HIGH_W = BIASED_W - LOW_W;
   localparam int unsigned GROUPS = (LANES + GROUP_LANES - 1) / GROUP_LANES;
 
   typedef logic signed [BIASED_W-1:0] vn_biased_t;
@@ -62,22 +60,22 @@ module vn_adapt_grad_scale
     end
   end
 
-  // Synthesis builds these sums as ripple-carry adders. The upper half is added for both carries
-  // and picked by the carry out of the lower half, which halves the carry chain.
-  function automatic vn_biased_t add2(vn_biased_t a, vn_biased_t b);
-    logic [LOW_W:0] low;
-    logic [HIGH_W-1:0] high;
-    logic [HIGH_W-1:0] high_carry;
-    low        = (LOW_W + 1)'(a[LOW_W-1:0]) + (LOW_W + 1)'(b[LOW_W-1:0]);
-    high       = a[BIASED_W-1:LOW_W] + b[BIASED_W-1:LOW_W];
-    high_carry = a[BIASED_W-1:LOW_W] + b[BIASED_W-1:LOW_W] + 1'b1;
-    return {low[LOW_W] ? high_carry : high, low[LOW_W-1:0]};
-  endfunction
-
   // add the rounding bias
   logic valid_q;
   (* keep *) logic [GROUPS-1:0][SHIFT_W-1:0] shift_q;
+  vn_biased_t [LANES-1:0] biased;
   vn_biased_t [LANES-1:0] biased_q;
+
+  for (genvar l = 0; l < LANES; l++) begin : g_lane
+    vn_csel_add #(
+        .WIDTH(BIASED_W)
+    ) u_add (
+        .a_i    (vn_biased_t'($signed(value_i[l]))),
+        .b_i    (bias_q[l/GROUP_LANES][value_i[l][IN_W-1]]),
+        .carry_i(1'b0),
+        .sum_o  (biased[l])
+    );
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -89,10 +87,7 @@ module vn_adapt_grad_scale
 
   always_ff @(posedge clk_i) begin
     shift_q <= step_q;
-    for (int l = 0; l < LANES; l++) begin
-      biased_q[l] <=
-          add2(vn_biased_t'($signed(value_i[l])), bias_q[l/GROUP_LANES][value_i[l][IN_W-1]]);
-    end
+    biased_q <= biased;
   end
 
   // shift and saturate

@@ -181,46 +181,34 @@ module vn_ted
   end
 
   // smoothed tones, leaking a sixteenth per vector
-  // The update is one carry-save step and an add split in halves, with the upper half formed
-  // for both carries. The keep attribute stops synthesis from joining the halves again into
-  // one 36-bit carry chain, which does not fit the clock.
-  localparam int unsigned LOW_W = TONE_W / 2;
-  localparam int unsigned HIGH_W = TONE_W - LOW_W;
-
+  // The update is one carry-save step and a carry-select add. A single 36-bit carry chain does
+  // not fit the clock.
   tag_t tag_tone_q;
   tone_t [PAIRS-1:0] tone_re_q, tone_im_q;
-  tone_t [PAIRS-1:0] tone_re_d, tone_im_d;
-  (* keep *) logic [PAIRS-1:0][1:0][LOW_W:0] low_sum;
-  (* keep *) logic [PAIRS-1:0][1:0][HIGH_W-1:0] high_sum, high_sum_carry;
+  tone_t [PAIRS-1:0][1:0] tone_d;
 
-  always_comb begin
-    for (int pair = 0; pair < PAIRS; pair++) begin
-      for (int part = 0; part < 2; part++) begin
-        tone_t current, leak, term, save_sum, save_carry;
+  for (genvar pair = 0; pair < PAIRS; pair++) begin : g_pair
+    for (genvar part = 0; part < 2; part++) begin : g_part
+      tone_t current, leak, term, save_sum, save_carry;
+
+      // current - (current >>> 4) + term, the one of the negation entering as carry
+      always_comb begin
         current = (part == 0) ? tone_re_q[pair] : tone_im_q[pair];
         current = fresh_q[pair][part] ? '0 : current;
         term = TONE_W'((part == 0) ? term_re_q[pair] : term_im_q[pair]);
-
-        // current - (current >>> 4) + term, the one of the negation entering at bit 0
         leak = ~(current >>> 4);
         save_sum = current ^ leak ^ term;
-        save_carry = (((current & leak) | (current & term) | (leak & term)) << 1) | TONE_W'(1);
-
-        low_sum[pair][part] = (LOW_W + 1)'(save_sum[LOW_W-1:0]) +
-                              (LOW_W + 1)'(save_carry[LOW_W-1:0]);
-        high_sum[pair][part] = save_sum[TONE_W-1:LOW_W] + save_carry[TONE_W-1:LOW_W];
-        high_sum_carry[pair][part] = save_sum[TONE_W-1:LOW_W] + save_carry[TONE_W-1:LOW_W] +
-                                     HIGH_W'(1);
+        save_carry = ((current & leak) | (current & term) | (leak & term)) << 1;
       end
 
-      tone_re_d[pair] = {
-        low_sum[pair][0][LOW_W] ? high_sum_carry[pair][0] : high_sum[pair][0],
-        low_sum[pair][0][LOW_W-1:0]
-      };
-      tone_im_d[pair] = {
-        low_sum[pair][1][LOW_W] ? high_sum_carry[pair][1] : high_sum[pair][1],
-        low_sum[pair][1][LOW_W-1:0]
-      };
+      vn_csel_add #(
+          .WIDTH(TONE_W)
+      ) u_add (
+          .a_i    (save_sum),
+          .b_i    (save_carry),
+          .carry_i(1'b1),
+          .sum_o  (tone_d[pair][part])
+      );
     end
   end
 
@@ -233,8 +221,8 @@ module vn_ted
       tone_im_q <= '0;
     end else begin
       for (int pair = 0; pair < PAIRS; pair++) begin
-        if (update_q[pair][0]) tone_re_q[pair] <= tone_re_d[pair];
-        if (update_q[pair][1]) tone_im_q[pair] <= tone_im_d[pair];
+        if (update_q[pair][0]) tone_re_q[pair] <= tone_d[pair][0];
+        if (update_q[pair][1]) tone_im_q[pair] <= tone_d[pair][1];
       end
     end
   end
