@@ -3,6 +3,11 @@ SIGNOFF_DIR = $(BUILD)/signoff
 PNR_EQUIV_DIR = $(SIGNOFF_DIR)/equiv
 PNR_EQUIV_THREADS ?= 2
 PNR_EQUIV_WALL ?= 3600
+# A unit is claimed equal from reset. Without the reset eqcheck found no relation between the
+# registers of vn_adapt_err within 1,028 s, because the netlist may power up in a state that the
+# RTL lacks. Set PNR_EQUIV_RESET empty for the stronger claim from any power-up.
+PNR_EQUIV_RESET ?= rst_ni: 0
+PNR_EQUIV_RESET_CYCLES ?= 2
 GATE_DIR = $(SIGNOFF_DIR)/gate
 GATE_SYNTH_THREADS ?= 3
 GATE_TEST = short_records
@@ -59,6 +64,7 @@ $(addprefix pnr-equiv-,$(PNR_UNITS)): pnr-equiv-%:
 	  echo "liberty_files: $(call signoff_quoted,$(SYNTH_LIBS) $(SYNTH_MACRO_LIBS))"; \
 	  echo "clock: ['clk_i']"; \
 	  echo "mode: replace"; \
+	  $(if $(PNR_EQUIV_RESET),echo "reset: {$(PNR_EQUIV_RESET)}"; echo "reset_cycles: $(PNR_EQUIV_RESET_CYCLES)";) \
 	  echo "golden_x: free"; \
 	  echo "coarse_cells: true"; \
 	  if test -d $(PNR_EQUIV_DIR)/$*/in/stages; then echo "hints: ['in/stages']"; fi; \
