@@ -9,7 +9,8 @@ specifications of the closed loops and the phase search against the accuracy tar
 RTL was changed. The cases from 17 to 21 came from a reading of the
 redesigned acquisition in the plan against the requirements. Their fixes are so far built only in
 the double-precision twin, whose study decides the stage sequence and settings before the
-specification, the model and the RTL change, and the rows say which run covers them today. The
+specification, the model and the RTL change, and the rows say which run covers them today. Cases
+22 and 23 came from tests of the landed design. The
 tests are described in the verification plan. A top-level test runs under
 ``make test-<name>-mem`` or ``make test-<name>-stream``, and the model measurements under
 ``make test-model``.
@@ -218,3 +219,13 @@ tests are described in the verification plan. A top-level test runs under
      - False failure in simulation
      - The assertion is waived while the soft reset runs, where the commit is aborted instead.
      - make formal-sim (random simulation of the sequencer wrapper, 100,000 clocks)
+   * - 23
+     - A diverged equalizer can put out one constellation point on every symbol. The all-zero bit
+       stream that results meets every PRBS recursion, so the checker locked on it and reported a
+       bit error rate of zero.
+     - False lock, wrong BER
+     - A hypothesis passes a window only with 256 or more one bits among its checked bits, and a
+       lock whose 31 seed bits are all zero is refused.
+     - make test-prbs_zero-mem and make test-prbs_zero-stream (all-zero PRBS records, no lock),
+       the PRBS checker's assertions on the lock rule, and the model tests of the decision unit
+       (make test-model)

@@ -86,7 +86,8 @@ Built and checked at the top level of both builds against the bit-exact referenc
 - Blind phase search with 8 to 64 test phases (64 at half rate), windows of 9 to 65 symbols,
   exact squared distances, window history in RAM, unwrap and cycle-slip flags.
 - Gray demapping of QPSK, 16- and 64-QAM, PRBS 7, 15, 23 and 31 checking with self-synchronization
-  over 16 hypotheses, and 48-bit counters.
+  over 16 hypotheses, and 48-bit counters. A window passes only with 256 or more one bits among
+  its checked bits, and a lock on an all-zero seed is refused, so a constant stream never locks.
 - Statistics: error and reference power accumulators per polarization (48 bits, the host forms
   EVM and SNR), a 64x64 constellation histogram per polarization in eight single-port RAM copies
   that counts every symbol, and a 4,096-symbol snapshot triggered by record start, cycle slip, loss
@@ -242,9 +243,6 @@ Each line is a target not met, a check not run or a weakness found so far.
 - The power-of-two scaling of each symbol pair in the frequency estimator (specified and built)
   makes a pair's weight depend on its angle and biases the estimate (-0.0743 read for -0.062 of
   the symbol rate on 16-QAM at 18 dB in the twin). The twin's study sums at a fixed scale.
-- The PRBS lock rule accepts an all-zero bit stream, which a diverged equalizer can produce, so a
-  lock is not proof of a working equalizer. The twin's study refuses such locks; the block and the
-  model do not.
 - With the timing loop still acquiring, a record can end 1 to 31 symbols away from samples in
   divided by the channel's sampled ratio, in the model and the RTL alike, and the model comparison
   then fails on the count alone. The specification does not say what the count invariant allows
@@ -308,12 +306,10 @@ Each line is a target not met, a check not run or a weakness found so far.
   are not collected, and the per-file figures (`build/cov/report.txt`) show the lowest coverage in
   the adder tree (64% of lines), the arctangent (83%) and the stream input (87%).
 - With the same PRBS polynomial on X and Y the hypotheses with and without polarization swap
-  both verify, and the checker reports the lower one. The model's PRBS generator refuses an
-  all-zero seed, which the specification allows, so a constant QPSK record cannot be modelled.
+  both verify, and the checker reports the lower one.
 - Mutant M12 (stream input stop) is killed only by the stream-input unit testbench, because no
   top-level stream test drives a stop. M11 is killed only by the response time of a refused
   readout word. M27 is waived with the reason given in `dv/mutants/waivers.tsv`. M20 left the
   table because its copy does not elaborate, and M31 was drawn in its place.
-- The resampler's own testbench has no closed-loop records, and the gradient engine of the
-  adaptation has no testbench of its own. Both are checked through the adaptation unit testbench
-  and the top level.
+- The gradient engines of the adaptation have no testbench of their own. They are checked through
+  the adaptation unit testbench and the top level.
