@@ -1,17 +1,16 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it, working concrete
-cases through it. A second reading of the plan against the requirements added the cases from 9
-on. Each row gives the failing case, its severity, the fix taken into the design and the test or
-run that covers it. The cases from 14 on came from reading the landed design and the
-specifications of the closed loops and the phase search against the accuracy target, before their
-RTL was changed. The cases from 17 to 21 came from a reading of the
-redesigned acquisition in the plan against the requirements. Their fixes are so far built only in
-the double-precision twin, whose study decides the stage sequence and settings before the
-specification, the model and the RTL change, and the rows say which run covers them today. Cases
-22 and 23 came from tests of the landed design. The
-tests are described in the verification plan. A top-level test runs under
+The plan was reviewed before design work by working concrete cases through it. Each row gives
+the failing case, its severity, the fix taken into the design and the test or run that covers it.
+Rows 1 to 8 come from that review and rows 9 to 13 from a second reading of the plan against the
+requirements. Rows 14 to 16 came from reading the landed design and the specifications of the
+closed loops and the phase search against the accuracy target, before their RTL was changed.
+Rows 17 to 21 came from a reading of the redesigned acquisition in the plan against the
+requirements. Their fixes are so far built only in the double-precision twin, whose study decides
+the stage sequence and settings before the specification, the model and the RTL change, and the
+rows say which run covers them today. Rows 22 and 23 are faults found later in tests of the
+landed design. The tests are described in the verification plan. A top-level test runs under
 ``make test-<name>-mem`` or ``make test-<name>-stream``, and the model measurements under
 ``make test-model``.
 
@@ -226,6 +225,6 @@ tests are described in the verification plan. A top-level test runs under
      - False lock, wrong BER
      - A hypothesis passes a window only with 256 or more one bits among its checked bits, and a
        lock whose 31 seed bits are all zero is refused.
-     - make test-prbs_zero-mem and make test-prbs_zero-stream (all-zero PRBS records, no lock),
-       the PRBS checker's assertions on the lock rule, and the model tests of the decision unit
-       (make test-model)
+     - make test-prbs_zero-mem and make test-prbs_zero-stream (all-zero PRBS records, no lock
+       read back), the PRBS checker's assertions on the lock rule, and ``test_datapath`` in
+       make test-model (windows of 255 and 256 ones, zero seed refused, constant record)

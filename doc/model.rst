@@ -372,6 +372,11 @@ lists the records whose snapshot must have been read. ``host_coef`` also takes `
 ``both_x``, which puts 1.0 on tap 15 of ``h_xx`` and ``h_yx``, so both butterfly outputs start on
 the X input.
 
+Two further top-level keys fix readouts of every record independently of the model.
+``expect_status`` maps a line of the testbench's status file (``ber_x_lock``, for example) to
+the exact value it must hold, and ``expect_status_min`` to a least value. A line that the
+testbench did not write is a mismatch.
+
 Every record starts with the block-class set of its entry, committed while the block is idle.
 Commits inside a record set ``coef_load`` as given, and the record-start set always has it clear.
 The coefficient windows keep their last write and are written before a record or a commit whose

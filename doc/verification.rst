@@ -217,8 +217,9 @@ Tests
      - both
      - Three records (QPSK and 16-QAM, all four polynomials) whose PRBS starts from an all-zero
        state, so every symbol is one constellation point. The zero stream meets every recursion,
-       and the lock must still be refused. Neither polarization locks, every window is counted in
-       ``sync_attempts`` and no bit is checked.
+       and the lock must still be refused. Besides the comparison with the model, the case fixes
+       the readouts of every record (``expect_status``): neither polarization locked, no bit
+       checked or counted in error, and at least one window counted in ``sync_attempts``.
      - PRBS lock on a zero stream
    * - ``cycle_slip``
      - memory

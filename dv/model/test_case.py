@@ -91,6 +91,20 @@ class CaseFileTest(unittest.TestCase):
         self.assertEqual(len(written & {0x02000 + 4 * word for word in range(128)}), 124)
 
 
+class ExpectedStatusTest(unittest.TestCase):
+    def count(self, status):
+        case = {"expect_status": {"ber_x_lock": 0, "ber_x_bits": 0}, "expect_status_min": {"ber_x_sync": 1}}
+        report = vn_case.Report(0)
+        vn_case.check_expected_status(report, 0, case, status)
+        return report.count
+
+    def test_fixed_readouts(self):
+        self.assertEqual(self.count({"ber_x_lock": [0], "ber_x_bits": [0], "ber_x_sync": [3]}), 0)
+        self.assertEqual(self.count({"ber_x_lock": [1], "ber_x_bits": [0], "ber_x_sync": [3]}), 1)
+        self.assertEqual(self.count({"ber_x_lock": [0], "ber_x_bits": [9], "ber_x_sync": [0]}), 2)
+        self.assertEqual(self.count({"ber_x_lock": [0]}), 2)
+
+
 class CaseTest(unittest.TestCase):
     @classmethod
     def setUpClass(cls):

@@ -340,6 +340,18 @@ def compare_beats(report, record, expected, seen):
                                 f"0x{data[byte]:02x}", f"0x{got[0][byte]:02x}")
 
 
+def check_expected_status(report, record, case, status):
+    # a case can fix readouts of its own, independent of the model
+    for label, wanted in case.get("expect_status", {}).items():
+        seen = status.get(label, [None])[-1]
+        if seen != wanted:
+            report.mismatch(record, "status", label, wanted, "not read" if seen is None else seen)
+    for label, least in case.get("expect_status_min", {}).items():
+        seen = status.get(label, [None])[-1]
+        if seen is None or seen < least:
+            report.mismatch(record, "status", label, f"at least {least}", "not read" if seen is None else seen)
+
+
 STATUS_FIELDS = [("lock", "lock"), ("hypothesis", "hypothesis"), ("bits", "bits"), ("errors", "errors"),
                  ("sync", "sync_attempts"), ("loss", "lock_losses"), ("slips", "slips")]
 
@@ -714,6 +726,7 @@ def check(case_path, sim_dir, build, limit, monitors):
         results.append(result)
         records.append(record)
         compare_status(report, index, result, status)
+        check_expected_status(report, index, case, status)
         if stats_values is not None:
             compare_stats(report, index, entry, result, stats_values, sim_dir, stats_totals)
         adapt_path = os.path.join(sim_dir, f"result_{index}_adapt.txt")
