@@ -14,9 +14,15 @@ FLIST_stream := rtl/vn_eq_stream.f
 all: lint elab test
 
 help:
-	@echo "lint   Verilator -Wall and slang on each build"
-	@echo "elab   synthesis lint of each build (latches, loops, undriven and multiply driven nets)"
-	@echo "test   model self-tests, unit testbenches and top-level tests"
+	@echo "lint          Verilator -Wall and slang on each build"
+	@echo "elab          synthesis lint of each build (latches, loops, undriven and multiply driven nets)"
+	@echo "test          model self-tests, unit testbenches and top-level tests"
+	@echo "throughput    symbols per clock of the memory build, loops open and closed"
+	@echo "formal        bounded and unbounded proofs, and their wrappers in the simulator"
+	@echo "mutants       mutant table, each row on a copy of the tree"
+	@echo "coverage      line and branch coverage of the top-level tests"
+	@echo "accuracy, acquisition, acquisition-twin, timing-twin   studies outside CI"
+	@echo "synth, pnr, pnr-equiv, gate   synthesis, layout and sign-off outside CI (tools/README.rst)"
 
 # lint
 lint: lint-verilator lint-slang
@@ -38,7 +44,7 @@ test: test-model test-units
 test-model:
 	$(PYTHON) -m unittest discover -s dv/model -p 'test_*.py'
 
-# unit testbenches of the resampler, the phase search and the adaptation engine
+# unit testbenches (the stream input and ingest ones join from their own includes)
 test-units: test-resampler test-bps test-adapt
 
 test-resampler:

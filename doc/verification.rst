@@ -116,7 +116,7 @@ Tests
        the first clock after SRST_BUSY falls, then the case against the model. In the stream
        build the reset lands in mid-packet, the open output packet must end with one abort beat
        (TUSER 0x0C), and the rest of the input packet must be discarded.
-     - Design review 3 and 4, second review case 3
+     - Design review 3, 4 and 11
    * - ``commit_srst``
      - both
      - A commit placed with BLOCK_LOG2 0 and a soft reset written as soon as COMMIT_LAUNCHED is
@@ -155,11 +155,11 @@ Tests
      - SLVERR on beat 37 of a record with bursts outstanding at 180 to 240 clocks of latency, and
        on the third beat of an 8 samples per symbol record. RD_ERR, the halted queue with a
        record waiting, and the resume after the host clears RD_ERR.
-     - SLVERR mid-burst, second review case 2
+     - SLVERR mid-burst, design review 10
    * - ``mem_decerr``
      - memory
      - The same with DECERR, the first on a record's first beat.
-     - Second review case 2
+     - Design review 10
    * - ``mem_bresp``
      - memory
      - SLVERR on a write burst of the symbol region: WR_ERR, the input stopped early, the record
@@ -386,6 +386,15 @@ the others under Verilator.
        symbol, and by plus and minus 100 ppm at 3.3 samples per symbol. The model must track each
        offset to within half of it over the last 200 vectors. TIMING_INTEG must stay within the
        clamp and equal the model's after every record.
+   * - ``test-bps``
+     - ``vn_bps`` fed at random gaps with vectors from a phase-search reference written from the
+       carrier recovery section of the interface specification, which evaluates its tables from
+       their formulas apart from the RTL table generator. Four stimulus files cover QPSK,
+       16-QAM and 64-QAM at 8 to 64 test phases and windows of 9 to 65 symbols, commits into and
+       out of 64 test phases at half rate, odd half windows after a clear, small constant phases
+       and distances at their limit, strong phase noise with unwraps and slips, and clears and
+       hardware resets in mid-record, in mid-look-ahead and right after a record start. Every
+       output vector and its sideband is compared.
    * - ``test-adapt``
      - ``vn_adapt`` between the real ``vn_mimo``, ``vn_butterfly``, ``vn_foe`` and ``vn_bps``,
        driven with the model's resampler output at random gaps, from random initial state. Every
@@ -924,11 +933,13 @@ allows a separate delay for the blind errors (D_CMA), which need neither the pha
 look-ahead nor the carrier path. A queue of increment sets alone, with D = 96 kept, was tried
 (K = 22) and locked none of the subset.
 
-The lock rule accepts an all-zero bit stream, because it satisfies every PRBS recursion, and a
-diverged equalizer produces one. The first run of the K = 22 rows showed 20 of 20 locks at
+The lock rule of that time accepted an all-zero bit stream, because it satisfies every PRBS
+recursion, and a diverged equalizer produces one. The first run of the K = 22 rows showed 20 of 20 locks at
 symbols near 5,000 with the frequency word still at zero, all of them on such streams. The twin
 therefore counts no lock of a case whose coefficients are not finite or whose checker locked from
-an all-zero seed, and prints the reason. The block's checker has the same weakness.
+an all-zero seed, and prints the reason. The block's checker has since been changed to pass a
+window only with 256 or more one bits and to refuse a lock on an all-zero seed (design review
+23).
 
 Without the guard, CMA put both outputs on the same polarization in several cases (on case 18
 both outputs matched the transmitted X polarization at about 10 dB). With the guard the outputs
