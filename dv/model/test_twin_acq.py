@@ -9,6 +9,7 @@ import vn_twin_acq
 
 SETTINGS = {"cma_limit": 12, "rde_limit": 0, "foe_block_log2": 7, "foe_blocks": 4, "lock_limit": 40}
 QUEUED = dict(SETTINGS, cma_limit=96, blind_interval=8, blind_delay=32, track_eye=1e-9)
+NARROW = dict(SETTINGS, dd_narrow_updates=10)
 
 
 def qpsk_case():
@@ -26,6 +27,8 @@ class TwinAcquisitionTest(unittest.TestCase):
         cls.result = cls.case.run()
         cls.queued = vn_twin_acq.Case(cls.record, QUEUED)
         cls.queued_result = cls.queued.run()
+        cls.narrow = vn_twin_acq.Case(cls.record, NARROW)
+        cls.narrow_result = cls.narrow.run()
 
     def test_checker_matches_the_model_checker(self):
         rng = np.random.default_rng(5)
@@ -126,6 +129,54 @@ class TwinAcquisitionTest(unittest.TestCase):
         self.assertEqual(words, [])
         tracked = [word for at, word in zip(self.case.freq_at, self.case.freq_values) if at > self.result["history"][2][0]]
         self.assertGreater(len(tracked), 3)
+
+    def test_narrow_decision_directed(self):
+        # the outer butterfly taps hold at zero for the first decision-directed updates
+        start = self.narrow_result["history"][2][0]
+        outer = np.abs(np.arange(vn_twin_acq.BFLY_TAPS) - vn_twin_acq.BFLY_CENTER) > 3
+        after = [bfly for at, (_, bfly) in zip(self.narrow.coef_at, self.narrow.coef_values) if at > start]
+        self.assertGreater(len(after), 14)
+        for bfly in after[:10]:
+            self.assertFalse(bfly[:, outer].any())
+        self.assertTrue(after[10][:, outer].any())
+        self.assertIsNotNone(self.narrow_result["lock"])
+
+    def decision_errors(self, settings, points):
+        # errors of one decision-directed update of a 16-QAM case whose phase-search output is set
+        # by hand, with no checker locked and the carrier phase at zero
+        record = dict(self.record, modulation=np.int64(1))
+        case = vn_twin_acq.Case(record, settings)
+        unit = case.unit
+        vectors = np.arange(len(points))
+        slots = vectors % 4
+        case.z[0, 4 * vectors + slots] = np.array(points) * unit
+        case.z[1, 4 * vectors + slots] = np.array(points) * unit
+        e, _, _, _ = case.errors(vectors, slots, vn_twin_acq.DD)
+        return e[0] / unit
+
+    def test_decision_gate(self):
+        points = [2.2 + 0.4j, 0.3 - 2.7j, -1.4 + 1.6j]
+        plain = self.decision_errors({}, points)
+        np.testing.assert_allclose(plain, [0.8 + 0.6j, 0.7 - 0.3j, 0.4 - 0.6j], atol=1e-12)
+        gated = self.decision_errors({"dd_gate": 0.6}, points)
+        np.testing.assert_allclose(gated, [0, 0.7 - 0.3j, 0.4 - 0.6j], atol=1e-12)
+
+    def test_stop_and_go(self):
+        # the Sato radius of 16-QAM is 2.5 level units per dimension
+        points = [2.2 + 0.4j, 2.8 - 0.2j, -0.6 - 2.6j]
+        errors = self.decision_errors({"stop_go": 1}, points)
+        np.testing.assert_allclose(errors, [0.8 + 0.6j, -0.8j, -0.4], atol=1e-12)
+
+    def test_step_schedule(self):
+        steps = [[100, 3], [200, 4]]
+        shifts = [vn_twin_acq.Case.stepped(2, steps, count) for count in (0, 99, 100, 199, 200, 5000)]
+        self.assertEqual(shifts, [2, 2, 3, 3, 4, 4])
+
+    def test_format_settings(self):
+        case = vn_twin_acq.Case(self.record, {"cma_limit": 30, "qpsk": {"cma_limit": 7}, "qam64": {"cma_limit": 9}})
+        self.assertEqual(case.s["cma_limit"], 7)
+        case = vn_twin_acq.Case(self.record, {"cma_limit": 30, "qam64": {"cma_limit": 9}})
+        self.assertEqual(case.s["cma_limit"], 30)
 
 
 if __name__ == "__main__":

@@ -30,6 +30,7 @@ PAD = 48
 BPS_HALF = 16
 
 CMA, RDE, FOE, DD = 1, 2, 3, 4
+FORMATS = {0: "qpsk", 1: "qam16", 2: "qam64"}
 STAGE_NAMES = {CMA: "blind CMA", RDE: "blind radius-directed", FOE: "frequency acquisition",
                DD: "decision-directed"}
 
@@ -49,8 +50,13 @@ DEFAULTS = {
     "interval": INTERVAL,
     "blind_interval": INTERVAL,
     "blind_delay": DELAY,
+    "delay": DELAY,
     "cma_shift": 2, "rde_shift": 4, "dd_shift": 7, "da_shift": 7,
     "mimo_shift": 2, "mimo_dd_shift": 7,
+    "cma_steps": [], "mimo_steps": [], "dd_steps": [],
+    "dd_narrow_updates": 0, "dd_gate": 0.0, "stop_go": 0,
+    "all_slots": 0,
+    "qpsk": {}, "qam16": {}, "qam64": {},
     "mimo_acq_taps": 5, "mimo_acq_cross": 0, "mimo_dd_taps": MIMO_TAPS, "mimo_dd_cross": 1,
     "cma_threshold": 0.0, "cma_limit": 160,
     "rde_threshold": 0.0, "rde_limit": 0,
@@ -212,10 +218,14 @@ class Case:
     # one record through the staged acquisition in vector time, every value in double precision
 
     def __init__(self, record, settings=None):
+        self.mod = int(record["modulation"])
         self.s = dict(DEFAULTS)
         self.s.update(settings or {})
+
+        # the host programs a record's block registers knowing its modulation, so a format can
+        # carry settings of its own
+        self.s.update(self.s.get(FORMATS[self.mod], {}))
         s = self.s
-        self.mod = int(record["modulation"])
         self.unit = vn_adapt.LEVEL_UNIT[self.mod]
         self.levels = vn_adapt.LEVELS[self.mod]
         self.b = vn_decide.BITS[self.mod]
@@ -255,6 +265,7 @@ class Case:
         self.attempt = 0
         self.stage = CMA
         self.stage_updates = 0
+        self.blind_updates = 0
         self.measures = []
         self.eyes = []
         self.trace = []
@@ -292,8 +303,8 @@ class Case:
         bfly[2, BFLY_CENTER], bfly[3, BFLY_CENTER] = -np.conj(b), np.conj(a)
         return mimo, bfly
 
-    def tap_mask(self, stage):
-        taps = self.s["acq_taps"] if stage < DD else self.s["bfly_taps"]
+    def tap_mask(self, stage, narrow=False):
+        taps = self.s["acq_taps"] if stage < DD or narrow else self.s["bfly_taps"]
         return (np.abs(np.arange(BFLY_TAPS) - BFLY_CENTER) <= int(taps) // 2).astype(float)
 
     def mimo_mask(self, stage):
@@ -420,8 +431,7 @@ class Case:
             out[p ^ (h >> 3)] = complex(2 * j_i - (self.levels - 1), 2 * j_q - (self.levels - 1)) * self.unit
         return out
 
-    def errors(self, vectors, stage):
-        slots = vectors % 4
+    def errors(self, vectors, slots, stage):
         t = 4 * vectors + slots
         y = self.sym[:, t]
         power = np.abs(y) ** 2
@@ -442,18 +452,37 @@ class Case:
             e = y * (radius - power) / 2.0**23
             return e, np.mean(np.abs(radius - power)) / self.r2, np.zeros(2, dtype=int), eye
         aided = np.zeros(2, dtype=int)
+        taken = np.zeros(d.shape, dtype=bool)
         for k, v in enumerate(vectors):
             reference = self.reference(int(v), int(slots[k]))
             for p in range(2):
                 if reference[p] is not None:
                     d[p, k] = reference[p]
+                    taken[p, k] = True
                     aided[p] += 1
+        error = d - z
+
+        # decisions far from their point are the likeliest to be wrong, so while the eye is
+        # closed they can be left out of the gradient
+        gate = float(self.s["dd_gate"])
+        if gate > 0:
+            error[~taken & (np.abs(error) ** 2 > gate * self.unit ** 2)] = 0
+        if self.s["stop_go"]:
+            error = np.where(taken, error, self.stop_and_go(z, error))
         phase = 2 * np.pi * (self.nco[t] + self.bps[:, t] / 256)
-        e = (d - z) * np.exp(1j * phase)
+        e = error * np.exp(1j * phase)
         return e, np.mean(np.abs(d - z) ** 2) / self.unit ** 2, aided, eye
 
-    def gradients(self, vectors, e, centers):
-        slots = vectors % 4
+    def stop_and_go(self, z, error):
+        # each part of the decision error is kept only where the Sato error has its sign
+        levels = np.arange(1, self.levels, 2)
+        gamma = np.mean(levels ** 2) / np.mean(levels) * self.unit
+        sato = gamma * (np.sign(z.real) + 1j * np.sign(z.imag)) - z
+        keep_re = np.sign(error.real) == np.sign(sato.real)
+        keep_im = np.sign(error.imag) == np.sign(sato.imag)
+        return np.where(keep_re, error.real, 0) + 1j * np.where(keep_im, error.imag, 0)
+
+    def gradients(self, vectors, slots, e, centers):
         n = 8 * vectors + 2 * slots
         spot = PAD + n[:, None] - np.arange(BFLY_TAPS)[None, :] + BFLY_CENTER
         grad_b = np.zeros((4, BFLY_TAPS), dtype=complex)
@@ -474,10 +503,18 @@ class Case:
         blocks = CAPTURE_BLOCK * (vectors // CAPTURE_BLOCK)
         return np.array([self.lookup(self.coef_at, self.coef_values, int(b))[1][:, BFLY_CENTER] for b in blocks])
 
+    @staticmethod
+    def stepped(shift, steps, count):
+        # a step schedule is a list of [updates, shift], each taking over from that update count
+        for start, value in steps:
+            if count >= start:
+                shift = value
+        return shift
+
     def update(self, m):
         # the interval that ends with vector m, applied at m + D with the controller's decision
         s = self.s
-        w = m + (int(s["blind_delay"]) if self.stage < DD else DELAY)
+        w = m + (int(s["blind_delay"]) if self.stage < DD else int(s["delay"]))
         vectors = np.arange(self.last_end + 1, m + 1)
         self.last_end = m
         current = (self.stage, self.attempt)
@@ -493,16 +530,25 @@ class Case:
         mimo, bfly = mimo.copy(), bfly.copy()
         stage = self.stage
         measure = eye = None
+        narrow = stage == DD and self.stage_updates < s["dd_narrow_updates"]
         if len(vectors):
-            e, measure, aided, eye = self.errors(vectors, stage)
-            grad_b, grad_m = self.gradients(vectors, e, self.centers(vectors))
-            if stage < DD:
-                shift = s["rde_shift"] if stage == RDE or (stage == FOE and s["rde_limit"] > 0) else s["cma_shift"]
-                mimo_shift = s["mimo_shift"]
+            # the block's engine takes the slot that rotates with the vector index, every slot is
+            # a diagnostic of the update rate only
+            if s["all_slots"]:
+                slots = np.tile(np.arange(4), len(vectors))
+                vectors = np.repeat(vectors, 4)
             else:
-                shift = s["da_shift"] if aided.all() else s["dd_shift"]
+                slots = vectors % 4
+            e, measure, aided, eye = self.errors(vectors, slots, stage)
+            grad_b, grad_m = self.gradients(vectors, slots, e, self.centers(vectors))
+            if stage < DD:
+                radial = stage == RDE or (stage == FOE and s["rde_limit"] > 0)
+                shift = s["rde_shift"] if radial else self.stepped(s["cma_shift"], s["cma_steps"], self.blind_updates)
+                mimo_shift = self.stepped(s["mimo_shift"], s["mimo_steps"], self.blind_updates)
+            else:
+                shift = s["da_shift"] if aided.all() else self.stepped(s["dd_shift"], s["dd_steps"], self.stage_updates)
                 mimo_shift = s["mimo_dd_shift"]
-            bfly += grad_b / 2.0 ** (shift + 30) * self.tap_mask(stage)[None, :]
+            bfly += grad_b / 2.0 ** (shift + 30) * self.tap_mask(stage, narrow)[None, :]
             mimo += grad_m / 2.0 ** (mimo_shift + 30) * self.mimo_mask(stage)
             if self.guard > 0:
                 bfly[3] = np.conj(self.coef_values[-1][1][0][::-1])
@@ -516,6 +562,8 @@ class Case:
             self.eyes.append(eye)
             self.trace.append((m, stage, self.attempt, measure, eye))
         self.stage_updates += 1
+        if stage < DD:
+            self.blind_updates += 1
         self.schedule(self.coef_at, self.coef_values, w, (mimo, bfly))
         self.control(m, w, bfly, guarded)
 
@@ -577,6 +625,7 @@ class Case:
         self.attempt += 1
         self.coarse = None
         self.guard = int(s["guard_updates"])
+        self.blind_updates = 0
         self.acquired = False
         self.coef_values[-1] = self.initial_coefficients(self.attempt)
         if w > self.freq_at[-1]:
