@@ -706,6 +706,10 @@ Settings
        5 attempts, alias margin 0.01 of the symbol rate
    * - Eye measure
      - hand-over threshold 0 and tracking threshold 0, so neither is used
+   * - 64-QAM in place of the above
+     - 11 butterfly taps and 7 MIMO taps while blind, CMA for 200 updates at step shift 2,
+       then 3 from update 100 and 4 from update 150, 8 frequency blocks, decision-directed and
+       MIMO decision-directed step shift 8
 
 The eye measure is the mean decision error power after the phase search, in units of the
 squared level unit (half the spacing of adjacent levels), with the slicer of the
@@ -721,6 +725,37 @@ radius dispersion fell to 0.085 of the CMA radius while both outputs carried the
 polarization at -1.7 and 6.8 dB, because the rings of 16-QAM lie so close that any signal has a
 small distance to the nearest one.
 
+Settings under the key ``qpsk``, ``qam16`` or ``qam64`` apply to records of that format only and
+replace the common value. The host programs the registers per record and knows the record's
+modulation, so per-format values need no decision in the block. The step schedules and the other
+settings of the table below exist only in the twin. A JSON object in
+``ACQ_TWIN_SETTINGS`` replaces a format's whole entry, not single settings within it, so
+``{"qam64": {}}`` returns 64-QAM to the common values.
+
+.. list-table:: Settings of the decision-directed start and the step schedules
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Setting
+     - Effect
+   * - ``cma_steps``, ``mimo_steps``
+     - list of [updates, shift], each shift taking over once the blind updates of the attempt
+       reach that count (the frequency acquisition stage counts as blind)
+   * - ``dd_steps``
+     - the same for the decision-directed step shift, counted from the stage's start
+   * - ``dd_narrow_updates``
+     - butterfly taps outside the acquisition width stay at zero for this many
+       decision-directed updates
+   * - ``dd_gate``
+     - decision errors whose power exceeds this many squared level units are left out of the
+       gradient (0 is off). Data-aided errors are always kept
+   * - ``stop_go``
+     - each real and imaginary part of a decision error is kept only where it has the sign of
+       the Sato error (stop-and-go). Data-aided errors are always kept
+   * - ``all_slots``
+     - every symbol of every vector enters the gradient, against one slot per vector in the
+       block. A diagnostic of the update rate only, which the engine cannot do
+
 Settings tried
 ^^^^^^^^^^^^^^
 
@@ -728,7 +763,8 @@ Every row ran cases 0 to 19 (ten of each format) with the defaults of the time e
 Up to the row marked as the defaults, the defaults of the time adapted all 16 MIMO filters on
 all 15 taps at shift 3 while blind. The twin has no random element, so
 ``make acquisition-twin ACQ_CASES=20 ACQ_JOBS=2`` with a row's settings in ``ACQ_TWIN_SETTINGS``
-reproduces that row.
+reproduces that row. Every row of this table ran without settings of its own for 64-QAM, so
+``"qam64": {}`` must be added to a row's settings now.
 
 .. list-table::
    :header-rows: 1
@@ -920,6 +956,148 @@ reproduces that row.
      - 2 of 10 each
      - 10 of 20 each
 
+Decision-directed start and 64-QAM
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+These rows try the settings of the decision-directed start and the step schedules on the
+64-QAM draws, with every change made under ``qam64`` so that 16-QAM kept its defaults. The
+first rows ran the 20 draws 1, 3, ..., 39 and the later ones the 40 draws 1, 3, ..., 79, the
+first 64-QAM draws in case order. They were run with the twin's own ``--seeds`` option, which
+the make target does not pass, for example
+``python3 dv/model/vn_twin_acq.py --seeds 1,3,5 --jobs 2 --cache build/targets/twin_channels
+--settings '{"qam64": {"stop_go": 1}}'``. Each row names its changes from the common defaults.
+Long CMA stands for 200 CMA updates at shift 2, then 3 from update 100 and 4 from update 150, 8
+frequency blocks and decision-directed and MIMO decision-directed shift 8. Shift 8 alone means
+both decision-directed shifts.
+
+.. list-table:: 64-QAM draws 1 to 39
+   :header-rows: 1
+   :widths: 80 20
+
+   * - Settings for 64-QAM
+     - Locked
+   * - Common defaults (no 64-QAM settings)
+     - 4 of 20
+   * - Stop-and-go
+     - 3 of 20
+   * - Narrow start for 50 updates
+     - 2 of 20
+   * - Decision gate 0.5
+     - 3 of 20
+   * - Decision gate 0.3
+     - 2 of 20
+   * - Stop-and-go and narrow start for 50 updates
+     - 2 of 20
+   * - CMA shift 3 from update 100
+     - 6 of 20
+   * - CMA shift 3 from update 80
+     - 4 of 20
+   * - CMA shift 3 from update 60
+     - 5 of 20
+   * - CMA shift 3 from update 80 and 4 from update 130
+     - 4 of 20
+   * - CMA and MIMO shift 3 from update 100
+     - 4 of 20
+   * - CMA shift 3 from update 100, tracking only below an eye of 0.5
+     - 0 of 20
+   * - CMA shift 3 from update 100, stop-and-go
+     - 5 of 20
+   * - CMA 200 updates, shift 3 from update 100 and 4 from update 160, 8 frequency blocks
+     - 4 of 20
+
+.. list-table:: 64-QAM draws 1 to 79
+   :header-rows: 1
+   :widths: 80 20
+
+   * - Settings for 64-QAM
+     - Locked
+   * - Common defaults (no 64-QAM settings)
+     - 4 of 40
+   * - CMA shift 3 from update 100
+     - 8 of 40
+   * - CMA shift 3 from update 60
+     - 7 of 40
+   * - CMA shift 3 from update 100, decision-directed shift 6
+     - 7 of 40
+   * - CMA shift 3 from update 100, decision-directed and MIMO decision-directed shift 8
+     - 9 of 40
+   * - CMA shift 3 from update 100, decision-directed and MIMO decision-directed shift 9
+     - 7 of 40
+   * - CMA shift 3 from update 100, narrow start for 20 updates, decision gate 0.6
+     - 8 of 40
+   * - CMA shift 3 from update 100, stop-and-go, narrow start for 20 updates
+     - 7 of 40
+   * - CMA shift 3 from update 100, shift 8, narrow start for the whole stage
+     - 8 of 40
+   * - CMA shift 3 from update 100, shift 8, MIMO decision-directed adaptation on 5 taps within
+       each polarization
+     - 9 of 40
+   * - CMA shift 3 from update 100, shift 8, stop-and-go
+     - 9 of 40
+   * - CMA shift 3 from update 100, shift 8, decision gate 1.0
+     - 9 of 40
+   * - CMA 120 updates, shift 3 from update 60, 8 frequency blocks, shift 8
+     - 2 of 40
+   * - Long CMA with 12 frequency blocks and decision-directed shift 7
+     - 8 of 40
+   * - Long CMA with 12 frequency blocks
+     - 10 of 40
+   * - Long CMA
+     - 10 of 40
+   * - Long CMA over 240 updates, shift 4 from update 170
+     - 8 of 40
+   * - Long CMA with shift 3 from update 80 and 4 from update 140, 12 frequency blocks
+     - 8 of 40
+   * - Long CMA over 180 updates, shift 3 from update 90 and 4 from update 140
+     - 10 of 40
+   * - Long CMA with 6 frequency blocks
+     - 7 of 40
+   * - Long CMA, MIMO shift 3 from update 100 and 4 from update 150
+     - 7 of 40
+   * - Long CMA, stop-and-go, decision gate 1.0, narrow start for 30 updates
+     - 9 of 40
+   * - Long CMA, 9 acquisition taps
+     - 12 of 40
+   * - Long CMA, 9 acquisition taps, decision-directed shift 7
+     - 10 of 40
+   * - CMA shift 3 from update 100, 9 acquisition taps, shift 8
+     - 5 of 40
+   * - Long CMA, 9 acquisition taps, stop-and-go
+     - 12 of 40
+   * - Long CMA, 9 acquisition taps, 7 MIMO taps
+     - 13 of 40
+   * - Long CMA, 9 acquisition taps, 9 MIMO taps
+     - 13 of 40
+   * - Long CMA, 9 acquisition taps, 7 MIMO taps, stop-and-go
+     - 14 of 40
+   * - Long CMA, 9 acquisition taps, 7 MIMO taps, narrow start for 30 updates
+     - 11 of 40
+   * - Long CMA, 9 acquisition taps, 7 MIMO taps, decision gate 1.0
+     - 12 of 40
+   * - Long CMA, 11 acquisition taps
+     - 12 of 40
+   * - Long CMA, 11 acquisition taps, 7 MIMO taps (defaults)
+     - 14 of 40
+   * - Long CMA, 11 acquisition taps, 7 MIMO taps, stop-and-go
+     - 14 of 40
+   * - Long CMA, 11 acquisition taps, 9 MIMO taps
+     - 10 of 40
+   * - Long CMA, 13 acquisition taps, 7 MIMO taps
+     - 8 of 40
+   * - Defaults with CMA shift 1, then 2 from update 30, 3 from 100 and 4 from 150
+     - 2 of 40
+   * - Defaults with CMA over 180 updates, shift 3 from update 90 and 4 from update 135
+     - 11 of 40
+   * - Defaults with a guard of 100 updates
+     - 12 of 40
+
+A run with ``all_slots`` (every slot in the gradient, CMA and MIMO shift 4) was stopped after
+draws 1, 3, 5 and 7, none of them locked, because the twin then took 77 to 96 seconds a case.
+
+Three of these settings were also run on the 40 16-QAM draws 0, 2, ..., 78. The common defaults
+locked 36 of them, CMA shift 3 from update 100 locked 34, and the long CMA with 12 frequency
+blocks locked 33, so 16-QAM keeps the common settings.
+
 Findings
 ^^^^^^^^
 
@@ -984,6 +1162,18 @@ locked cases 2, 4 and 12 between symbols 23,000 and 33,000, against 58,000 to 99
 former defaults, but lost most of the others, and no setting of it tried reached the 8 of 20 of
 the former defaults.
 
+On 64-QAM none of the decision-directed settings raised the count. The narrow start, the
+decision gate and stop-and-go each locked as many draws as the same settings without them, or up
+to two fewer. The count rose only with what improves the blind stage: a smaller CMA step late in
+the stage and 11 butterfly and 7 MIMO taps while blind (4 to 14 of 40). Shortening the blind
+stage to leave time for the decision-directed stage lost most locks (2 of 40 with 120 CMA
+updates). On case 29 at the common defaults the eye measure stayed between 0.53 and 0.68 under
+decision-directed adaptation until the checkers locked at symbol 86,260, and fell to about 0.38
+only under data-aided adaptation after the lock. On case 27, which did not lock, it stayed
+between 0.58 and 0.73. In these two cases the lock came from a checker window that passed at a
+marginal eye (at most 128 errors in 1,024 bits), not from decision-directed convergence, and the
+decision-directed stage only held the eye while the checkers hunted.
+
 Results
 ^^^^^^^
 
@@ -995,18 +1185,28 @@ Results
      - Target
      - Measured
      - Make target
-   * - Cases locked within 100,000 symbols in the twin, default settings
+   * - Cases locked within 100,000 symbols in the twin, default settings (64-QAM with
+       settings of its own)
      - at least 196 of 200
-     - 97 of 200 (16-QAM 89 of 100, 64-QAM 8 of 100), target missed. Locks from symbol
-       52,116 to 99,948 (median 71,028)
+     - 113 of 200 (16-QAM 89 of 100, 64-QAM 24 of 100), target missed. Locks from symbol
+       52,116 to 99,996 (median 72,588), the 64-QAM locks from symbol 81,072 (median 97,574)
      - ``make acquisition-twin ACQ_CASES=200 ACQ_JOBS=2``
+   * - The same with the common settings for 64-QAM (the defaults before the per-format
+       settings)
+     - at least 196 of 200
+     - 96 of 200 (16-QAM 89 of 100, 64-QAM 7 of 100). Locks from symbol 52,116 to 99,948
+       (median 71,040). The same defaults locked 97 of 200 (64-QAM 8 of 100) on an earlier
+       tree. The twin's code from before the per-format settings also locks 7 of the 100
+       64-QAM draws on the present tree, so the difference came with another change
+     - ``make acquisition-twin ACQ_CASES=200 ACQ_JOBS=2 ACQ_TWIN_SETTINGS='{"qam64": {}}'``
    * - The same with the former MIMO settings while blind (all 16 filters, all 15 taps,
        shift 3)
      - at least 196 of 200
      - 68 of 200 (16-QAM 67 of 100, 64-QAM 1 of 100). Locks from symbol 58,900 to 99,964
-       (median 69,956). Measured at the defaults of the time, which these settings restore
+       (median 69,956). Measured on an earlier tree at the defaults of the time, which these
+       settings restore
      - ``make acquisition-twin ACQ_CASES=200 ACQ_JOBS=2 ACQ_TWIN_SETTINGS='{"mimo_shift": 3,
-       "mimo_acq_taps": 15, "mimo_acq_cross": 1}'``
+       "mimo_acq_taps": 15, "mimo_acq_cross": 1, "qam64": {}}'``
 
 Every miss of the full run at the defaults ended in the decision-directed stage of its first
 attempt, because no attempt reached the 200 updates without lock that start a restart before
@@ -1014,16 +1214,19 @@ the record ended. The frequency error counted below is that of the word at the r
 
 .. list-table:: Misses of the full run by cause
    :header-rows: 1
-   :widths: 60 20 20
+   :widths: 46 18 18 18
 
    * - Cause
      - 16-QAM
      - 64-QAM
+     - 64-QAM, earlier defaults and tree
    * - Frequency within 1e-3 of the symbol rate, equalizer not good enough to lock
      - 9
+     - 67
      - 75
    * - Frequency more than 1e-3 of the symbol rate off
      - 2
+     - 9
      - 17
 
 The target is not reached in the twin, so the stage sequence and its settings are not ready for
@@ -1031,10 +1234,14 @@ the specification, the model or the RTL. 64-QAM limits the count. On 64-QAM case
 the start word at the channel's offset, the eye measure stayed between 0.66 and 1.0 under CMA
 and at about 0.55 under decision-directed adaptation, and 100 radius-directed updates at shift 3
 after 60 of CMA brought it only to 0.58, against about 0.33 for an output SNR of 21 dB. Not
-tried yet: decision-directed adaptation on the 7-tap butterfly before it opens to 31, K = 22 at
-a smaller step per vector than the defaults (the rows above diverged), restarts early enough for
-a second attempt, and the alias restart, which no run exercised because no attempt timed out
-near the edge of the frequency range.
+tried yet: K = 22 at a smaller step per vector than the defaults (the rows above diverged),
+restarts early enough for a second attempt, and the alias restart, which no run exercised
+because no attempt timed out near the edge of the frequency range.
+
+The 64-QAM settings were chosen on draws 1 to 79, of which the full run locks 14 of 40. The
+other 60 64-QAM draws lock 10, so the choice carries some selection bias. Of the 24 64-QAM
+locks, 13 come after symbol 97,500 and 7 after symbol 99,800, so they hold with almost no margin
+in the record.
 
 Timing pull-in study in the twin
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
