@@ -60,6 +60,7 @@ mutants:
 include tools/flow.mk
 include dv/unit/bps/bps.mk
 include dv/unit/adapt/adapt.mk
+include dv/unit/adapt_grad/adapt_grad.mk
 include dv/formal/formal.mk
 include tools/synth.mk
 include dv/tb.mk
