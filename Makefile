@@ -45,7 +45,7 @@ test-model:
 	$(PYTHON) -m unittest discover -s dv/model -p 'test_*.py'
 
 # unit testbenches (the stream input and ingest ones join from their own includes)
-test-units: test-resampler test-bps test-adapt
+test-units: test-resampler test-bps test-adapt test-adapt-grad
 
 test-resampler:
 	$(MAKE) -C dv/unit/resampler BUILD=$(abspath $(BUILD))/unit/resampler PYTHON=$(PYTHON)

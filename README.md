@@ -124,7 +124,7 @@ models for coverage and ran the mutant rows one at a time, took 81 to 100 minute
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on both builds. Waivers are in `rtl/lint/waivers.vlt` and beside the lines they cover, each with its reason. |
 | `make elab` | Synthesis lint of both builds: no latch, combinational loop, undriven or multiply driven net |
-| `make test` | Model self-tests, the unit testbenches (resampler, phase search, adaptation engine), and 57 top-level tests under Verilator and again under the simulator (listed in `doc/verification.rst`) |
+| `make test` | Model self-tests, the unit testbenches (resampler, phase search, adaptation engine and its gradients, carry-select adder), and 57 top-level tests under Verilator and again under the simulator (listed in `doc/verification.rst`) |
 | `make throughput` | The throughput run (memory build, one million symbols), with the loops open and again with both loops closed |
 | `make formal` | Formal proofs, then every proof's properties as concurrent assertions in a random simulation of the same wrapper (`make formal-sim`) |
 | `make mutants` | Every row of the mutant table, each fault on a copy of the tree (`dv/mutants/`), four rows at a time (`MUTANT_JOBS`) |
