@@ -407,6 +407,27 @@ the others under Verilator.
        while the record runs, including the SLVERR words (``snapshot``), and a clear and a
        hardware reset with updates in flight, each followed by a window read in the first clock
        after it (``resets``).
+   * - ``test-adapt-grad``
+     - ``vn_adapt`` alone, from random initial state. The testbench stands in for ``vn_mimo``,
+       ``vn_butterfly``, ``vn_foe`` and ``vn_bps`` with their latencies and look-ahead and for the
+       butterfly registers, whose center taps change at every vector, and fills every stage with
+       random values and directed extremes. Every MIMO and butterfly increment must come with input
+       vector m + 97 or m + 98 and equal the value that ``gen_grad_tests.py`` computes from the
+       errors of the model, bit for bit. Five runs cover CMA, radius-directed and decision-directed
+       modes on all three formats and automatic modes on QPSK and 16-QAM, with intervals of 88 to
+       255 vectors (``random``, 24 records), shifts of 0, 1, 2 and 31 with increments and mappings saturated both ways and
+       rounding ties of both signs (``extremes``), sparse samples that put many sums on a tie
+       (``ties``), commits in mid-record, frozen stages, short last vectors and updates at a record's
+       end (``edges``), and butterfly inputs on the corners of the 14-bit square (``corner``). The
+       generator fails when a run misses a case that it was written for. Four runs are known
+       failures, because the butterfly gradient is wrong for an input sample of -8192 - 8192j
+       (see ``dv/tests/known_failures.txt``). The target first runs two smaller testbenches.
+       ``test-csel-add`` compares ``vn_csel_add`` with the plain sum at WIDTH and LOW_W of 36 and
+       18, 38 and 13, 48 and 1, and 67 and 66, over corner operands, carries across the split and
+       20,000 random sums each. ``test-grad-scale`` drives ``vn_adapt_grad_scale`` alone with
+       3,000 sets of 31 sums at every shift, with ties of both signs, values at the saturation
+       bound and the ends of the 38-bit input, and compares every lane with ``sat(rnd(G, sh),
+       32)``. Each set must give one ``valid_o``, with the latency of the first set.
    * - ``test-ingest``
      - ``vn_ingest`` through 40 hardware resets and clears with a random record set on
        ``rec_cfg_i`` and ``s_min_valid_i`` high. Without a record start the estimates stay at
