@@ -219,6 +219,13 @@ class Record:
         self.padded_big = self.padded(self.big_x)
         self.events = []
 
+    def move_corners(self):
+        # imaginary part of -8192 - 8192j raised by one, the same draws otherwise
+        for pol in range(2):
+            corner = (self.big_x[:, 2 * pol] == -8192) & (self.big_x[:, 2 * pol + 1] == -8192)
+            self.big_x[:, 2 * pol + 1][corner] = -8191
+        self.padded_big = self.padded(self.big_x)
+
     def side_word(self, position):
         sor, eor, commit, err, flush, leadin, nvalid = (int(v) for v in self.side[position])
         return (sor << 9) | (eor << 8) | (commit << 7) | (err << 6) | (flush << 5) | (leadin << 4) | nvalid
@@ -387,7 +394,11 @@ class Record:
             yield "v " + " ".join(fields)
 
 
-def write(outdir, name, records, requires):
+def write(outdir, name, records, requires, moved=False):
+    if moved:
+        name += "_moved"
+        for record in records:
+            record.move_corners()
     cover = Coverage()
     stim = [f"m {hex_of(pack(np.arange(240) * 977 - 100000, 32), 16 * 15 * 32)}"]
     exp = []
@@ -405,7 +416,7 @@ def write(outdir, name, records, requires):
     print(f"{name}: {len(records)} records, {vectors} vectors, {updates} updates, {len(exp)} increment sets; {summary}")
 
 
-def random_run(outdir, seed):
+def random_run(outdir, seed, moved=False):
     rng = np.random.default_rng(seed)
     records = []
     number = 0
@@ -426,10 +437,10 @@ def random_run(outdir, seed):
                               dict(shifts, **act), gap_share=0.0 if number % 3 == 0 else 0.3))
         number += 1
     write(outdir, "random", records,
-          ["mode 1", "mode 2", "mode 3", "butterfly increments", "MIMO increments"])
+          ["mode 1", "mode 2", "mode 3", "butterfly increments", "MIMO increments"], moved=moved)
 
 
-def extremes_run(outdir, seed):
+def extremes_run(outdir, seed, moved=False):
     # saturation and shift extremes
     rng = np.random.default_rng(seed + 1)
     big = [[0x7FFF8000, 0x7FFF8000], [-(1 << 31), 0x7FFF0000], [0x7FFF8000, -(1 << 31)], [-(1 << 31), -(1 << 31)]]
@@ -445,7 +456,7 @@ def extremes_run(outdir, seed):
     write(outdir, "extremes", records,
           ["butterfly saturated high", "butterfly saturated low", "MIMO saturated high", "MIMO saturated low",
            "butterfly ties above zero", "butterfly ties below zero", "MIMO ties above zero",
-           "MIMO ties below zero", "mapping saturated", "error gain saturated"])
+           "MIMO ties below zero", "mapping saturated", "error gain saturated"], moved=moved)
 
 
 def ties_run(outdir, seed):
@@ -463,7 +474,7 @@ def ties_run(outdir, seed):
            "MIMO ties below zero", "mapping ties"])
 
 
-def edges_run(outdir, seed):
+def edges_run(outdir, seed, moved=False):
     # commits, frozen stages, short last vectors and record ends
     rng = np.random.default_rng(seed + 3)
     records = [
@@ -481,7 +492,7 @@ def edges_run(outdir, seed):
     ]
     write(outdir, "edges", records,
           ["frozen MIMO updates", "frozen interval ends", "slots past nvalid", "MIMO update past the record",
-           "butterfly update past the record", "mode 1", "mode 2", "mode 3"])
+           "butterfly update past the record", "mode 1", "mode 2", "mode 3"], moved=moved)
 
 
 def corner_run(outdir, seed):
@@ -500,6 +511,11 @@ def main():
     outdir.mkdir(parents=True, exist_ok=True)
     for make in (random_run, extremes_run, ties_run, edges_run, corner_run):
         make(outdir, seed)
+
+    # the same draws with no butterfly input at -8192 - 8192j, which the butterfly gradient gets
+    # wrong, so that these runs still guard the rest of the arithmetic
+    for make in (random_run, extremes_run, edges_run):
+        make(outdir, seed, moved=True)
 
 
 if __name__ == "__main__":

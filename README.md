@@ -311,5 +311,3 @@ Each line is a target not met, a check not run or a weakness found so far.
   top-level stream test drives a stop. M11 is killed only by the response time of a refused
   readout word. M27 is waived with the reason given in `dv/mutants/waivers.tsv`. M20 left the
   table because its copy does not elaborate, and M31 was drawn in its place.
-- The gradient engines of the adaptation have no testbench of their own. They are checked through
-  the adaptation unit testbench and the top level.
