@@ -415,22 +415,22 @@ the others under Verilator.
        vector m + 97 or m + 98 and equal the value that ``gen_grad_tests.py`` computes from the
        errors of the model, bit for bit. Five runs cover CMA, radius-directed and decision-directed
        modes on all three formats and automatic modes on QPSK and 16-QAM, with intervals of 88 to
-       255 vectors (``random``, 24 records), shifts of 0, 1, 2 and 31 with increments and mappings saturated both ways and
-       rounding ties of both signs (``extremes``), sparse samples that put many sums on a tie
-       (``ties``), commits in mid-record, frozen stages, short last vectors and updates at a record's
-       end (``edges``), and butterfly inputs on the corners of the 14-bit square (``corner``). The
-       generator fails when a run misses a case that it was written for. Four runs are known
-       failures, because the butterfly gradient is wrong for an input sample of -8192 - 8192j
-       (see ``dv/tests/known_failures.txt``). The runs ``random_moved``, ``extremes_moved`` and
-       ``edges_moved`` repeat the same draws with the imaginary part of every such sample raised
-       to -8191, so that the rest of the arithmetic stays guarded while the fault is open. The
-       target first runs two smaller testbenches.
-       ``test-csel-add`` compares ``vn_csel_add`` with the plain sum at WIDTH and LOW_W of 36 and
-       18, 38 and 13, 48 and 1, and 67 and 66, over corner operands, carries across the split and
-       20,000 random sums each. ``test-grad-scale`` drives ``vn_adapt_grad_scale`` alone with
-       3,000 sets of 31 sums at every shift, with ties of both signs, values at the saturation
-       bound and the ends of the 38-bit input, and compares every lane with ``sat(rnd(G, sh),
-       32)``. Each set must give one ``valid_o``, with the latency of the first set.
+       255 vectors (``random``, 24 records), shifts of 0, 1, 2 and 31 with increments and mappings
+       saturated both ways and rounding ties of both signs (``extremes``), sparse samples that put
+       many sums on a tie (``ties``), commits in mid-record, frozen stages, short last vectors and
+       updates at a record's end (``edges``), and butterfly inputs on the corners of the 14-bit
+       square (``corner``). The generator fails when a run misses a case that it was written for.
+       Four runs are known failures, because the butterfly gradient is wrong for an input sample of
+       -8192 - 8192j (see ``dv/tests/known_failures.txt``). The runs ``random_moved``,
+       ``extremes_moved`` and ``edges_moved`` repeat the same draws with the imaginary part of every
+       such sample raised to -8191, so that the rest of the arithmetic stays guarded while the fault
+       is open. The target first runs two smaller testbenches. ``test-csel-add`` compares
+       ``vn_csel_add`` with the plain sum at WIDTH and LOW_W of 36 and 18, 38 and 13, 48 and 1, and
+       67 and 66, over corner operands, carries across the split and 20,000 random sums each.
+       ``test-grad-scale`` drives ``vn_adapt_grad_scale`` alone with 3,000 sets of 31 sums at every
+       shift, with ties of both signs, values at the saturation bound and the ends of the 38-bit
+       input, and compares every lane with ``sat(rnd(G, sh), 32)``. Each set must give one
+       ``valid_o``, with the latency of the first set.
    * - ``test-ingest``
      - ``vn_ingest`` through 40 hardware resets and clears with a random record set on
        ``rec_cfg_i`` and ``s_min_valid_i`` high. Without a record start the estimates stay at
