@@ -330,7 +330,7 @@ class Record:
                 if value % (1 << 14) == 1 << 13:
                     cover.add("mapping ties")
                 if rounded != sat(rounded, 16):
-                    cover.add("mapping saturated")
+                    cover.add(f"mapping saturated {'low' if rounded < 0 else 'high'}")
                 r.append(sat(rounded, 16))
             spot = n - taps_m + 7 + 32
             for o in range(4):
@@ -456,7 +456,7 @@ def extremes_run(outdir, seed, moved=False):
     write(outdir, "extremes", records,
           ["butterfly saturated high", "butterfly saturated low", "MIMO saturated high", "MIMO saturated low",
            "butterfly ties above zero", "butterfly ties below zero", "MIMO ties above zero",
-           "MIMO ties below zero", "mapping saturated", "error gain saturated"], moved=moved)
+           "MIMO ties below zero", "mapping saturated low", "mapping saturated high", "error gain saturated"], moved=moved)
 
 
 def ties_run(outdir, seed):
