@@ -202,7 +202,7 @@ class Record:
         self.x = draw.samples(12, (total, 4, 8))
         self.x[vectors:] = 0
         self.x[vectors - 1, :, last_valid:] = 0
-        self.big_x = draw.samples(14, (total, 4, 8))
+        self.butterfly_x = draw.samples(14, (total, 4, 8))
         self.y = draw.symbols((total, 2, 4, 2), modulation)
         self.foe = draw.pick(-8192, 8191, (total, 2, 4, 2), [0])
         self.pf = draw.phases((total, 4))
@@ -213,18 +213,18 @@ class Record:
         else:
             self.centers = np.broadcast_to(np.asarray(centers, dtype=np.int64), (total, 4, 2)).copy()
         if style == "corner":
-            self.big_x = draw.corners(self.big_x)
+            self.butterfly_x = draw.corners(self.butterfly_x)
         self.base = draw.registers((4, 31, 2))
         self.padded_x = self.padded(self.x)
-        self.padded_big = self.padded(self.big_x)
+        self.padded_butterfly = self.padded(self.butterfly_x)
         self.events = []
 
     def move_corners(self):
         # imaginary part of -8192 - 8192j raised by one, the same draws otherwise
         for pol in range(2):
-            corner = (self.big_x[:, 2 * pol] == -8192) & (self.big_x[:, 2 * pol + 1] == -8192)
-            self.big_x[:, 2 * pol + 1][corner] = -8191
-        self.padded_big = self.padded(self.big_x)
+            corner = (self.butterfly_x[:, 2 * pol] == -8192) & (self.butterfly_x[:, 2 * pol + 1] == -8192)
+            self.butterfly_x[:, 2 * pol + 1][corner] = -8191
+        self.padded_butterfly = self.padded(self.butterfly_x)
 
     def side_word(self, position):
         sor, eor, commit, err, flush, leadin, nvalid = (int(v) for v in self.side[position])
@@ -266,7 +266,7 @@ class Record:
                 pending = []
         for mode in modes_seen:
             cover.add(f"mode {mode}")
-        corner = (self.big_x[:self.vectors, 0::2] == -8192) & (self.big_x[:self.vectors, 1::2] == -8192)
+        corner = (self.butterfly_x[:self.vectors, 0::2] == -8192) & (self.butterfly_x[:self.vectors, 1::2] == -8192)
         cover.add("samples at -8192 - 8192j", corner.sum())
         return updates
 
@@ -308,8 +308,8 @@ class Record:
         for v, slot, errors in pending:
             n = 8 * v + 2 * slot
             spot = n - taps_b + 15 + 32
-            regressors = [(self.padded_big[0, spot], self.padded_big[1, spot]),
-                          (self.padded_big[2, spot], self.padded_big[3, spot])]
+            regressors = [(self.padded_butterfly[0, spot], self.padded_butterfly[1, spot]),
+                          (self.padded_butterfly[2, spot], self.padded_butterfly[3, spot])]
             for p in range(2):
                 e_re, e_im = errors[p]
                 for q in range(2):
@@ -383,7 +383,7 @@ class Record:
                 str(int(self.gaps[position])),
                 hex_of(self.side_word(position), 10),
                 hex_of(pack(self.x[position], 12), 384),
-                hex_of(pack(self.big_x[position], 14), 448),
+                hex_of(pack(self.butterfly_x[position], 14), 448),
                 hex_of(complex_pack(self.y[position], 14), 224),
                 hex_of(complex_pack(self.foe[position], 14), 224),
                 hex_of(pack(self.pf[position], 16), 64),
