@@ -84,7 +84,7 @@ module vn_adapt_grad_bfly
       .rdata_o (regressor)
   );
 
-  // pre-sums: e.re + e.im, and for conj(R) = c + jd: d - c and c + d
+  // pre-sums: e.re + e.im, and for conj(R) = c + jd: c - d and c + d
   vn_flags_t                                         flags2_q;
   vn_reg_t     [NUM_POL-1:0][  TAPS-1:0]             rre2_q;
   vn_pre_t     [NUM_POL-1:0][  TAPS-1:0]             rdiff2_q;
@@ -115,17 +115,15 @@ module vn_adapt_grad_bfly
     for (int q = 0; q < NUM_POL; q++) begin
       for (int j = 0; j < TAPS; j++) begin
         rre2_q[q][j] <= $signed(regressor[2*q][j]);
-        rdiff2_q[q][j] <= -PRE_W'($signed(
-            regressor[2*q+1][j]
-        )) - PRE_W'($signed(
-            regressor[2*q][j]
-        ));
+        rdiff2_q[q][j] <= PRE_W'($signed(regressor[2*q][j])) + PRE_W'($signed(regressor[2*q+1][j]));
         rsum2_q[q][j] <= PRE_W'($signed(regressor[2*q][j])) - PRE_W'($signed(regressor[2*q+1][j]));
       end
     end
   end
 
-  // e conj(R) with three multipliers: k1 = c (a + b), k2 = a (d - c), k3 = b (c + d)
+  // e conj(R) with three multipliers: k1 = c (a + b), k2 = a (c - d), k3 = b (c + d). The
+  // imaginary part subtracts k2, because d - c reaches 2^REG_W for a sample of -8192 - 8192j
+  // and leaves the pre-sum range, where c - d cannot.
   vn_flags_t                              flags3_q;
   vn_kprod_t [BFLY_FILTERS-1:0][TAPS-1:0] prod3_q;
 
@@ -166,11 +164,11 @@ module vn_adapt_grad_bfly
       vn_sum_t [1:0] re_parts;
       vn_sum_t [1:0] im_parts;
 
-      // re = acc + k1 - k3, the one of the negation entering as carry
+      // re = acc + k1 - k3 and im = acc + k1 - k2, the one of each negation entering as carry
       assign re_parts =
           carry_save(acc_q[f][k].re, SUM_W'(prod3_q[f][k].k1), ~SUM_W'(prod3_q[f][k].k3));
       assign im_parts =
-          carry_save(acc_q[f][k].im, SUM_W'(prod3_q[f][k].k1), SUM_W'(prod3_q[f][k].k2));
+          carry_save(acc_q[f][k].im, SUM_W'(prod3_q[f][k].k1), ~SUM_W'(prod3_q[f][k].k2));
 
       vn_csel_add #(
           .WIDTH(SUM_W)
@@ -186,7 +184,7 @@ module vn_adapt_grad_bfly
       ) u_im (
           .a_i    (im_parts[1]),
           .b_i    (im_parts[0]),
-          .carry_i(1'b0),
+          .carry_i(1'b1),
           .sum_o  (sum[f][k].im)
       );
     end
