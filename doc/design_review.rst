@@ -9,7 +9,7 @@ closed loops and the phase search against the accuracy target, before their RTL 
 Rows 17 to 21 came from a reading of the redesigned acquisition in the plan against the
 requirements. Their fixes are so far built only in the double-precision twin, whose study decides
 the stage sequence and settings before the specification, the model and the RTL change, and the
-rows say which run covers them today. Rows 22 and 23 are faults found later in tests of the
+rows say which run covers them today. Rows 22 to 24 are faults found later in tests of the
 landed design. The tests are described in the verification plan. A top-level test runs under
 ``make test-<name>-mem`` or ``make test-<name>-stream``, and the model measurements under
 ``make test-model``.
@@ -228,3 +228,12 @@ landed design. The tests are described in the verification plan. A top-level tes
      - make test-prbs_zero-mem and make test-prbs_zero-stream (all-zero PRBS records, no lock
        read back), the PRBS checker's assertions on the lock rule, and ``test_datapath`` in
        make test-model (windows of 255 and 256 ones, zero seed refused, constant record)
+   * - 24
+     - The butterfly gradient formed e conj(X) with three multipliers and a pre-sum d - c of the
+       input sample's parts. For a sample of -8192 - 8192j, which the MIMO output can take, the
+       pre-sum reached 16,384 and wrapped, and the imaginary part of every increment that used
+       the sample was off by -e.re * 2^15.
+     - Wrong update, rare
+     - The pre-sum is c - d, which stays in range, and the imaginary part subtracts its product.
+     - make test-adapt-grad (runs ``random``, ``extremes``, ``edges`` and ``corner``, each with
+       samples at -8192 - 8192j)

@@ -420,11 +420,9 @@ the others under Verilator.
        many sums on a tie (``ties``), commits in mid-record, frozen stages, short last vectors and
        updates at a record's end (``edges``), and butterfly inputs on the corners of the 14-bit
        square (``corner``). The generator fails when a run misses a case that it was written for.
-       Four runs are known failures, because the butterfly gradient is wrong for an input sample of
-       -8192 - 8192j (see ``dv/tests/known_failures.txt``). The runs ``random_moved``,
-       ``extremes_moved`` and ``edges_moved`` repeat the same draws with the imaginary part of every
-       such sample raised to -8191, so that the rest of the arithmetic stays guarded while the fault
-       is open. The target first runs two smaller testbenches. ``test-csel-add`` compares
+       The runs ``random_moved``, ``extremes_moved`` and ``edges_moved`` repeat the same draws with
+       the imaginary part of every input sample of -8192 - 8192j raised to -8191, which keeps the
+       rest of the arithmetic checked apart from that corner (design review 24). The target first runs two smaller testbenches. ``test-csel-add`` compares
        ``vn_csel_add`` with the plain sum at WIDTH and LOW_W of 36 and 18, 38 and 13, 48 and 1, and
        67 and 66, over corner operands, carries across the split and 20,000 random sums each.
        ``test-grad-scale`` drives ``vn_adapt_grad_scale`` alone with 3,000 sets of 31 sums at every
