@@ -35,35 +35,81 @@ module vn_add_tree #(
 
   logic [TAG_W-1:0] tag_q[STAGES];
 
+  // place of a registered level's first node among the registered nodes of a lane
+  function automatic int unsigned level_offset(int unsigned level);
+    int unsigned offset;
+    offset = 0;
+    for (int unsigned l = 1; l < level; l++) begin
+      if (level_registered(l)) offset += level_count(l);
+    end
+    return offset;
+  endfunction
+
+  localparam int unsigned NODES = level_offset(LEVELS) + 1;
+
+  function automatic logic [1:0][OUT_W-1:0] carry_save(logic [OUT_W-1:0] a, logic [OUT_W-1:0] b,
+                                                       logic [OUT_W-1:0] c);
+    return {a ^ b ^ c, ((a & b) | (a & c) | (b & c)) << 1};
+  endfunction
+
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    for (genvar l = 0; l <= LEVELS; l++) begin : g_level
-      localparam int unsigned CUR = level_count(l);
-      localparam int unsigned PREV = (l > 0) ? level_count(l - 1) : N;
+    logic signed [OUT_W-1:0] node[NODES];
 
-      logic signed [OUT_W-1:0] node[CUR];
+    // Only the registered levels hold nodes. A registered level after an unregistered one adds
+    // up to four nodes of the level below that in carry-save form and ends in one carry-select
+    // add, because two ripple adders in series miss the clock.
+    for (genvar l = 1; l <= LEVELS; l++) begin : g_level
+      if (level_registered(l)) begin : g_kept
+        localparam int unsigned DOWN = level_registered(l - 1) ? 1 : 2;
+        localparam int unsigned BELOW = level_count(l - DOWN);
 
-      for (genvar i = 0; i < CUR; i++) begin : g_node
-        logic signed [OUT_W-1:0] sum;
+        for (genvar i = 0; i < level_count(l); i++) begin : g_node
+          localparam int unsigned FIRST = i << DOWN;
+          localparam int unsigned COUNT = (BELOW - FIRST < (1 << DOWN)) ? BELOW - FIRST : (1 << DOWN);
+          logic [COUNT-1:0][OUT_W-1:0] child;
+          logic [OUT_W-1:0] sum;
 
-        if (l == 0) begin : g_leaf
-          assign sum = OUT_W'($signed(term_i[lane][i]));
-        end else if (2 * i + 1 < PREV) begin : g_pair
-          assign sum = g_level[l-1].node[2*i] + g_level[l-1].node[2*i+1];
-        end else begin : g_single
-          assign sum = g_level[l-1].node[2*i];
-        end
-
-        if (l > 0 && level_registered(l)) begin : g_reg
-          always_ff @(posedge clk_i) begin
-            node[i] <= sum;
+          for (genvar j = 0; j < COUNT; j++) begin : g_child
+            if (l == DOWN) begin : g_term
+              assign child[j] = OUT_W'($signed(term_i[lane][FIRST+j]));
+            end else begin : g_reg
+              assign child[j] = node[level_offset(l-DOWN)+FIRST+j];
+            end
           end
-        end else begin : g_comb
-          assign node[i] = sum;
+
+          if (COUNT == 1) begin : g_single
+            assign sum = child[0];
+          end else if (COUNT == 2) begin : g_pair
+            assign sum = child[0] + child[1];
+          end else begin : g_wide
+            logic [1:0][OUT_W-1:0] first_save;
+            logic [1:0][OUT_W-1:0] last_save;
+
+            assign first_save = carry_save(child[0], child[1], child[2]);
+            if (COUNT == 4) begin : g_four
+              assign last_save = carry_save(first_save[1], first_save[0], child[COUNT-1]);
+            end else begin : g_three
+              assign last_save = first_save;
+            end
+
+            vn_csel_add #(
+                .WIDTH(OUT_W)
+            ) u_add (
+                .a_i    (last_save[1]),
+                .b_i    (last_save[0]),
+                .carry_i(1'b0),
+                .sum_o  (sum)
+            );
+          end
+
+          always_ff @(posedge clk_i) begin
+            node[level_offset(l)+i] <= sum;
+          end
         end
       end
     end
 
-    assign sum_o[lane] = g_level[LEVELS].node[0];
+    assign sum_o[lane] = node[level_offset(LEVELS)];
   end
 
   // tag travels with the registered levels
