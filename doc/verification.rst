@@ -429,6 +429,11 @@ the others under Verilator.
        shift, with ties of both signs, values at the saturation bound and the ends of the 38-bit
        input, and compares every lane with ``sat(rnd(G, sh), 32)``. Each set must give one
        ``valid_o``, with the latency of the first set.
+   * - ``test-add-tree``
+     - ``vn_add_tree`` at 1, 2, 3, 5, 8, 17, 31, 60 and 62 terms in two lanes, one term set per
+       clock for 3,000 clocks, with terms at both ends of their range and at random. Every sum is
+       compared with the plain sum computed in the testbench, and the tag with its latency. Each
+       term count must give exactly its number of sums.
    * - ``test-ingest``
      - ``vn_ingest`` through 40 hardware resets and clears with a random record set on
        ``rec_cfg_i`` and ``s_min_valid_i`` high. Without a record start the estimates stay at
