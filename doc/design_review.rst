@@ -30,7 +30,9 @@ landed design. The tests are described in the verification plan. A top-level tes
      - Hang, both builds
      - The resampler returns r - S_min when it emits a vector that retired r samples, and the
        pop returns S_min. An assertion in ingest checks the credit counters at every record start.
-     - throughput, mem_traffic, ratios (credit assertion at every record boundary)
+     - throughput, loop_throughput, ratio_long (150,000 symbols at 5.377 samples per symbol with
+       the timing loop closed, then a short record at 1.3137), mem_traffic and ratios, with the
+       credit assertion at every record boundary
    * - 2
      - Units with look-ahead held the last vectors of a record, so the end mark never reached the
        output, or every record lost its tail and began with fill.

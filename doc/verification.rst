@@ -304,6 +304,14 @@ Tests
      - The throughput test with both loops closed, a clock offset of -100 ppm and a carrier offset
        of 0.01 of the symbol rate.
      - Throughput target with the closed loops
+   * - ``ratio_long``
+     - memory
+     - 150,000 symbols at 5.377 samples per symbol and +60 ppm with the timing loop closed, so
+       that the vectors retire varying sample counts over a long record, then 3,001 symbols at
+       1.3137 samples per symbol and -120 ppm. Each record against the model, with the credit
+       assertion at the second record's start and the symbol count within one of samples divided
+       by the ratio. It runs in ``make throughput``.
+     - Design review 1
 
    * - ``adapt_cma``
      - both

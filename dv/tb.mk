@@ -78,7 +78,8 @@ TB_TESTS_CI += \
   adapt_hw_reset:mem:adapt_reset:all \
   adapt_srst:mem:adapt_reset:all \
   adapt_srst:stream:adapt_reset:all
-TB_TESTS_LONG = throughput:mem:tb_throughput:none loop_throughput:mem:loop_throughput:none
+TB_TESTS_LONG = throughput:mem:tb_throughput:none loop_throughput:mem:loop_throughput:none \
+  ratio_long:mem:ratio_long:none
 
 tb_field = $(word $(2),$(subst :, ,$(1)))
 tb_id = $(call tb_field,$(1),1)-$(call tb_field,$(1),2)
@@ -139,7 +140,7 @@ test-sim:
 	-$(MAKE) --no-print-directory -k $(addprefix test-sim-,$(TB_IDS_CI))
 	dv/tb/summary.sh $(TB_OUT)/sim $(TB_KNOWN) $(TB_IDS_CI)
 
-throughput: test-throughput-mem test-loop_throughput-mem
+throughput: test-throughput-mem test-loop_throughput-mem test-ratio_long-mem
 
 throughput-sim: test-sim-throughput-mem
 

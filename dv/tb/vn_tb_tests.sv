@@ -198,8 +198,8 @@ package vn_tb_tests_pkg;
         "commit_srst": commit_srst();
         "queue8": data_test(1, 1);
         "taps_commit", "short_records", "mem_traffic", "stream_gaps": data_test(0, 0);
-        "ratios", "packing", "deskew", "equalizer", "phase_search", "prbs_sync", "prbs_zero",
-          "cycle_slip":
+        "ratios", "ratio_long", "packing", "deskew", "equalizer", "phase_search", "prbs_sync",
+          "prbs_zero", "cycle_slip":
         data_test(0, 0);
         "rerun": rerun();
         "mem_slverr": read_error(RESP_SLVERR);
