@@ -39,6 +39,7 @@ export PRE_FINAL_REPORT_TCL = $(LAYOUT_DIR)/corner_modes.tcl
 UTILIZATION_vn_adapt_ctap = 6
 UTILIZATION_vn_adapt_sched = 5
 UTILIZATION_vn_adapt_snap = 8
+UTILIZATION_vn_adapt_grad_drain = 22
 
 export CORE_UTILIZATION ?= $(or $(UTILIZATION_$(LAYOUT_UNIT)),45)
 export PLACE_DENSITY_LB_ADDON ?= 0.10
