@@ -21,6 +21,8 @@ MACRO_PLACEMENT_TCL_vn_adapt_hist = $(LAYOUT_DIR)/macro_rows.tcl
 UTILIZATION_vn_adapt_hist = 30
 MACRO_PLACEMENT_TCL_vn_bps_window = $(LAYOUT_DIR)/macro_rows.tcl
 UTILIZATION_vn_bps_window = 30
+MACRO_PLACEMENT_TCL_vn_adapt_grad_mimo = $(LAYOUT_DIR)/macro_rows.tcl
+MACRO_PLACEMENT_TCL_vn_adapt_grad_bfly = $(LAYOUT_DIR)/macro_rows.tcl
 export MACRO_PLACEMENT_TCL = $(MACRO_PLACEMENT_TCL_$(LAYOUT_UNIT))
 
 # Setup is timed at the slow corner and hold at both. The flow's own CORNERS would put both
