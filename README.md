@@ -116,16 +116,16 @@ The test command, run by CI on a clean clone, is:
 make -j6 lint elab && make -j6 throughput test formal mutants coverage
 ```
 
-A run of `.ci/run` on a clean clone with an empty HOME took 36 minutes on an 8-core machine (50
-minutes while other jobs loaded it). The command before, which built a second pair of Verilator
-models for coverage and ran the mutant rows one at a time, took 81 to 100 minutes.
+A run of `.ci/run` on a clean clone with an empty HOME took 28 minutes on an 8-core machine while
+layout jobs ran beside it. The command before, which built a second pair of Verilator models for
+coverage and ran the mutant rows one at a time, took 81 to 100 minutes.
 
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on both builds. Waivers are in `rtl/lint/waivers.vlt` and beside the lines they cover, each with its reason. |
 | `make elab` | Synthesis lint of both builds: no latch, combinational loop, undriven or multiply driven net |
-| `make test` | Model self-tests, the unit testbenches (resampler, phase search, adaptation engine and its gradients, carry-select adder), and 57 top-level tests under Verilator and again under the simulator (listed in `doc/verification.rst`) |
-| `make throughput` | The throughput run (memory build, one million symbols), with the loops open and again with both loops closed |
+| `make test` | Model self-tests, the unit testbenches (stream input, ingest, resampler, phase search, adaptation engine, its gradient engines with the carry-select adder, adder tree), and 60 top-level test runs (43 tests, 17 of them in both builds) under Verilator and again under the simulator (listed in `doc/verification.rst`) |
+| `make throughput` | The throughput run (memory build, one million symbols), with the loops open and again with both loops closed, and the long record `ratio_long` (150,000 symbols at 5.377 samples per symbol with the timing loop closed) |
 | `make formal` | Formal proofs, then every proof's properties as concurrent assertions in a random simulation of the same wrapper (`make formal-sim`) |
 | `make mutants` | Every row of the mutant table, each fault on a copy of the tree (`dv/mutants/`), four rows at a time (`MUTANT_JOBS`) |
 | `make coverage` | Line and branch coverage of the RTL, merged from the data that each top-level test writes under Verilator in `make test` (the Verilator models count coverage), against 90%, with exclusions and their reasons in `dv/coverage_exclusions.txt` (none so far). A listed test that left no data fails it. |
@@ -135,7 +135,7 @@ models for coverage and ran the mutant rows one at a time, took 81 to 100 minute
 | `make acquisition-twin` | The staged acquisition of the double-precision twin over the same draws, `ACQ_CASES=200 ACQ_JOBS=2` for the full set (outside CI) |
 | `make timing-twin` | The timing pull-in of the twin over the front end of the same draws (outside CI) |
 | `make pnr` | Layout of every unit in `syn/layout/units.txt` and its summary; `make pnr-<unit>` for one (outside CI) |
-| `make pnr-equiv` | Equivalence of every routed netlist with its RTL; `make pnr-equiv-<unit>` for one (outside CI) |
+| `make pnr-equiv` | Equivalence of every routed netlist with its RTL from a hardware reset (from any power-up with `PNR_EQUIV_RESET` empty); `make pnr-equiv-<unit>` for one (outside CI) |
 | `make gate` | The top-level test `short_records` and the start from X on the synthesized netlist of each build (outside CI) |
 
 Build products go to `build/`. The tools and the commands for them are described in `tools/`.
@@ -147,19 +147,19 @@ Build products go to `build/`. The tools and the commands for them are described
 | Throughput, memory build, 1,000,000 symbols, 2 samples per symbol, 8-bit samples, 200-clock read latency, 10% of R and W beats stalled | at least 3.8 symbols per clock per polarization | 3.99 with the loops open and 3.99 with the timing and frequency loops closed (1,000,000 symbols in 250,496 clocks each, results bit-exact with the model) | `make throughput` |
 | Accuracy: output SNR against the double-precision twin, 16-QAM at 18 dB and 64-QAM at 24 dB with the full impairment set | within 0.3 dB | Not met. 16-QAM: 0.32 dB below the twin (13.95 / 14.53 dB against 14.26 / 14.72 dB, X / Y, over the 4,516 symbols after the lock at symbol 58,396 of 64,000). 64-QAM: no PRBS lock held to the record's end, in the RTL or in the twin. The RTL output is bit-exact with the model on both records. | `make accuracy` |
 | Acquisition: seeded random polarization states and impairment sets locked within 100,000 symbols from center taps | at least 196 of 200 | Not met: 30 of 200 with the settings of the accuracy records (30 of the 100 16-QAM cases, none of the 64-QAM cases), 4 of 200 with the earlier settings; the full set takes about an hour with `ACQ_JOBS=3` | `make acquisition ACQ_CASES=200` |
-| Acquisition of the same 200 draws by the staged sequence in the double-precision twin (not yet in the block) | at least 196 of 200 | Not met: 97 of 200 (16-QAM 89 of 100, 64-QAM 8 of 100) | `make acquisition-twin ACQ_CASES=200 ACQ_JOBS=2` |
+| Acquisition of the same 200 draws by the staged sequence in the double-precision twin (not yet in the block) | at least 196 of 200 | Not met: 113 of 200 (16-QAM 89 of 100, 64-QAM 24 of 100) with the twin's 64-QAM settings of its own, 96 of 200 with one set for both formats | `make acquisition-twin ACQ_CASES=200 ACQ_JOBS=2` |
 | Symbol count within one of samples divided by the ratio, over the front end of the 200 acquisition draws, with the timing pull-in of the twin (not yet in the block) | 200 of 200 | 200 of 200, worst 0.544 symbol, no slip (the block's present loop misses 79 of 200 on the same front end) | `make timing-twin ACQ_CASES=200 ACQ_JOBS=2` |
-| Setup slack at the ASAP7 slow corner, 2,500 ps clock, layout estimate of the synthesis tool, measured before the port delays moved to a virtual clock (see Layout) | 0 ps or more | memory build 12.3 ps (butterfly adder tree), stream build 50.8 ps (butterfly gradient products); every unit synthesized alone meets it, the least being the adaptation engine with 3.1 ps and the resampler with 6.4 ps | `make synth` |
-| Cells of the full-size builds | | memory build 3.37 million (0.495 million registers), 0.691 mm2; stream build 3.28 million (0.479 million registers), 0.667 mm2 | `make synth` |
+| Setup slack at the ASAP7 slow corner, 2,500 ps clock, layout estimate of the synthesis tool | 0 ps or more | memory build 24.4 ps (butterfly adder tree), stream build 63.2 ps (butterfly adder tree), both measured before the adder tree's carry-select levels and the butterfly gradient fix. After those two changes the MIMO filter alone meets it by 9.4 ps (it missed by 34.4 ps before) and the butterfly alone by 0.4 ps. Of the other units the least are the adaptation engine with 1.0 ps (before the gradient fix) and the resampler with 3.8 ps | `make synth` |
+| Cells of the full-size builds | | memory build 3.36 million (0.496 million registers), 0.690 mm2; stream build 3.36 million (0.484 million registers), 0.677 mm2, before the adder tree change | `make synth` |
 | In-band SNR at 8 samples per symbol, 64-QAM, 24 dB channel SNR with white receiver noise | within 1 dB of 24 dB | 24.04 dB (X), 24.09 dB (Y); 18.03 dB with the anti-alias filter bypassed | `make test-model` |
 | Loss of the phase-search distance quantization against the unquantized twin, QPSK, 16-QAM at 18 dB, 64-QAM at 24 dB | at most 0.1 dB (asserted) | at most 0.04 dB | `make test-model` |
 | Loss of the closed timing and frequency loops of the model against the twin | at most 0.3 dB (asserted) | at most 0.1 dB | `make test-model` |
 | Output SNR of the model and its twin with CMA adaptation from center taps (X / Y) | within 0.3 dB | 16.57 / 16.42 dB against 16.56 / 16.42 dB | `make test-model` |
 | Formal proofs (read DMA, resampler buffer, FIFO, commit, descriptor queue, AXI4-Lite slave, output-queue credits, write DMA) | all pass | 19 of 19 tasks pass; the same properties as concurrent assertions in 8 random simulations of the proof wrappers, every cover point reached | `make formal` |
-| Routed netlist proved equal to its RTL | every laid-out unit | 9 proved (vn_sout, vn_deskew, vn_outq, vn_sin, vn_rdma, vn_dcgain, vn_decide, vn_wdma, vn_ctrl); vn_foe without an answer after 1,320 s; the datapath submodules not run | `make pnr-equiv-<unit>` |
-| Synthesized netlist of each build (full size), top-level test `short_records` without the bound monitors | pass | pass on both builds, 12 records each bit-exact with the model | `make gate-test-mem`, `make gate-test-stream` |
-| Synthesized netlist of each build started from X: every ready, valid, response and interrupt output known after reset | pass | pass on both builds, 72 clocks through 4 writes and 7 reads | `make gate-xstart-mem`, `make gate-xstart-stream` |
-| Line and branch coverage of the RTL over the 57 top-level tests, both builds | 90% of lines and of branches | 98.0% of 4,833 lines, 97.5% of 5,309 branches | `make coverage` |
+| Routed netlist proved equal to its RTL, from reset | every laid-out unit | 25 of the 27 units and submodules of the first table under Layout proved; vn_adapt_err and vn_foe without an answer after 1,500 s; the modules of the second table not run | `make pnr-equiv-<unit>` |
+| Synthesized netlist of each build (full size), top-level test `short_records` without the bound monitors | pass | pass on both builds, 12 records each bit-exact with the model, on netlists from before the adder tree change and the butterfly gradient fix | `make gate-test-mem`, `make gate-test-stream` |
+| Synthesized netlist of each build started from X: every ready, valid, response and interrupt output known after reset | pass | pass on both builds, 72 clocks through 4 writes and 7 reads, on the same netlists | `make gate-xstart-mem`, `make gate-xstart-stream` |
+| Line and branch coverage of the RTL over the 60 top-level test runs, both builds | 90% of lines and of branches | 98.2% of 4,799 lines, 97.6% of 5,278 branches | `make coverage` |
 | Mutant table, 30 one-line faults, each on a copy of the tree | every row killed or proved equivalent, at most two waived | 27 killed, 2 proved equivalent (M06, M08), 1 waived (M27) | `make mutants` |
 
 ## Layout
@@ -168,55 +168,67 @@ Build products go to `build/`. The tools and the commands for them are described
 with the OpenROAD flow scripts on ASAP7, from one configuration (`syn/layout/config.mk`) and one
 SDC (`syn/vn_eq.sdc`), and reads the reports into `build/pnr/summary.txt`. The builds are laid out
 unit by unit, because each is over 3 million cells. The control and bus units, the frequency unit,
-the decision unit and the statistics unit are laid out whole. The resampler, MIMO filter,
-butterfly, adaptation engine, phase search and ingest are laid out by their submodules, each at its
-default parameters, because they have no size parameters. A unit passes with every net routed, no
-router DRC violation, and no negative setup or hold slack at the slow (WC) and fast (BC) corner at
-2,500 ps. Cells include the buffers that layout adds. Slack is in picoseconds, area in um2.
+the decision unit and the statistics unit are laid out whole. The ingest, resampler, MIMO filter,
+butterfly, adaptation engine and phase search are laid out by their submodules, each at its
+default parameters, because they have no size parameters. A submodule past 40,000 cells that
+cannot be split further is laid out whole, as are the product arrays of the MIMO filter and the
+butterfly. A unit passes with every net routed, no router DRC violation, and no negative setup or
+hold slack at the slow (WC) and fast (BC) corner at 2,500 ps. Cells include the buffers that
+layout adds. Slack is in picoseconds, area in um2.
+
+Every row was measured with `make pnr-<unit>` and read with `make pnr-summary`, on the tree
+before the adder tree's carry-select levels and the butterfly gradient fix, with the present
+configuration and constraints (each corner timed in a mode of its own, 50 ps of setup and 20 ps
+of hold uncertainty). The vn_add_tree row comes from the present tree.
 
 | Unit or submodule | Cells | Area | Setup WC | Hold WC | Setup BC | Hold BC | Result |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | --- |
-| vn_outq | 23,710 | 6,851 | 618.7 | 64.2 | 1,043.8 | 23.6 | pass |
-| vn_sout | 2,698 | 291 | 371.2 | 59.8 | 409.3 | 29.9 | pass |
-| vn_sin | 11,058 | 1,273 | 307.4 | 62.7 | 376.6 | 29.7 | pass |
-| vn_rdma | 42,307 | 11,114 | 278.7 | 48.2 | 781.9 | 22.6 | pass |
-| vn_wdma | 88,315 | 17,182 | 430.5 | 37.1 | 815.3 | 20.1 | pass |
-| vn_ctrl | 90,007 | 11,402 | 193.3 | 49.6 | 773.1 | 26.9 | pass |
-| vn_decide | 37,919 | 4,718 | 290.7 | 30.7 | 815.5 | 25.0 | pass |
-| vn_foe | 95,175 | 12,462 | 322.2 | 40.5 | 1,039.4 | 17.3 | pass |
-| vn_stats | 31,772 | 123,450 | 275.9 | 38.0 | 363.7 | 17.0 | pass |
-| vn_deskew (ingest) | 48,609 | 6,152 | 700.0 | 36.7 | 1,002.0 | 28.1 | pass |
-| vn_dcgain (ingest) | 59,901 | 7,894 | 97.2 | 37.3 | 251.0 | 26.2 | pass |
-| vn_farrow (resampler, 32 instances) | 4,027 | 512 | 280.4 | 32.7 | 1,020.1 | 27.5 | pass |
-| vn_rs_nco (resampler) | 15,109 | 1,775 | 450.6 | 44.6 | 906.2 | 28.1 | pass |
-| vn_rs_loop (resampler) | 2,722 | 331 | 4.0 | 46.4 | 231.0 | 29.6 | pass |
-| vn_atan (timing detector) | 2,917 | 388 | 336.9 | 39.1 | 874.4 | 29.6 | pass |
-| vn_add_tree (MIMO, butterfly) | 505 | 62 | 349.7 | 56.6 | 900.9 | 30.2 | pass |
-| vn_side_delay (MIMO, butterfly) | 100 | 11 | 270.0 | 124.7 | 357.7 | 30.5 | pass |
-| vn_fifo_flop | 999 | 113 | 987.3 | 62.0 | 1,189.3 | 30.2 | pass |
-| vn_bps_argmin (phase search, 8 instances) | 5,374 | 567 | 302.6 | 49.9 | 853.6 | 28.3 | pass |
-| vn_bps_unwrap (phase search) | 326 | 38 | 546.6 | 60.0 | 1,004.9 | 31.0 | pass |
-| vn_carrier_rot (8 instances) | 2,962 | 396 | 523.6 | 40.8 | 1,094.3 | 29.3 | pass |
-| vn_adapt_seq | 1,769 | 216 | 294.0 | 34.8 | 866.5 | 29.9 | pass |
-| vn_adapt_ctap | 7,557 | 964 | 339.8 | 54.0 | 971.7 | 25.0 | pass |
-| vn_adapt_sched | 60,250 | 5,658 | 51.7 | 39.9 | 194.7 | 28.2 | pass |
-| vn_adapt_snap | 75,015 | 8,273 | 84.9 | 45.4 | 682.9 | 27.9 | pass |
-| vn_adapt_err | 36,622 | 4,432 | 133.3 | 53.1 | 248.1 | 27.0 | pass |
-| vn_adapt_grad_scale (2 instances) | 18,534 | 2,219 | 125.0 | 35.2 | 737.5 | 28.5 | pass |
-| vn_adapt_hist (2 instances) | 11,102 | 4,603 | 858.4 | 30.9 | 1,128.1 | 12.3 | pass |
-| vn_stats_acc (statistics) | 15,687 | 2,143 | 292.6 | 44.8 | 851.3 | 27.4 | pass |
-| vn_stats_sum (statistics, 6 instances) | 641 | 85 | 92.9 | 37.9 | 747.4 | 29.6 | pass |
+| vn_outq | 18,092 | 6,374 | 679.7 | 80.2 | 1,065.8 | 20.7 | pass |
+| vn_sout | 2,335 | 246 | 368.9 | 88.0 | 408.1 | 30.8 | pass |
+| vn_sin | 7,958 | 1,007 | 307.6 | 85.9 | 377.0 | 29.6 | pass |
+| vn_rdma | 32,808 | 10,331 | 340.8 | 63.4 | 901.2 | 23.9 | pass |
+| vn_wdma | 63,436 | 15,047 | 659.0 | 80.8 | 1,055.6 | 25.3 | pass |
+| vn_ctrl | 67,812 | 9,463 | 376.8 | 78.6 | 946.1 | 29.4 | pass |
+| vn_decide | 36,024 | 4,849 | 416.2 | 60.6 | 947.5 | 29.0 | pass |
+| vn_foe | 85,027 | 11,563 | 422.3 | 58.0 | 1,188.7 | 22.8 | pass |
+| vn_deskew (ingest) | 37,613 | 5,134 | 753.5 | 82.8 | 1,107.0 | 28.3 | pass |
+| vn_dcgain (ingest) | 54,721 | 7,440 | 104.4 | 82.6 | 308.8 | 28.6 | pass |
+| vn_aaf (ingest) | 233,337 | 32,862 | 173.2 | 74.2 | 798.8 | 23.3 | pass |
+| vn_bps_argmin (phase search, 8 instances) | 5,254 | 556 | 297.4 | 71.2 | 892.6 | 28.6 | pass |
+| vn_bps_unwrap (phase search) | 311 | 36 | 589.8 | 90.1 | 1,039.5 | 31.2 | pass |
+| vn_carrier_rot (8 instances) | 2,768 | 378 | 534.6 | 72.7 | 1,174.3 | 29.8 | pass |
+| vn_add_tree (MIMO, butterfly) | 533 | 65 | 585.8 | 91.7 | 1,032.7 | 32.1 | pass |
+| vn_side_delay (MIMO, butterfly) | 81 | 9 | 282.6 | 89.7 | 370.2 | 31.2 | pass |
+| vn_farrow (resampler, 32 instances) | 3,263 | 442 | 341.8 | 82.0 | 1,074.8 | 28.4 | pass |
+| vn_rs_nco (resampler) | 10,938 | 1,435 | 509.1 | 86.1 | 996.6 | 28.4 | pass |
+| vn_rs_loop (resampler) | 2,565 | 317 | 2.8 | 87.1 | 229.8 | 29.6 | pass |
+| vn_adapt_seq | 1,528 | 191 | 356.0 | 84.4 | 928.6 | 29.5 | pass |
+| vn_adapt_ctap | 6,992 | 911 | 342.3 | 83.5 | 1,038.3 | 27.4 | pass |
+| vn_adapt_sched | 33,783 | 3,409 | 130.8 | 85.3 | 289.4 | 28.4 | pass |
+| vn_adapt_snap | 46,978 | 5,677 | 261.1 | 82.0 | 901.6 | 27.9 | pass |
+| vn_adapt_err | 28,515 | 3,749 | 288.1 | 65.9 | 369.2 | 27.9 | pass |
+| vn_adapt_grad_scale (2 instances) | 17,587 | 2,140 | 158.4 | 79.9 | 813.4 | 29.0 | pass |
+| vn_adapt_hist (2 instances) | 8,761 | 4,392 | 905.5 | 60.1 | 1,148.1 | 15.0 | pass |
+| vn_stats | 27,661 | 123,107 | 305.3 | 58.6 | 364.7 | 14.4 | pass |
 
-Each row was measured with `make pnr-<unit>` and read with `make pnr-summary`. The rows of
-vn_outq, vn_sout, vn_sin, vn_stats, vn_rs_loop and vn_adapt_hist come from the present
-configuration, which times each corner in a mode of its own and places the macros of
-vn_adapt_hist in rows with pin channels. The other rows come from the configuration before,
-which timed both corners in one mode, and have not been rerun. Not laid out yet,
-because each is over 40,000 cells at its only size and has no submodule to split on: the
-anti-alias filter `vn_aaf` (207,000 cells), the phase-search distance lanes `vn_bps_dist` and window
-`vn_bps_window`, the adaptation engine's gradient engines `vn_adapt_grad_bfly`, `vn_adapt_grad_mimo`
-and `vn_adapt_grad_drain`, the resampler buffer `vn_rs_buffer` and timing detector `vn_ted`, and the
-product arrays of `vn_mimo` and `vn_butterfly` themselves. `make pnr` therefore does not pass yet.
+The modules past 40,000 cells at their only size, laid out whole:
+
+| Module | Cells | Area | Setup WC | Hold WC | Setup BC | Hold BC | Result |
+| --- | ---: | ---: | ---: | ---: | ---: | ---: | --- |
+| vn_rs_buffer (resampler) | 87,285 | 11,536 | 793.7 | 81.5 | 1,119.9 | 29.0 | pass |
+| vn_ted (resampler) | 76,911 | 10,826 | 351.0 | 81.9 | 910.6 | 29.4 | pass |
+| vn_bps_window (phase search, 192 macros) | 81,389 | 29,519 | 395.9 | 44.0 | 919.2 | 19.0 | pass |
+| vn_bps_dist (phase search) | 104,861 | 14,963 | 818.7 | 74.6 | 1,253.0 | 24.5 | pass |
+| vn_adapt_grad_drain | 99,446 | 13,433 | 844.9 | 69.2 | 1,151.4 | 24.7 | pass |
+| vn_adapt_grad_mimo (12 macros) | 256,156 | 39,288 | 182.8 | 50.2 | 831.6 | 24.2 | pass |
+| vn_adapt_grad_bfly (28 macros) | 371,179 | 58,441 | 222.2 | 49.7 | 859.8 | 24.3 | pass |
+| vn_mimo (products and adder trees) | 995,039 | 141,188 | 158.3 | 35.1 | 781.0 | 20.1 | pass |
+| vn_butterfly (products and adder trees) | 841,570 after synthesis | | | | | | not finished |
+
+The butterfly was stopped after 25 minutes in the first pass of detailed routing. Its clock tree
+and global routing had completed, with no routing edge short of tracks and a setup slack of
+130.7 ps at the slow corner by the global router's estimate. vn_mimo, of similar size, took 37
+minutes and 16.6 GB.
 
 ## Known issues
 
@@ -234,12 +246,19 @@ Each line is a target not met, a check not run or a weakness found so far.
   The twin fails the same way, so the algorithms, not the fixed-point arithmetic, limit it. These
   settings were chosen by the test, not by the specification.
 - The staged acquisition (blind, frequency acquisition, decision-directed, data-aided, with
-  restarts) exists only in the double-precision twin, and there it locks 97 of the 200 draws (8 of
-  the 100 64-QAM draws). The first stage sets the pace of the blind stage, so only its center taps
-  within each polarization adapt while blind. Decision-directed adaptation does not converge from
-  the eye that 64-QAM reaches under CMA, and neither the CMA nor the radius dispersion tells an
-  open eye from a closed one, so every stage ends on its update limit. The specification, the model and the RTL keep the
-  count-driven mode sequence until a sequence meets the target in the twin.
+  restarts) exists only in the double-precision twin. After three rounds of its study it locks
+  113 of the 200 draws (89 of the 100 16-QAM draws and 24 of the 100 64-QAM draws, with 64-QAM
+  settings of its own: 11 acquisition taps, 7 MIMO taps, 200 CMA updates with the step halved at
+  100 and 150, 8 frequency blocks), against 196 required. The 64-QAM settings were chosen on 40
+  of its draws, which lock 14, while the other 60 lock 10, and 13 of the 24 locks come after symbol
+  97,500. Every miss ends in the decision-directed stage of its first attempt. Decision-directed
+  adaptation does not converge from the eye that 64-QAM reaches under CMA, neither the CMA nor
+  the radius dispersion tells an open eye from a closed one, and a narrowed decision-directed
+  start, a decision gate and stop-and-go did not help. Restarts early enough for a second attempt
+  and the alias restart were not tried. The specification, the model and the RTL keep the
+  count-driven mode sequence, because no sequence has met the target in the twin, so the
+  controller, the data-aided reference, the block frequency estimate and the feed-forward timing
+  pull-in are not built.
 - The power-of-two scaling of each symbol pair in the frequency estimator (specified and built)
   makes a pair's weight depend on its angle and biases the estimate (-0.0743 read for -0.062 of
   the symbol rate on 16-QAM at 18 dB in the twin). The twin's study sums at a fixed scale.
@@ -271,43 +290,45 @@ Each line is a target not met, a check not run or a weakness found so far.
   one snapshot capture starts per record, and one that runs past the record end continues into the
   next record. The power accumulators round once per vector, in units of 16 LSB squared.
 - Both builds meet the clock on the layout estimate, which counts the buffers that layout will
-  add, but not by much (12.3 ps in the memory build). Their netlists timed with ideal clocks and
-  no buffering show -2,827 ps (memory build) and -2,831 ps (stream build) on the read address of
+  add, but not by much (24.4 ps in the memory build, on the tree before the adder tree change;
+  the full builds have not been synthesized since). The butterfly alone meets it by 0.4 ps and the
+  adaptation engine by 1.0 ps. Their netlists timed with ideal clocks and
+  no buffering show -2,834 ps (memory build) and -2,838 ps (stream build) on the read address of
   the adaptation engine's butterfly history RAM, one unbuffered net into the address pins of 28
   macros. Synthesis still reports 28 nets that drive many register pins, the largest 274 pins in
   the phase search's distance lanes, and leaves their buffers to layout. Units alone show negative
-  netlist slack in the phase search (-2,391 ps, lane inputs into the rotation products), the write
-  DMA (-1,370 ps, buffer read into its output stage), the MIMO filter (-218 ps, window into the
-  products), the butterfly (-256 ps, adder tree), the ingest (-188 ps, settings into the gain
-  products), the statistics unit (-185 ps, the error square), the frequency unit (-168 ps, the
-  arctangent) and the resampler (-142 ps, the interpolator fraction into its products). A version
-  of the MIMO filter that registers its host coefficients on entry removed its -218 ps path but
-  missed the estimate by 14 ps in its adder tree, so it was not taken.
-- Layout (see Layout) passes all 30 units and submodules laid out so far, but 24 of them were
-  laid out with the configuration before the per-corner timing modes and have not been rerun, so
-  `make pnr` as a whole has not run. Ten modules over 40,000 cells are not laid out, among them
-  the phase-search window with its 192 register-file macros, which will need macro rows like
-  those of the adaptation engine's history RAM. The resampler loop alone meets setup by only
-  4.0 ps on a path from port to port, which inside the resampler runs from one NCO register to the
-  next.
-- Equivalence of the routed netlists is proved for 9 units. The frequency unit's proof gave no
-  answer within the 1,320 s it ran, and the datapath submodules and the units laid out again have
-  not been checked. The gate-level netlists were synthesized before the last change of the
-  sequencer (an assertion, which synthesis drops) and, for the memory build, before the port
-  delays moved to a virtual clock.
-- The port delays of `syn/vn_eq.sdc` now refer to a virtual clock that layout aligns with the
-  clock tree. `make synth` has not been run since, so its figures above come from the constraints
-  before. Hold repair in layout adds many buffers (10% to 43% of the routed cells of the
-  control and bus units, 4,659 in vn_sin), because the 50 ps clock uncertainty also applies to
-  hold.
+  netlist slack in the phase search (-2,391 ps), the write DMA (-934 ps), the butterfly
+  (-239 ps), the resampler (-216 ps), the MIMO filter (-190 ps), the frequency unit (-179 ps),
+  the statistics unit (-158 ps), the ingest (-113 ps) and the decision unit (-74 ps), measured
+  before the adder tree change.
+- Layout passes every unit and submodule of `syn/layout/units.txt` laid out so far (see Layout),
+  but the rows were measured before the adder tree's carry-select levels and the butterfly
+  gradient fix, so vn_adapt_grad_bfly, vn_mimo and vn_butterfly have not been laid out in their
+  present form, and the butterfly's layout has not run to its end. The
+  resampler loop alone meets setup by only 2.8 ps on a path from port to port, which inside the
+  resampler runs from one NCO register to the next. `make pnr` as one run has not been made.
+- Equivalence of the routed netlists from reset is proved for 25 units and submodules.
+  vn_adapt_err and vn_foe gave no answer within 1,500 s (vn_adapt_err none within 3,088 s either,
+  with 29,331 compare points open), and the modules past 40,000 cells laid out whole have not been
+  checked. The claim from any power-up (`PNR_EQUIV_RESET` empty) found no
+  relation between the registers of vn_adapt_err within 1,028 s, because a netlist may power up
+  in a state that the RTL lacks. The gate-level netlists were synthesized before the adder tree
+  change and the butterfly gradient fix.
+- Hold repair in layout still adds many buffers with 20 ps of hold uncertainty: 24% of the routed
+  cells of vn_outq, 20% of vn_wdma, and 16,380 in vn_adapt_grad_mimo.
+- Synthesis warns that the read of `vn_fifo_flop` can pass the end of its 24- and 40-entry
+  arrays. The pointers wrap at the last entry and never take those values, but no assertion
+  states it.
 - The RAM tiling follows least macro area, which gives 38 small macros for each write-DMA buffer
   and 192 register files for the phase-search window, and layout may prefer fewer, larger tiles.
 - Coverage counts lines and branches as Verilator defines them. The cover points of a test plan
   are not collected, and the per-file figures (`build/cov/report.txt`) show the lowest coverage in
-  the adder tree (64% of lines), the arctangent (83%) and the stream input (87%).
+  the arctangent (83% of lines) and the stream input (87%).
 - With the same PRBS polynomial on X and Y the hypotheses with and without polarization swap
   both verify, and the checker reports the lower one.
-- Mutant M12 (stream input stop) is killed only by the stream-input unit testbench, because no
-  top-level stream test drives a stop. M11 is killed only by the response time of a refused
+- Mutant M12 (stream input stop) is killed only by the stream-input unit testbench. The
+  sequencer raises the source stop only after a write error, which the stream output never
+  reports, so no top-level test of the stream build reaches it. `mem_stop` drives the same stop in
+  the memory build. M11 is killed only by the response time of a refused
   readout word. M27 is waived with the reason given in `dv/mutants/waivers.tsv`. M20 left the
   table because its copy does not elaborate, and M31 was drawn in its place.
