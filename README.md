@@ -149,16 +149,16 @@ Build products go to `build/`. The tools and the commands for them are described
 | Acquisition: seeded random polarization states and impairment sets locked within 100,000 symbols from center taps | at least 196 of 200 | Not met: 30 of 200 with the settings of the accuracy records (30 of the 100 16-QAM cases, none of the 64-QAM cases), 4 of 200 with the earlier settings; the full set takes about an hour with `ACQ_JOBS=3` | `make acquisition ACQ_CASES=200` |
 | Acquisition of the same 200 draws by the staged sequence in the double-precision twin (not yet in the block) | at least 196 of 200 | Not met: 113 of 200 (16-QAM 89 of 100, 64-QAM 24 of 100) with the twin's 64-QAM settings of its own, 96 of 200 with one set for both formats | `make acquisition-twin ACQ_CASES=200 ACQ_JOBS=2` |
 | Symbol count within one of samples divided by the ratio, over the front end of the 200 acquisition draws, with the timing pull-in of the twin (not yet in the block) | 200 of 200 | 200 of 200, worst 0.544 symbol, no slip (the block's present loop misses 79 of 200 on the same front end) | `make timing-twin ACQ_CASES=200 ACQ_JOBS=2` |
-| Setup slack at the ASAP7 slow corner, 2,500 ps clock, layout estimate of the synthesis tool | 0 ps or more | memory build 24.4 ps (butterfly adder tree), stream build 63.2 ps (butterfly adder tree), both measured before the adder tree's carry-select levels and the butterfly gradient fix. After those two changes the MIMO filter alone meets it by 9.4 ps (it missed by 34.4 ps before) and the butterfly alone by 0.4 ps. Of the other units the least are the adaptation engine with 1.0 ps (before the gradient fix) and the resampler with 3.8 ps | `make synth` |
-| Cells of the full-size builds | | memory build 3.36 million (0.496 million registers), 0.690 mm2; stream build 3.36 million (0.484 million registers), 0.677 mm2, before the adder tree change | `make synth` |
+| Setup slack at the ASAP7 slow corner, 2,500 ps clock, layout estimate of the synthesis tool | 0 ps or more | memory build 24.9 ps (MIMO window into the products), stream build 0.4 ps (resampler loop integrator). Every unit synthesized alone meets it, the least being the butterfly with 0.4 ps, the resampler with 3.8 ps and the frequency unit with 5.3 ps. The MIMO filter alone missed by 34.4 ps in its adder tree before the tree's carry-select levels, and meets it by 9.4 ps now | `make synth` |
+| Cells of the full-size builds | | memory build 3.51 million (0.504 million registers), 0.708 mm2; stream build 3.38 million (0.487 million registers), 0.678 mm2 | `make synth` |
 | In-band SNR at 8 samples per symbol, 64-QAM, 24 dB channel SNR with white receiver noise | within 1 dB of 24 dB | 24.04 dB (X), 24.09 dB (Y); 18.03 dB with the anti-alias filter bypassed | `make test-model` |
 | Loss of the phase-search distance quantization against the unquantized twin, QPSK, 16-QAM at 18 dB, 64-QAM at 24 dB | at most 0.1 dB (asserted) | at most 0.04 dB | `make test-model` |
 | Loss of the closed timing and frequency loops of the model against the twin | at most 0.3 dB (asserted) | at most 0.1 dB | `make test-model` |
 | Output SNR of the model and its twin with CMA adaptation from center taps (X / Y) | within 0.3 dB | 16.57 / 16.42 dB against 16.56 / 16.42 dB | `make test-model` |
 | Formal proofs (read DMA, resampler buffer, FIFO, commit, descriptor queue, AXI4-Lite slave, output-queue credits, write DMA) | all pass | 19 of 19 tasks pass; the same properties as concurrent assertions in 8 random simulations of the proof wrappers, every cover point reached | `make formal` |
 | Routed netlist proved equal to its RTL, from reset | every laid-out unit | 25 of the 27 units and submodules of the first table under Layout proved; vn_adapt_err and vn_foe without an answer after 1,500 s; the modules of the second table not run | `make pnr-equiv-<unit>` |
-| Synthesized netlist of each build (full size), top-level test `short_records` without the bound monitors | pass | pass on both builds, 12 records each bit-exact with the model, on netlists from before the adder tree change and the butterfly gradient fix | `make gate-test-mem`, `make gate-test-stream` |
-| Synthesized netlist of each build started from X: every ready, valid, response and interrupt output known after reset | pass | pass on both builds, 72 clocks through 4 writes and 7 reads, on the same netlists | `make gate-xstart-mem`, `make gate-xstart-stream` |
+| Synthesized netlist of each build (full size), top-level test `short_records` without the bound monitors | pass | pass on both builds, 12 records each bit-exact with the model | `make gate-test-mem`, `make gate-test-stream` |
+| Synthesized netlist of each build started from X: every ready, valid, response and interrupt output known after reset | pass | pass on both builds, 72 clocks through 4 writes and 7 reads | `make gate-xstart-mem`, `make gate-xstart-stream` |
 | Line and branch coverage of the RTL over the 60 top-level test runs, both builds | 90% of lines and of branches | 98.2% of 4,799 lines, 97.6% of 5,278 branches | `make coverage` |
 | Mutant table, 30 one-line faults, each on a copy of the tree | every row killed or proved equivalent, at most two waived | 27 killed, 2 proved equivalent (M06, M08), 1 waived (M27) | `make mutants` |
 
@@ -290,17 +290,15 @@ Each line is a target not met, a check not run or a weakness found so far.
   one snapshot capture starts per record, and one that runs past the record end continues into the
   next record. The power accumulators round once per vector, in units of 16 LSB squared.
 - Both builds meet the clock on the layout estimate, which counts the buffers that layout will
-  add, but not by much (24.4 ps in the memory build, on the tree before the adder tree change;
-  the full builds have not been synthesized since). The butterfly alone meets it by 0.4 ps and the
-  adaptation engine by 1.0 ps. Their netlists timed with ideal clocks and
-  no buffering show -2,834 ps (memory build) and -2,838 ps (stream build) on the read address of
+  add, but not by much: 0.4 ps in the stream build (resampler loop integrator) and 24.9 ps in the
+  memory build, and the butterfly alone by 0.4 ps. Their netlists timed with ideal clocks and
+  no buffering show -2,832 ps in both builds on the read address of
   the adaptation engine's butterfly history RAM, one unbuffered net into the address pins of 28
   macros. Synthesis still reports 28 nets that drive many register pins, the largest 274 pins in
   the phase search's distance lanes, and leaves their buffers to layout. Units alone show negative
   netlist slack in the phase search (-2,391 ps), the write DMA (-934 ps), the butterfly
-  (-239 ps), the resampler (-216 ps), the MIMO filter (-190 ps), the frequency unit (-179 ps),
-  the statistics unit (-158 ps), the ingest (-113 ps) and the decision unit (-74 ps), measured
-  before the adder tree change.
+  (-365 ps), the resampler (-216 ps), the MIMO filter (-190 ps), the frequency unit (-179 ps),
+  the statistics unit (-158 ps), the ingest (-113 ps) and the decision unit (-74 ps).
 - Layout passes every unit and submodule of `syn/layout/units.txt` laid out so far (see Layout),
   but the rows were measured before the adder tree's carry-select levels and the butterfly
   gradient fix, so vn_adapt_grad_bfly, vn_mimo and vn_butterfly have not been laid out in their
@@ -312,8 +310,7 @@ Each line is a target not met, a check not run or a weakness found so far.
   with 29,331 compare points open), and the modules past 40,000 cells laid out whole have not been
   checked. The claim from any power-up (`PNR_EQUIV_RESET` empty) found no
   relation between the registers of vn_adapt_err within 1,028 s, because a netlist may power up
-  in a state that the RTL lacks. The gate-level netlists were synthesized before the adder tree
-  change and the butterfly gradient fix.
+  in a state that the RTL lacks.
 - Hold repair in layout still adds many buffers with 20 ps of hold uncertainty: 24% of the routed
   cells of vn_outq, 20% of vn_wdma, and 16,380 in vn_adapt_grad_mimo.
 - Synthesis warns that the read of `vn_fifo_flop` can pass the end of its 24- and 40-entry
