@@ -19,6 +19,7 @@ rtl/common/vn_ram_1r1w.sv
 rtl/common/vn_fifo_flop.sv
 rtl/common/vn_fifo_sp.sv
 rtl/common/vn_atan.sv
+rtl/common/vn_carry_save.sv
 rtl/common/vn_csel_add.sv
 rtl/ctrl/vn_regs_fields_pkg.sv
 rtl/ctrl/vn_axil_slave.sv
@@ -32,10 +33,15 @@ rtl/ingest/vn_deskew.sv
 rtl/ingest/vn_dcgain.sv
 rtl/ingest/vn_aaf.sv
 rtl/ingest/vn_ingest.sv
+rtl/resampler/vn_rs_pkg.sv
 rtl/resampler/vn_rs_buffer.sv
 rtl/resampler/vn_rs_nco.sv
 rtl/resampler/vn_farrow.sv
+rtl/resampler/vn_rs_sum.sv
+rtl/resampler/vn_rs_mult.sv
 rtl/resampler/vn_ted.sv
+rtl/resampler/vn_ted_pass.sv
+rtl/resampler/vn_ted_pull.sv
 rtl/resampler/vn_rs_loop.sv
 rtl/resampler/vn_resampler.sv
 rtl/eq/vn_add_tree.sv
@@ -43,7 +49,9 @@ rtl/eq/vn_side_delay.sv
 rtl/eq/vn_mimo.sv
 rtl/eq/vn_butterfly.sv
 rtl/carrier/vn_carrier_rot.sv
+rtl/carrier/vn_foe_pkg.sv
 rtl/carrier/vn_foe_est.sv
+rtl/carrier/vn_foe_track.sv
 rtl/carrier/vn_foe.sv
 rtl/carrier/vn_bps_dist.sv
 rtl/carrier/vn_bps_window.sv
@@ -66,6 +74,7 @@ rtl/adapt/vn_adapt_grad_mimo.sv
 rtl/adapt/vn_adapt_grad.sv
 rtl/adapt/vn_adapt_err.sv
 rtl/adapt/vn_adapt_seq.sv
+rtl/adapt/vn_adapt_ctl.sv
 rtl/adapt/vn_adapt_ctap.sv
 rtl/adapt/vn_adapt_sched.sv
 rtl/adapt/vn_adapt_snap.sv

@@ -149,11 +149,6 @@ module vn_adapt_grad_bfly
     end
   end
 
-  // 3:2 compression ahead of the carry-select add
-  function automatic vn_sum_t [1:0] carry_save(vn_sum_t a, vn_sum_t b, vn_sum_t c);
-    return {a ^ b ^ c, ((a & b) | (a & c) | (b & c)) << 1};
-  endfunction
-
   // Interval sums, handed to the hold register at the interval end. A record's first error clears
   // them on entry, so the adders need no select. No other error is in flight at that point.
   vn_sum_set_t acc_q;
@@ -165,10 +160,25 @@ module vn_adapt_grad_bfly
       vn_sum_t [1:0] im_parts;
 
       // re = acc + k1 - k3 and im = acc + k1 - k2, the one of each negation entering as carry
-      assign re_parts =
-          carry_save(acc_q[f][k].re, SUM_W'(prod3_q[f][k].k1), ~SUM_W'(prod3_q[f][k].k3));
-      assign im_parts =
-          carry_save(acc_q[f][k].im, SUM_W'(prod3_q[f][k].k1), ~SUM_W'(prod3_q[f][k].k2));
+      vn_carry_save #(
+          .WIDTH(SUM_W)
+      ) u_re_save (
+          .a_i    (acc_q[f][k].re),
+          .b_i    (SUM_W'(prod3_q[f][k].k1)),
+          .c_i    (~SUM_W'(prod3_q[f][k].k3)),
+          .sum_o  (re_parts[1]),
+          .carry_o(re_parts[0])
+      );
+
+      vn_carry_save #(
+          .WIDTH(SUM_W)
+      ) u_im_save (
+          .a_i    (acc_q[f][k].im),
+          .b_i    (SUM_W'(prod3_q[f][k].k1)),
+          .c_i    (~SUM_W'(prod3_q[f][k].k2)),
+          .sum_o  (im_parts[1]),
+          .carry_o(im_parts[0])
+      );
 
       vn_csel_add #(
           .WIDTH(SUM_W)

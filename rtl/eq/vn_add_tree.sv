@@ -47,11 +47,6 @@ module vn_add_tree #(
 
   localparam int unsigned NODES = level_offset(LEVELS) + 1;
 
-  function automatic logic [1:0][OUT_W-1:0] carry_save(logic [OUT_W-1:0] a, logic [OUT_W-1:0] b,
-                                                       logic [OUT_W-1:0] c);
-    return {a ^ b ^ c, ((a & b) | (a & c) | (b & c)) << 1};
-  endfunction
-
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     logic signed [OUT_W-1:0] node[NODES];
 
@@ -85,9 +80,26 @@ module vn_add_tree #(
             logic [1:0][OUT_W-1:0] first_save;
             logic [1:0][OUT_W-1:0] last_save;
 
-            assign first_save = carry_save(child[0], child[1], child[2]);
+            vn_carry_save #(
+                .WIDTH(OUT_W)
+            ) u_first (
+                .a_i    (child[0]),
+                .b_i    (child[1]),
+                .c_i    (child[2]),
+                .sum_o  (first_save[1]),
+                .carry_o(first_save[0])
+            );
+
             if (COUNT == 4) begin : g_four
-              assign last_save = carry_save(first_save[1], first_save[0], child[COUNT-1]);
+              vn_carry_save #(
+                  .WIDTH(OUT_W)
+              ) u_last (
+                  .a_i    (first_save[1]),
+                  .b_i    (first_save[0]),
+                  .c_i    (child[COUNT-1]),
+                  .sum_o  (last_save[1]),
+                  .carry_o(last_save[0])
+              );
             end else begin : g_three
               assign last_save = first_save;
             end
