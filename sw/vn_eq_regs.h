@@ -40,10 +40,12 @@
 #define VN_EQ_REC_GAIN_PRESET0 0x0021Cu
 #define VN_EQ_REC_GAIN_PRESET1 0x00220u
 
-/* block-class copies, add a BLK word offset below */
+/* block-class copies, add a BLK word offset below; words from 0x40 on sit 0x400 higher */
 #define VN_EQ_BLK_SHADOW 0x00300u
 #define VN_EQ_BLK_PEND   0x00340u
 #define VN_EQ_BLK_ACT    0x00380u
+#define VN_EQ_BLK_ADDR(copy, word) \
+  ((copy) + ((word) < 0x40u ? (word) : (word) + 0x3C0u))
 
 #define VN_EQ_BLK_TIMING       0x00u
 #define VN_EQ_BLK_TIMING_CLAMP 0x04u
@@ -57,6 +59,16 @@
 #define VN_EQ_BLK_ADAPT_UPD1   0x24u
 #define VN_EQ_BLK_STATS        0x28u
 #define VN_EQ_BLK_ADAPT_DET    0x2Cu
+#define VN_EQ_BLK_ACQ          0x30u
+#define VN_EQ_BLK_ACQ_THRESH   0x34u
+#define VN_EQ_BLK_ACQ_EYE      0x38u
+#define VN_EQ_BLK_ACQ_MU       0x3Cu
+#define VN_EQ_BLK_ACQ_STEPS    0x40u
+#define VN_EQ_BLK_ACQ_INIT     0x44u
+#define VN_EQ_BLK_FOE_ALIAS    0x48u
+#define VN_EQ_BLK_ADAPT_LOCK   0x4Cu
+#define VN_EQ_BLK_TIMING_PULL  0x50u
+#define VN_EQ_BLK_TIMING_TARGET 0x54u
 
 /* estimates and loops */
 #define VN_EQ_DC_EST0        0x00400u
@@ -66,10 +78,14 @@
 #define VN_EQ_TIMING_STEP    0x00410u
 #define VN_EQ_TIMING_INTEG   0x00414u
 #define VN_EQ_FOE_EST        0x00418u
+#define VN_EQ_FOE_COARSE     0x0041Cu
 #define VN_EQ_ADAPT_STATUS   0x00420u
 #define VN_EQ_ADAPT_UPDATES  0x00424u
 #define VN_EQ_ADAPT_DET      0x00428u
 #define VN_EQ_ADAPT_SNAP_VIDX 0x0042Cu
+#define VN_EQ_ADAPT_STAGE_VIDX 0x00430u
+#define VN_EQ_ADAPT_MEASURE  0x00434u
+#define VN_EQ_TIMING_RATE    0x00438u
 
 /* bit-error counters, pol is 0 for X and 1 for Y; read LO before HI */
 #define VN_EQ_BER_BASE(pol)   (0x00500u + 0x40u * (pol))
@@ -150,6 +166,7 @@
 #define VN_EQ_INT_SLIP_Y         (1u << 21)
 #define VN_EQ_INT_SNAP_DONE      (1u << 22)
 #define VN_EQ_INT_GUARD          (1u << 23)
+#define VN_EQ_INT_ACQ_FAIL       (1u << 24)
 
 /* COMMIT_STATUS */
 #define VN_EQ_COMMIT_DIRECT             (1u << 0)
@@ -160,6 +177,8 @@
 #define VN_EQ_COMMIT_REJ_BPS_WINDOW     (1u << 12)
 #define VN_EQ_COMMIT_REJ_ADAPT_MODE     (1u << 13)
 #define VN_EQ_COMMIT_REJ_ADAPT_INTERVAL (1u << 14)
+#define VN_EQ_COMMIT_REJ_ACQ            (1u << 15)
+#define VN_EQ_COMMIT_REJ_TIMING_PULL    (1u << 16)
 #define VN_EQ_COMMIT_VIDX_DIRECT        0xFFFFFFFFu
 
 /* REC_STATUS */
@@ -239,9 +258,12 @@
 #define VN_EQ_BLK_FILTER_COEF_LOAD       (1u << 16)
 
 /* BLK_FOE */
-#define VN_EQ_BLK_FOE_CLOSED     (1u << 0)
-#define VN_EQ_BLK_FOE_GAIN_SHIFT 8
-#define VN_EQ_BLK_FOE_GAIN_MASK  (0x1Fu << 8)
+#define VN_EQ_BLK_FOE_MODE_SHIFT  0
+#define VN_EQ_BLK_FOE_MODE_MASK   (0x3u << 0)
+#define VN_EQ_BLK_FOE_TRACK_SHIFT 8
+#define VN_EQ_BLK_FOE_TRACK_MASK  (0x1Fu << 8)
+#define VN_EQ_BLK_FOE_BLOCK_LOG2_SHIFT 16
+#define VN_EQ_BLK_FOE_BLOCK_LOG2_MASK  (0xFu << 16)
 
 /* BLK_BPS */
 #define VN_EQ_BLK_BPS_PHASES_SHIFT 0
@@ -287,12 +309,80 @@
 /* BLK_ADAPT_DET */
 #define VN_EQ_BLK_ADAPT_DET_THRESH_MASK 0xFFFFu
 
+/* BLK_ACQ */
+#define VN_EQ_BLK_ACQ_BFLY_TAPS_SHIFT 0
+#define VN_EQ_BLK_ACQ_BFLY_TAPS_MASK  (0x1Fu << 0)
+#define VN_EQ_BLK_ACQ_MIMO_TAPS_SHIFT 8
+#define VN_EQ_BLK_ACQ_MIMO_TAPS_MASK  (0xFu << 8)
+#define VN_EQ_BLK_ACQ_MIMO_CROSS      (1u << 12)
+#define VN_EQ_BLK_ACQ_DD_MIMO_CROSS   (1u << 13)
+#define VN_EQ_BLK_ACQ_ATTEMPTS_SHIFT  16
+#define VN_EQ_BLK_ACQ_ATTEMPTS_MASK   (0xFu << 16)
+#define VN_EQ_BLK_ACQ_MEASURE_SHIFT   24
+#define VN_EQ_BLK_ACQ_MEASURE_MASK    (0xFu << 24)
+
+/* BLK_ACQ_THRESH and BLK_ACQ_EYE */
+#define VN_EQ_BLK_ACQ_THRESH_CMA_SHIFT     0
+#define VN_EQ_BLK_ACQ_THRESH_RDE_SHIFT     16
+#define VN_EQ_BLK_ACQ_EYE_THRESH_SHIFT     0
+#define VN_EQ_BLK_ACQ_EYE_FOE_BLOCKS_SHIFT 16
+#define VN_EQ_BLK_ACQ_EYE_FOE_BLOCKS_MASK  (0xFFu << 16)
+
+/* BLK_ACQ_MU, each field 5 bits */
+#define VN_EQ_BLK_ACQ_MU_DA_SHIFT        0
+#define VN_EQ_BLK_ACQ_MU_MIMO_DD_SHIFT   8
+#define VN_EQ_BLK_ACQ_MU_CMA_STEP1_SHIFT 16
+#define VN_EQ_BLK_ACQ_MU_CMA_STEP2_SHIFT 24
+
+/* BLK_ACQ_STEPS */
+#define VN_EQ_BLK_ACQ_STEPS_CMA1_SHIFT 0
+#define VN_EQ_BLK_ACQ_STEPS_CMA2_SHIFT 16
+
+/* BLK_ACQ_INIT: 3-bit code of attempt a in bits 3a+2:3a */
+#define VN_EQ_ACQ_INIT_SHIFT(attempt) (3u * (attempt))
+#define VN_EQ_ACQ_INIT_IDENTITY       0u
+#define VN_EQ_ACQ_INIT_ROTATION       1u
+#define VN_EQ_ACQ_INIT_CIRCULAR       2u
+#define VN_EQ_ACQ_INIT_ROTATION_MINUS 3u
+#define VN_EQ_ACQ_INIT_CIRCULAR_MINUS 4u
+
+/* BLK_ADAPT_LOCK */
+#define VN_EQ_BLK_ADAPT_LOCK_UPDATES_MASK 0xFFFFu
+
+/* BLK_TIMING_PULL */
+#define VN_EQ_BLK_TIMING_PULL_SUB_SHIFT    0
+#define VN_EQ_BLK_TIMING_PULL_LAG_SHIFT    8
+#define VN_EQ_BLK_TIMING_PULL_BLOCKS_SHIFT 16
+#define VN_EQ_BLK_TIMING_PULL_SMOOTH_SHIFT 24
+#define VN_EQ_BLK_TIMING_PULL_FIELD_MASK   0xFu
+#define VN_EQ_BLK_TIMING_PULL_DIAGONAL     (1u << 28)
+#define VN_EQ_BLK_TIMING_PULL_ENABLE       (1u << 29)
+
+/* BLK_TIMING_TARGET */
+#define VN_EQ_BLK_TIMING_TARGET_SHIFT      0
+#define VN_EQ_BLK_TIMING_TARGET_MASK       0xFFFFu
+#define VN_EQ_BLK_TIMING_TARGET_RAMP_SHIFT 16
+#define VN_EQ_BLK_TIMING_TARGET_RAMP_MASK  (0x1Fu << 16)
+
 /* ADAPT_STATUS */
 #define VN_EQ_ADAPT_STATUS_MODE_SHIFT   0
 #define VN_EQ_ADAPT_STATUS_MODE_MASK    (0x7u << 0)
 #define VN_EQ_ADAPT_STATUS_GUARD_ACTIVE (1u << 4)
 #define VN_EQ_ADAPT_STATUS_SINGULAR     (1u << 5)
 #define VN_EQ_ADAPT_STATUS_SNAP_VALID   (1u << 6)
+#define VN_EQ_ADAPT_STATUS_STAGE_SHIFT  8
+#define VN_EQ_ADAPT_STATUS_STAGE_MASK   (0x7u << 8)
+#define VN_EQ_ADAPT_STATUS_ATTEMPT_SHIFT 12
+#define VN_EQ_ADAPT_STATUS_ATTEMPT_MASK (0x7u << 12)
+#define VN_EQ_ADAPT_STATUS_AIDED_X      (1u << 16)
+#define VN_EQ_ADAPT_STATUS_AIDED_Y      (1u << 17)
+#define VN_EQ_ADAPT_STATUS_ACQ_FAILED   (1u << 18)
+#define VN_EQ_ADAPT_STATUS_ACQUIRED     (1u << 19)
+#define VN_EQ_STAGE_CAL 0u
+#define VN_EQ_STAGE_CMA 1u
+#define VN_EQ_STAGE_RDE 2u
+#define VN_EQ_STAGE_FOE 3u
+#define VN_EQ_STAGE_DD  4u
 
 /* STATS_STATUS */
 #define VN_EQ_STATS_STATUS_COUNTING  (1u << 0)

@@ -77,14 +77,15 @@ Control and status
      - INT_ENABLE
      - RW
      - 0x00000000
-     - Interrupt enable, bits as in the interrupt table. Bits 10:0 and 23:16 are storage.
+     - Interrupt enable, bits as in the interrupt table. Bits 10:0 and 24:16 are storage.
    * - 0x00020
      - COMMIT_STATUS
      - RO
      - 0x00000000
-     - Bit 0 DIRECT (the last completed commit was applied between records). Bits 14:8 give the
+     - Bit 0 DIRECT (the last completed commit was applied between records). Bits 16:8 give the
        causes of the last rejected commit: 8 REJ_BUSY, 9 REJ_SRST, 10 REJ_MIMO_TAPS,
-       11 REJ_BFLY_TAPS, 12 REJ_BPS_WINDOW, 13 REJ_ADAPT_MODE, 14 REJ_ADAPT_INTERVAL.
+       11 REJ_BFLY_TAPS, 12 REJ_BPS_WINDOW, 13 REJ_ADAPT_MODE, 14 REJ_ADAPT_INTERVAL, 15 REJ_ACQ,
+       16 REJ_TIMING_PULL.
    * - 0x00024
      - COMMIT_VIDX
      - RO
@@ -114,7 +115,7 @@ Interrupts
 INT_STATUS and INT_ENABLE share one bit layout, and ``irq_o`` is high while any bit is set in
 both. A status bit is set by its event whatever the enable. Bits 16 to 22 come from the
 statistics unit, which watches the data vectors at the output of the decision unit (see
-Statistics), and bit 23 from the adaptation engine.
+Statistics), and bits 23 and 24 from the adaptation engine.
 
 .. list-table::
    :header-rows: 1
@@ -173,6 +174,9 @@ Statistics), and bit 23 from the adaptation engine.
    * - 23
      - GUARD
      - The center-tap determinant monitor of the adaptation engine fired.
+   * - 24
+     - ACQ_FAIL
+     - The acquisition controller ended its last attempt without lock (see Adaptation).
 
 Descriptor staging
 ~~~~~~~~~~~~~~~~~~
@@ -303,8 +307,11 @@ Block-class registers
 
 The block-class set has three copies with one word layout. The host writes the shadow at 0x00300.
 The pending copy at 0x00340 holds the set taken by the last accepted COMMIT, and the active copy
-at 0x00380 holds the set the datapath starts every record with. Pending and active are RO. The
-reset value of every copy is the one in the table.
+at 0x00380 holds the set the datapath starts every record with. Pending and active are RO. Words
+at offsets 0x40 and above sit in a second bank, 0x400 above the offset (shadow 0x00700, pending
+0x00740, active 0x00780). The reset value of every copy is the one in the table. The reset values
+of the acquisition settings are those recommended for QPSK and 16-QAM records (see Adaptation for
+the 64-QAM values).
 
 .. list-table::
    :header-rows: 1
@@ -329,8 +336,10 @@ reset value of every copy is the one in the table.
        the commit marker).
    * - 0x0C
      - BLK_FOE
-     - 0x00000000
-     - Bit 0 CLOSED (frequency estimator closed), bits 12:8 GAIN_SHIFT.
+     - 0x00080101
+     - Bits 1:0 MODE (0 open, 1 staged, 2 coarse estimate, 3 fine tracking), bits 12:8
+       TRACK_SHIFT (gain shift of fine tracking), bits 19:16 BLOCK_LOG2 (frequency block of
+       2**BLOCK_LOG2 vectors, at least 16).
    * - 0x10
      - BLK_FOE_FREQ
      - 0x00000000
@@ -346,16 +355,17 @@ reset value of every copy is the one in the table.
        bit 4 MIMO_FROZEN, bit 5 GUARD_REARM, bits 15:8 INTERVAL in vectors.
    * - 0x1C
      - BLK_ADAPT_MU
-     - 0x00000000
-     - Step-size shifts: bits 4:0 CMA, bits 12:8 DD, bits 20:16 MIMO, bits 28:24 RDE.
+     - 0x04020702
+     - Step-size shifts: bits 4:0 CMA, bits 12:8 DD, bits 20:16 MIMO (blind stages), bits 28:24
+       RDE.
    * - 0x20
      - BLK_ADAPT_UPD0
-     - 0x00000000
-     - Update counts: bits 15:0 GUARD, bits 31:16 CMA.
+     - 0x00A0003C
+     - Update counts: bits 15:0 GUARD, bits 31:16 CMA (update limit of the blind CMA stage).
    * - 0x24
      - BLK_ADAPT_UPD1
      - 0x00000000
-     - Update count: bits 15:0 RDE.
+     - Update count: bits 15:0 RDE (update limit of the radius-directed stage, 0 skips it).
    * - 0x28
      - BLK_STATS
      - 0x00000000
@@ -365,10 +375,62 @@ reset value of every copy is the one in the table.
      - BLK_ADAPT_DET
      - 0x00000000
      - Bits 15:0 THRESH of the center-tap determinant monitor.
+   * - 0x30
+     - BLK_ACQ
+     - 0x08052507
+     - Bits 4:0 ACQ_BFLY_TAPS (butterfly taps in the blind and frequency stages), bits 11:8
+       ACQ_MIMO_TAPS (adapting MIMO taps in those stages), bit 12 ACQ_MIMO_CROSS (MIMO cross
+       filters adapt in those stages), bit 13 DD_MIMO_CROSS (the same in the decision-directed
+       stage), bits 19:16 ATTEMPTS, bits 27:24 MEASURE_UPDATES.
+   * - 0x34
+     - BLK_ACQ_THRESH
+     - 0x00000000
+     - Bits 15:0 CMA and bits 31:16 RDE stage thresholds (0 never passes).
+   * - 0x38
+     - BLK_ACQ_EYE
+     - 0x000C0000
+     - Bits 15:0 EYE_THRESH of the frequency stage (0 never passes), bits 23:16 FOE_BLOCKS
+       (block limit of the frequency stage).
+   * - 0x3C
+     - BLK_ACQ_MU
+     - 0x04030707
+     - Step-size shifts: bits 4:0 DA (both polarizations data-aided), bits 12:8 MIMO_DD, bits 20:16
+       CMA_STEP1, bits 28:24 CMA_STEP2.
+   * - 0x40
+     - BLK_ACQ_STEPS
+     - 0x00000000
+     - Bits 15:0 CMA_STEP1 and bits 31:16 CMA_STEP2, the blind update counts from which the CMA
+       step shifts of BLK_ACQ_MU apply (0 never).
+   * - 0x44
+     - BLK_ACQ_INIT
+     - 0x00444688
+     - Initial butterfly state of attempt a in bits 3a+2:3a (0 identity, 1 rotation, 2 circular,
+       3 rotation minus, 4 circular minus).
+   * - 0x48
+     - BLK_FOE_ALIAS
+     - 0x028F5C29
+     - Alias margin of the frequency stage (a full turn per symbol is 2**32).
+   * - 0x4C
+     - BLK_ADAPT_LOCK
+     - 0x000000C8
+     - Bits 15:0 LOCK_UPDATES, the updates of the decision-directed stage within which both
+       polarizations must lock.
+   * - 0x50
+     - BLK_TIMING_PULL
+     - 0x26080406
+     - Bits 3:0 SUB_LOG2 (pull-in sub-block of 2**SUB_LOG2 vectors), bits 11:8 LAG, bits 19:16
+       BLOCKS, bits 27:24 SMOOTH_SHIFT, bit 28 DIAGONAL, bit 29 PULL_ENABLE.
+   * - 0x54
+     - BLK_TIMING_TARGET
+     - 0x00008000
+     - Bits 15:0 TARGET, bits 20:16 RAMP_SHIFT of the timing loop (see Resampler).
 
 A COMMIT is rejected when MIMO_TAPS is not odd in 1 to 15, BFLY_TAPS is not odd in 3 to 31,
-WINDOW is not odd in 9 to 65, MODE is above 4 or INTERVAL is zero. Offsets 0x30 to 0x3C of each
-copy answer SLVERR.
+WINDOW is not odd in 9 to 65, MODE is above 4, INTERVAL is zero (REJ_ADAPT_INTERVAL),
+ACQ_BFLY_TAPS is not odd in 3 to 31, ACQ_MIMO_TAPS is not odd, ATTEMPTS is outside 1 to 8 or
+MEASURE_UPDATES is zero (REJ_ACQ), or LAG is zero or not below BLOCKS, or BLOCKS is above 12
+(REJ_TIMING_PULL). Offsets 0x58 to 0x7C of each copy (0x00718 to 0x0073C of the shadow's second
+bank) answer SLVERR.
 
 Estimates and loops
 ~~~~~~~~~~~~~~~~~~~
@@ -409,11 +471,18 @@ Estimates and loops
      - FOE_EST
      - RO
      - Frequency estimate.
+   * - 0x0041C
+     - FOE_COARSE
+     - RO
+     - Coarse frequency estimate of the frequency stage (see Frequency derotation).
    * - 0x00420
      - ADAPT_STATUS
      - RO
      - Bits 2:0 MODE (the adaptation mode in use, coded as BLK_ADAPT.MODE), bit 4 GUARD_ACTIVE,
-       bit 5 SINGULAR, bit 6 SNAP_VALID (the coefficient readout holds a snapshot).
+       bit 5 SINGULAR, bit 6 SNAP_VALID (the coefficient readout holds a snapshot), bits 10:8
+       STAGE (0 calibration, 1 blind CMA, 2 blind radius-directed, 3 frequency acquisition,
+       4 decision-directed), bits 14:12 ATTEMPT, bit 16 AIDED_X, bit 17 AIDED_Y, bit 18
+       ACQ_FAILED, bit 19 ACQUIRED (see Adaptation).
    * - 0x00424
      - ADAPT_UPDATES
      - RO
@@ -426,6 +495,18 @@ Estimates and loops
      - ADAPT_SNAP_VIDX
      - RO
      - Vector index within the record of the coefficient snapshot.
+   * - 0x00430
+     - ADAPT_STAGE_VIDX
+     - RO
+     - Vector index of the last stage change or restart.
+   * - 0x00434
+     - ADAPT_MEASURE
+     - RO
+     - Last smoothed error measure of the acquisition controller.
+   * - 0x00438
+     - TIMING_RATE
+     - RO
+     - Rate estimate of the timing pull-in (see Resampler).
 
 Decision and bit-error counters
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -103,6 +103,9 @@ module vn_regs
     T_ADAPT_UPDATES,
     T_ADAPT_DET,
     T_ADAPT_SNAP_VIDX,
+    T_ADAPT_STAGE_VIDX,
+    T_ADAPT_MEASURE,
+    T_TIMING_RATE,
     T_STATS_LO,
     T_STATS_HI,
     T_STATS_STATUS,
@@ -173,10 +176,13 @@ module vn_regs
         dec.target = T_GAIN_EST;
         dec.index  = word_index(a, REG_GAIN_EST0);
       end
-      REG_TIMING_STEP, REG_TIMING_INTEG, REG_FOE_EST: begin
+      REG_TIMING_STEP, REG_TIMING_INTEG, REG_FOE_EST, REG_FOE_COARSE: begin
         dec.target = T_LOOP;
         dec.index  = word_index(a, REG_TIMING_STEP);
       end
+      REG_TIMING_RATE:      dec.target = T_TIMING_RATE;
+      REG_ADAPT_STAGE_VIDX: dec.target = T_ADAPT_STAGE_VIDX;
+      REG_ADAPT_MEASURE:    dec.target = T_ADAPT_MEASURE;
       REG_ADAPT_STATUS:    dec.target = T_ADAPT_STATUS;
       REG_ADAPT_UPDATES:   dec.target = T_ADAPT_UPDATES;
       REG_ADAPT_DET:       dec.target = T_ADAPT_DET;
@@ -190,15 +196,24 @@ module vn_regs
         end else if (in_window(a, REG_REC_RATIO, 9)) begin
           dec.target = T_REC;
           dec.index  = word_index(a, REG_REC_RATIO);
-        end else if (in_window(a, BLK_SHADOW_BASE, BLK_WORDS)) begin
+        end else if (in_window(a, BLK_SHADOW_BASE, BLK_BANK_WORDS)) begin
           dec.target = T_BLK_SHADOW;
           dec.index  = word_index(a, BLK_SHADOW_BASE);
-        end else if (in_window(a, BLK_PEND_BASE, BLK_WORDS)) begin
+        end else if (in_window(a, BLK_PEND_BASE, BLK_BANK_WORDS)) begin
           dec.target = T_BLK_PEND;
           dec.index  = word_index(a, BLK_PEND_BASE);
-        end else if (in_window(a, BLK_ACT_BASE, BLK_WORDS)) begin
+        end else if (in_window(a, BLK_ACT_BASE, BLK_BANK_WORDS)) begin
           dec.target = T_BLK_ACT;
           dec.index  = word_index(a, BLK_ACT_BASE);
+        end else if (in_window(a, BLK2_SHADOW_BASE, BLK_WORDS - BLK_BANK_WORDS)) begin
+          dec.target = T_BLK_SHADOW;
+          dec.index  = word_index(a, BLK2_SHADOW_BASE) + 8'(BLK_BANK_WORDS);
+        end else if (in_window(a, BLK2_PEND_BASE, BLK_WORDS - BLK_BANK_WORDS)) begin
+          dec.target = T_BLK_PEND;
+          dec.index  = word_index(a, BLK2_PEND_BASE) + 8'(BLK_BANK_WORDS);
+        end else if (in_window(a, BLK2_ACT_BASE, BLK_WORDS - BLK_BANK_WORDS)) begin
+          dec.target = T_BLK_ACT;
+          dec.index  = word_index(a, BLK2_ACT_BASE) + 8'(BLK_BANK_WORDS);
         end else if (in_window(a, BER_X_BASE, 2 * BER_POL_STRIDE / 4)) begin
           dec.pol  = a >= BER_Y_BASE;
           ber_word = word_index(a, dec.pol ? BER_Y_BASE : BER_X_BASE);
@@ -314,7 +329,7 @@ module vn_regs
   assign int_clear = (wr_valid_i && wr_dec.target == T_INT_STATUS) ?
                      INT_W'(wr_data_i & wr_mask) : '0;
 
-  // datapath events take bits 16 to 23
+  // datapath events take bits 16 to 24
   logic [INT_W-1:0] dp_events;
 
   assign dp_events = INT_W'(dp_irq_i) << INT_PRBS_LOCK_X;
@@ -329,12 +344,7 @@ module vn_regs
       rec_q                <= '0;
       rec_q.ratio          <= RATIO_RESET;
       rec_q.adc_bits       <= ADC_BITS_RESET;
-      blk_q                <= '0;
-      blk_q.mimo_taps      <= MIMO_TAPS_RESET;
-      blk_q.bfly_taps      <= BFLY_TAPS_RESET;
-      blk_q.bps_phases     <= vn_bps_phases_e'(BPS_PHASES_RESET);
-      blk_q.bps_window     <= BPS_WINDOW_RESET;
-      blk_q.adapt_interval <= ADAPT_INTERVAL_RESET;
+      blk_q                <= blk_reset();
     end else begin
       int_status_q <= ((int_status_q & ~int_clear) | event_i | dp_events) & INT_ENABLE_MASK;
 
@@ -368,9 +378,9 @@ module vn_regs
           T_BLK_SHADOW: begin
             blk_q <= blk_set(
                 blk_q,
-                wr_dec.index[3:0],
+                wr_dec.index[4:0],
                 (blk_word(
-                    blk_q, wr_dec.index[3:0]) & ~wr_mask) | (wr_data_i & wr_mask)
+                    blk_q, wr_dec.index[4:0]) & ~wr_mask) | (wr_data_i & wr_mask)
             );
           end
           default: ;
@@ -494,9 +504,9 @@ module vn_regs
       T_PUSH_STATUS: rd_word = 32'(push_rej_i);
       T_DESC: rd_word = desc_word(desc_q, rd_dec_q.index[3:0]);
       T_REC: rd_word = rec_word(rec_q, rd_dec_q.index[3:0]);
-      T_BLK_SHADOW: rd_word = blk_word(blk_q, rd_dec_q.index[3:0]);
-      T_BLK_PEND: rd_word = blk_word(blk_pend_i, rd_dec_q.index[3:0]);
-      T_BLK_ACT: rd_word = blk_word(blk_act_i, rd_dec_q.index[3:0]);
+      T_BLK_SHADOW: rd_word = blk_word(blk_q, rd_dec_q.index[4:0]);
+      T_BLK_PEND: rd_word = blk_word(blk_pend_i, rd_dec_q.index[4:0]);
+      T_BLK_ACT: rd_word = blk_word(blk_act_i, rd_dec_q.index[4:0]);
       T_DC_EST:
       rd_word = rd_dec_q.index[0] ? {dc_est_i[3], dc_est_i[2]} : {dc_est_i[1], dc_est_i[0]};
       T_GAIN_EST:
@@ -513,7 +523,8 @@ module vn_regs
         case (rd_dec_q.index[1:0])
           2'd0:    rd_word = loop_stat_i.timing_step;
           2'd1:    rd_word = loop_stat_i.timing_integ;
-          default: rd_word = loop_stat_i.foe_est;
+          2'd2:    rd_word = loop_stat_i.foe_est;
+          default: rd_word = loop_stat_i.foe_coarse;
         endcase
       end
       T_ADAPT_STATUS: begin
@@ -521,7 +532,16 @@ module vn_regs
         rd_word[ADAPT_STATUS_GUARD_ACTIVE] = adapt_stat_i.guard_active;
         rd_word[ADAPT_STATUS_SINGULAR]     = adapt_stat_i.singular;
         rd_word[ADAPT_STATUS_SNAP_VALID]   = adapt_stat_i.snap_valid;
+        rd_word[ADAPT_STATUS_STAGE_LSB+:3]   = adapt_stat_i.stage;
+        rd_word[ADAPT_STATUS_ATTEMPT_LSB+:3] = adapt_stat_i.attempt;
+        rd_word[ADAPT_STATUS_AIDED_X]        = adapt_stat_i.aided[0];
+        rd_word[ADAPT_STATUS_AIDED_Y]        = adapt_stat_i.aided[1];
+        rd_word[ADAPT_STATUS_ACQ_FAILED]     = adapt_stat_i.acq_failed;
+        rd_word[ADAPT_STATUS_ACQUIRED]       = adapt_stat_i.acquired;
       end
+      T_ADAPT_STAGE_VIDX: rd_word = adapt_stat_i.stage_vidx;
+      T_ADAPT_MEASURE: rd_word = adapt_stat_i.measure;
+      T_TIMING_RATE: rd_word = loop_stat_i.timing_rate;
       T_ADAPT_UPDATES: rd_word = adapt_stat_i.updates;
       T_ADAPT_DET: rd_word = adapt_stat_i.det;
       T_ADAPT_SNAP_VIDX: rd_word = adapt_stat_i.snap_vidx;

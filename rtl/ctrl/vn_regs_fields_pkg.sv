@@ -108,105 +108,229 @@ package vn_regs_fields_pkg;
     return next;
   endfunction
 
-  function automatic logic [31:0] blk_word(vn_blk_cfg_t cfg, logic [3:0] index);
+  // reset value of every block-class copy
+  function automatic vn_blk_cfg_t blk_reset();
+    vn_blk_cfg_t cfg;
+    cfg                          = '0;
+    cfg.mimo_taps                = MIMO_TAPS_RESET;
+    cfg.bfly_taps                = BFLY_TAPS_RESET;
+    cfg.bps_phases               = vn_bps_phases_e'(BPS_PHASES_RESET);
+    cfg.bps_window               = BPS_WINDOW_RESET;
+    cfg.adapt_interval           = ADAPT_INTERVAL_RESET;
+    cfg.adapt_guard_updates      = ADAPT_GUARD_UPDATES_RESET;
+    cfg.adapt_cma_updates        = ADAPT_CMA_UPDATES_RESET;
+    cfg.adapt_lock_updates       = ADAPT_LOCK_UPDATES_RESET;
+    cfg.adapt_mu_cma_shift       = ADAPT_MU_CMA_RESET;
+    cfg.adapt_mu_rde_shift       = ADAPT_MU_RDE_RESET;
+    cfg.adapt_mu_dd_shift        = ADAPT_MU_DD_RESET;
+    cfg.adapt_mu_mimo_shift      = ADAPT_MU_MIMO_RESET;
+    cfg.acq_bfly_taps            = ACQ_BFLY_TAPS_RESET;
+    cfg.acq_mimo_taps            = ACQ_MIMO_TAPS_RESET;
+    cfg.adapt_mimo_dd_cross      = 1'b1;
+    cfg.acq_attempts             = ACQ_ATTEMPTS_RESET;
+    cfg.acq_measure_updates      = ACQ_MEASURE_RESET;
+    cfg.acq_foe_blocks           = ACQ_FOE_BLOCKS_RESET;
+    cfg.adapt_mu_da_shift        = ADAPT_MU_DA_RESET;
+    cfg.adapt_mu_mimo_dd_shift   = ADAPT_MU_MIMO_DD_RESET;
+    cfg.adapt_mu_cma_step1_shift = ADAPT_MU_CMA_STEP1_RESET;
+    cfg.adapt_mu_cma_step2_shift = ADAPT_MU_CMA_STEP2_RESET;
+    cfg.acq_initial              = ACQ_INITIAL_RESET;
+    cfg.foe_mode                 = vn_foe_mode_e'(FOE_MODE_RESET);
+    cfg.foe_track_shift          = FOE_TRACK_SHIFT_RESET;
+    cfg.foe_block_log2           = FOE_BLOCK_LOG2_RESET;
+    cfg.foe_alias_margin         = FOE_ALIAS_MARGIN_RESET;
+    cfg.timing_pull_sub_log2     = TIMING_PULL_SUB_RESET;
+    cfg.timing_pull_lag          = TIMING_PULL_LAG_RESET;
+    cfg.timing_pull_blocks       = TIMING_PULL_BLOCKS_RESET;
+    cfg.timing_smooth_shift      = TIMING_SMOOTH_RESET;
+    cfg.timing_pull_enable       = 1'b1;
+    cfg.timing_target            = TIMING_TARGET_RESET;
+    return cfg;
+  endfunction
+
+  function automatic logic [31:0] blk_word(vn_blk_cfg_t cfg, logic [4:0] index);
     logic [31:0] value;
     value = '0;
     case (index)
-      4'(BLK_TIMING): begin
+      5'(BLK_TIMING): begin
         value[BLK_TIMING_CLOSED]    = cfg.timing_closed;
         value[BLK_TIMING_KP_LSB+:5] = cfg.timing_kp_shift;
         value[BLK_TIMING_KI_LSB+:5] = cfg.timing_ki_shift;
       end
-      4'(BLK_TIMING_CLAMP): value[15:0] = cfg.timing_clamp;
-      4'(BLK_FILTER): begin
+      5'(BLK_TIMING_CLAMP): value[15:0] = cfg.timing_clamp;
+      5'(BLK_FILTER): begin
         value[BLK_FILTER_MIMO_TAPS_LSB+:MIMO_TAPS_W] = cfg.mimo_taps;
         value[BLK_FILTER_BFLY_TAPS_LSB+:BFLY_TAPS_W] = cfg.bfly_taps;
         value[BLK_FILTER_COEF_LOAD]                  = cfg.coef_load;
       end
-      4'(BLK_FOE): begin
-        value[BLK_FOE_CLOSED]      = cfg.foe_closed;
-        value[BLK_FOE_GAIN_LSB+:5] = cfg.foe_gain_shift;
+      5'(BLK_FOE): begin
+        value[BLK_FOE_MODE_LSB+:2]         = cfg.foe_mode;
+        value[BLK_FOE_TRACK_LSB+:5]        = cfg.foe_track_shift;
+        value[BLK_FOE_BLOCK_LOG2_LSB+:4]   = cfg.foe_block_log2;
       end
-      4'(BLK_FOE_FREQ):     value = cfg.foe_freq;
-      4'(BLK_BPS): begin
+      5'(BLK_FOE_FREQ):     value = cfg.foe_freq;
+      5'(BLK_BPS): begin
         value[BLK_BPS_PHASES_LSB+:2]         = cfg.bps_phases;
         value[BLK_BPS_WINDOW_LSB+:BPS_WIN_W] = cfg.bps_window;
       end
-      4'(BLK_ADAPT): begin
+      5'(BLK_ADAPT): begin
         value[BLK_ADAPT_MODE_LSB+:3]     = cfg.adapt_mode;
         value[BLK_ADAPT_MIMO_FROZEN]     = cfg.adapt_mimo_frozen;
         value[BLK_ADAPT_GUARD_REARM]     = cfg.adapt_guard_rearm;
         value[BLK_ADAPT_INTERVAL_LSB+:8] = cfg.adapt_interval;
       end
-      4'(BLK_ADAPT_MU): begin
+      5'(BLK_ADAPT_MU): begin
         value[BLK_ADAPT_MU_CMA_LSB+:5]  = cfg.adapt_mu_cma_shift;
         value[BLK_ADAPT_MU_DD_LSB+:5]   = cfg.adapt_mu_dd_shift;
         value[BLK_ADAPT_MU_MIMO_LSB+:5] = cfg.adapt_mu_mimo_shift;
         value[BLK_ADAPT_MU_RDE_LSB+:5]  = cfg.adapt_mu_rde_shift;
       end
-      4'(BLK_ADAPT_UPD0): begin
+      5'(BLK_ADAPT_UPD0): begin
         value[BLK_ADAPT_UPD_GUARD_LSB+:16] = cfg.adapt_guard_updates;
         value[BLK_ADAPT_UPD_CMA_LSB+:16]   = cfg.adapt_cma_updates;
       end
-      4'(BLK_ADAPT_UPD1):   value[BLK_ADAPT_UPD_RDE_LSB+:16] = cfg.adapt_rde_updates;
-      4'(BLK_STATS): begin
+      5'(BLK_ADAPT_UPD1):   value[BLK_ADAPT_UPD_RDE_LSB+:16] = cfg.adapt_rde_updates;
+      5'(BLK_STATS): begin
         value[BLK_STATS_HIST_RUN] = cfg.stats_hist_run;
         value[BLK_STATS_SNAP_ARM] = cfg.stats_snap_arm;
         value[BLK_STATS_SNAP_TRIG_LSB+:2] = cfg.stats_snap_trig;
       end
-      4'(BLK_ADAPT_DET):    value[BLK_ADAPT_DET_THRESH_LSB+:16] = cfg.adapt_det_thresh;
+      5'(BLK_ADAPT_DET):    value[BLK_ADAPT_DET_THRESH_LSB+:16] = cfg.adapt_det_thresh;
+      5'(BLK_ACQ): begin
+        value[BLK_ACQ_BFLY_TAPS_LSB+:BFLY_TAPS_W] = cfg.acq_bfly_taps;
+        value[BLK_ACQ_MIMO_TAPS_LSB+:MIMO_TAPS_W] = cfg.acq_mimo_taps;
+        value[BLK_ACQ_MIMO_CROSS]                 = cfg.acq_mimo_cross;
+        value[BLK_ACQ_DD_MIMO_CROSS]              = cfg.adapt_mimo_dd_cross;
+        value[BLK_ACQ_ATTEMPTS_LSB+:4]            = cfg.acq_attempts;
+        value[BLK_ACQ_MEASURE_LSB+:4]             = cfg.acq_measure_updates;
+      end
+      5'(BLK_ACQ_THRESH): begin
+        value[BLK_ACQ_THRESH_CMA_LSB+:16] = cfg.acq_cma_thresh;
+        value[BLK_ACQ_THRESH_RDE_LSB+:16] = cfg.acq_rde_thresh;
+      end
+      5'(BLK_ACQ_EYE): begin
+        value[BLK_ACQ_EYE_THRESH_LSB+:16]    = cfg.acq_eye_thresh;
+        value[BLK_ACQ_EYE_FOE_BLOCKS_LSB+:8] = cfg.acq_foe_blocks;
+      end
+      5'(BLK_ACQ_MU): begin
+        value[BLK_ACQ_MU_DA_LSB+:5]        = cfg.adapt_mu_da_shift;
+        value[BLK_ACQ_MU_MIMO_DD_LSB+:5]   = cfg.adapt_mu_mimo_dd_shift;
+        value[BLK_ACQ_MU_CMA_STEP1_LSB+:5] = cfg.adapt_mu_cma_step1_shift;
+        value[BLK_ACQ_MU_CMA_STEP2_LSB+:5] = cfg.adapt_mu_cma_step2_shift;
+      end
+      5'(BLK_ACQ_STEPS): begin
+        value[BLK_ACQ_STEPS_CMA1_LSB+:16] = cfg.adapt_cma_step1_updates;
+        value[BLK_ACQ_STEPS_CMA2_LSB+:16] = cfg.adapt_cma_step2_updates;
+      end
+      5'(BLK_ACQ_INIT):     value[23:0] = cfg.acq_initial;
+      5'(BLK_FOE_ALIAS):    value = cfg.foe_alias_margin;
+      5'(BLK_ADAPT_LOCK):   value[BLK_ADAPT_LOCK_UPDATES_LSB+:16] = cfg.adapt_lock_updates;
+      5'(BLK_TIMING_PULL): begin
+        value[BLK_TIMING_PULL_SUB_LSB+:4]    = cfg.timing_pull_sub_log2;
+        value[BLK_TIMING_PULL_LAG_LSB+:4]    = cfg.timing_pull_lag;
+        value[BLK_TIMING_PULL_BLOCKS_LSB+:4] = cfg.timing_pull_blocks;
+        value[BLK_TIMING_PULL_SMOOTH_LSB+:4] = cfg.timing_smooth_shift;
+        value[BLK_TIMING_PULL_DIAGONAL]      = cfg.timing_diagonal;
+        value[BLK_TIMING_PULL_ENABLE]        = cfg.timing_pull_enable;
+      end
+      5'(BLK_TIMING_TARGET): begin
+        value[BLK_TIMING_TARGET_LSB+:16]     = cfg.timing_target;
+        value[BLK_TIMING_TARGET_RAMP_LSB+:5] = cfg.timing_ramp_shift;
+      end
       default:              value = '0;
     endcase
     return value;
   endfunction
 
-  function automatic vn_blk_cfg_t blk_set(vn_blk_cfg_t cfg, logic [3:0] index, logic [31:0] value);
+  function automatic vn_blk_cfg_t blk_set(vn_blk_cfg_t cfg, logic [4:0] index, logic [31:0] value);
     vn_blk_cfg_t next;
     next = cfg;
     case (index)
-      4'(BLK_TIMING): begin
+      5'(BLK_TIMING): begin
         next.timing_closed   = value[BLK_TIMING_CLOSED];
         next.timing_kp_shift = value[BLK_TIMING_KP_LSB+:5];
         next.timing_ki_shift = value[BLK_TIMING_KI_LSB+:5];
       end
-      4'(BLK_TIMING_CLAMP): next.timing_clamp = value[15:0];
-      4'(BLK_FILTER): begin
+      5'(BLK_TIMING_CLAMP): next.timing_clamp = value[15:0];
+      5'(BLK_FILTER): begin
         next.mimo_taps = value[BLK_FILTER_MIMO_TAPS_LSB+:MIMO_TAPS_W];
         next.bfly_taps = value[BLK_FILTER_BFLY_TAPS_LSB+:BFLY_TAPS_W];
         next.coef_load = value[BLK_FILTER_COEF_LOAD];
       end
-      4'(BLK_FOE): begin
-        next.foe_closed     = value[BLK_FOE_CLOSED];
-        next.foe_gain_shift = value[BLK_FOE_GAIN_LSB+:5];
+      5'(BLK_FOE): begin
+        next.foe_mode        = vn_foe_mode_e'(value[BLK_FOE_MODE_LSB+:2]);
+        next.foe_track_shift = value[BLK_FOE_TRACK_LSB+:5];
+        next.foe_block_log2 = value[BLK_FOE_BLOCK_LOG2_LSB+:4];
       end
-      4'(BLK_FOE_FREQ):     next.foe_freq = value;
-      4'(BLK_BPS): begin
+      5'(BLK_FOE_FREQ):     next.foe_freq = value;
+      5'(BLK_BPS): begin
         next.bps_phases = vn_bps_phases_e'(value[BLK_BPS_PHASES_LSB+:2]);
         next.bps_window = value[BLK_BPS_WINDOW_LSB+:BPS_WIN_W];
       end
-      4'(BLK_ADAPT): begin
+      5'(BLK_ADAPT): begin
         next.adapt_mode        = vn_adapt_mode_e'(value[BLK_ADAPT_MODE_LSB+:3]);
         next.adapt_mimo_frozen = value[BLK_ADAPT_MIMO_FROZEN];
         next.adapt_guard_rearm = value[BLK_ADAPT_GUARD_REARM];
         next.adapt_interval    = value[BLK_ADAPT_INTERVAL_LSB+:8];
       end
-      4'(BLK_ADAPT_MU): begin
+      5'(BLK_ADAPT_MU): begin
         next.adapt_mu_cma_shift  = value[BLK_ADAPT_MU_CMA_LSB+:5];
         next.adapt_mu_dd_shift   = value[BLK_ADAPT_MU_DD_LSB+:5];
         next.adapt_mu_mimo_shift = value[BLK_ADAPT_MU_MIMO_LSB+:5];
         next.adapt_mu_rde_shift  = value[BLK_ADAPT_MU_RDE_LSB+:5];
       end
-      4'(BLK_ADAPT_UPD0): begin
+      5'(BLK_ADAPT_UPD0): begin
         next.adapt_guard_updates = value[BLK_ADAPT_UPD_GUARD_LSB+:16];
         next.adapt_cma_updates   = value[BLK_ADAPT_UPD_CMA_LSB+:16];
       end
-      4'(BLK_ADAPT_UPD1):   next.adapt_rde_updates = value[BLK_ADAPT_UPD_RDE_LSB+:16];
-      4'(BLK_STATS): begin
+      5'(BLK_ADAPT_UPD1):   next.adapt_rde_updates = value[BLK_ADAPT_UPD_RDE_LSB+:16];
+      5'(BLK_STATS): begin
         next.stats_hist_run  = value[BLK_STATS_HIST_RUN];
         next.stats_snap_arm  = value[BLK_STATS_SNAP_ARM];
         next.stats_snap_trig = vn_snap_trig_e'(value[BLK_STATS_SNAP_TRIG_LSB+:2]);
       end
-      4'(BLK_ADAPT_DET):    next.adapt_det_thresh = value[BLK_ADAPT_DET_THRESH_LSB+:16];
+      5'(BLK_ADAPT_DET):    next.adapt_det_thresh = value[BLK_ADAPT_DET_THRESH_LSB+:16];
+      5'(BLK_ACQ): begin
+        next.acq_bfly_taps       = value[BLK_ACQ_BFLY_TAPS_LSB+:BFLY_TAPS_W];
+        next.acq_mimo_taps       = value[BLK_ACQ_MIMO_TAPS_LSB+:MIMO_TAPS_W];
+        next.acq_mimo_cross      = value[BLK_ACQ_MIMO_CROSS];
+        next.adapt_mimo_dd_cross = value[BLK_ACQ_DD_MIMO_CROSS];
+        next.acq_attempts        = value[BLK_ACQ_ATTEMPTS_LSB+:4];
+        next.acq_measure_updates = value[BLK_ACQ_MEASURE_LSB+:4];
+      end
+      5'(BLK_ACQ_THRESH): begin
+        next.acq_cma_thresh = value[BLK_ACQ_THRESH_CMA_LSB+:16];
+        next.acq_rde_thresh = value[BLK_ACQ_THRESH_RDE_LSB+:16];
+      end
+      5'(BLK_ACQ_EYE): begin
+        next.acq_eye_thresh = value[BLK_ACQ_EYE_THRESH_LSB+:16];
+        next.acq_foe_blocks = value[BLK_ACQ_EYE_FOE_BLOCKS_LSB+:8];
+      end
+      5'(BLK_ACQ_MU): begin
+        next.adapt_mu_da_shift        = value[BLK_ACQ_MU_DA_LSB+:5];
+        next.adapt_mu_mimo_dd_shift   = value[BLK_ACQ_MU_MIMO_DD_LSB+:5];
+        next.adapt_mu_cma_step1_shift = value[BLK_ACQ_MU_CMA_STEP1_LSB+:5];
+        next.adapt_mu_cma_step2_shift = value[BLK_ACQ_MU_CMA_STEP2_LSB+:5];
+      end
+      5'(BLK_ACQ_STEPS): begin
+        next.adapt_cma_step1_updates = value[BLK_ACQ_STEPS_CMA1_LSB+:16];
+        next.adapt_cma_step2_updates = value[BLK_ACQ_STEPS_CMA2_LSB+:16];
+      end
+      5'(BLK_ACQ_INIT):     next.acq_initial = value[23:0];
+      5'(BLK_FOE_ALIAS):    next.foe_alias_margin = value;
+      5'(BLK_ADAPT_LOCK):   next.adapt_lock_updates = value[BLK_ADAPT_LOCK_UPDATES_LSB+:16];
+      5'(BLK_TIMING_PULL): begin
+        next.timing_pull_sub_log2 = value[BLK_TIMING_PULL_SUB_LSB+:4];
+        next.timing_pull_lag      = value[BLK_TIMING_PULL_LAG_LSB+:4];
+        next.timing_pull_blocks   = value[BLK_TIMING_PULL_BLOCKS_LSB+:4];
+        next.timing_smooth_shift  = value[BLK_TIMING_PULL_SMOOTH_LSB+:4];
+        next.timing_diagonal      = value[BLK_TIMING_PULL_DIAGONAL];
+        next.timing_pull_enable   = value[BLK_TIMING_PULL_ENABLE];
+      end
+      5'(BLK_TIMING_TARGET): begin
+        next.timing_target     = value[BLK_TIMING_TARGET_LSB+:16];
+        next.timing_ramp_shift = value[BLK_TIMING_TARGET_RAMP_LSB+:5];
+      end
       default:              next = cfg;
     endcase
     return next;

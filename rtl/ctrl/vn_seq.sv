@@ -3,6 +3,7 @@
 module vn_seq
   import vn_eq_pkg::*;
   import vn_eq_regs_pkg::*;
+  import vn_regs_fields_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -67,19 +68,10 @@ module vn_seq
   localparam int unsigned REJ_WINDOW = COMMIT_REJ_BPS_WINDOW - COMMIT_REJ_LSB;
   localparam int unsigned REJ_MODE = COMMIT_REJ_ADAPT_MODE - COMMIT_REJ_LSB;
   localparam int unsigned REJ_INTERVAL = COMMIT_REJ_ADAPT_INTERVAL - COMMIT_REJ_LSB;
+  localparam int unsigned REJ_ACQ = COMMIT_REJ_ACQ - COMMIT_REJ_LSB;
+  localparam int unsigned REJ_TIMING_PULL = COMMIT_REJ_TIMING_PULL - COMMIT_REJ_LSB;
 
   localparam int unsigned COUNT_W = $clog2(DESC_QUEUE_DEPTH + 1);
-
-  function automatic vn_blk_cfg_t blk_reset_value();
-    vn_blk_cfg_t cfg;
-    cfg                = '0;
-    cfg.mimo_taps      = MIMO_TAPS_RESET;
-    cfg.bfly_taps      = BFLY_TAPS_RESET;
-    cfg.bps_phases     = vn_bps_phases_e'(BPS_PHASES_RESET);
-    cfg.bps_window     = BPS_WINDOW_RESET;
-    cfg.adapt_interval = ADAPT_INTERVAL_RESET;
-    return cfg;
-  endfunction
 
   function automatic logic deskew_bad(logic [DESKEW_W-1:0] deskew);
     return ($signed(deskew) < $signed(DESKEW_W'(-DESKEW_LIMIT))) ||
@@ -271,6 +263,15 @@ module vn_seq
                                (blk_shadow_i.bps_window > BPS_WIN_W'(BPS_WINDOW_HI));
     commit_rej[REJ_MODE] = blk_shadow_i.adapt_mode > vn_adapt_mode_e'(ADAPT_MODE_HI);
     commit_rej[REJ_INTERVAL] = blk_shadow_i.adapt_interval == '0;
+    commit_rej[REJ_ACQ]      = !blk_shadow_i.acq_bfly_taps[0] ||
+                               (blk_shadow_i.acq_bfly_taps < BFLY_TAPS_W'(BFLY_TAPS_LO)) ||
+                               !blk_shadow_i.acq_mimo_taps[0] ||
+                               (blk_shadow_i.acq_attempts < 4'(ACQ_ATTEMPTS_LO)) ||
+                               (blk_shadow_i.acq_attempts > 4'(ACQ_ATTEMPTS_HI)) ||
+                               (blk_shadow_i.acq_measure_updates < 4'(ACQ_MEASURE_LO));
+    commit_rej[REJ_TIMING_PULL] = (blk_shadow_i.timing_pull_lag == '0) ||
+                                  (blk_shadow_i.timing_pull_lag >= blk_shadow_i.timing_pull_blocks) ||
+                                  (blk_shadow_i.timing_pull_blocks > 4'd12);
   end
 
   assign commit_reject = commit_i && (abort_o || busy_q || (commit_rej != '0));
@@ -281,8 +282,8 @@ module vn_seq
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pend_q       <= blk_reset_value();
-      act_q        <= blk_reset_value();
+      pend_q       <= blk_reset();
+      act_q        <= blk_reset();
       busy_q       <= 1'b0;
       launched_q   <= 1'b0;
       direct_q     <= 1'b0;

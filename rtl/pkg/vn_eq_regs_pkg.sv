@@ -46,7 +46,13 @@ package vn_eq_regs_pkg;
   localparam logic [REG_ADDR_W-1:0] BLK_SHADOW_BASE = 20'h00300;
   localparam logic [REG_ADDR_W-1:0] BLK_PEND_BASE = 20'h00340;
   localparam logic [REG_ADDR_W-1:0] BLK_ACT_BASE = 20'h00380;
-  localparam int unsigned BLK_WORDS = 12;
+  localparam int unsigned BLK_WORDS = 22;
+
+  // words from BLK_BANK_WORDS on sit in a second bank of the same three copies
+  localparam int unsigned BLK_BANK_WORDS = 16;
+  localparam logic [REG_ADDR_W-1:0] BLK2_SHADOW_BASE = 20'h00700;
+  localparam logic [REG_ADDR_W-1:0] BLK2_PEND_BASE = 20'h00740;
+  localparam logic [REG_ADDR_W-1:0] BLK2_ACT_BASE = 20'h00780;
 
   localparam int unsigned BLK_TIMING = 0;
   localparam int unsigned BLK_TIMING_CLAMP = 1;
@@ -60,6 +66,16 @@ package vn_eq_regs_pkg;
   localparam int unsigned BLK_ADAPT_UPD1 = 9;
   localparam int unsigned BLK_STATS = 10;
   localparam int unsigned BLK_ADAPT_DET = 11;
+  localparam int unsigned BLK_ACQ = 12;
+  localparam int unsigned BLK_ACQ_THRESH = 13;
+  localparam int unsigned BLK_ACQ_EYE = 14;
+  localparam int unsigned BLK_ACQ_MU = 15;
+  localparam int unsigned BLK_ACQ_STEPS = 16;
+  localparam int unsigned BLK_ACQ_INIT = 17;
+  localparam int unsigned BLK_FOE_ALIAS = 18;
+  localparam int unsigned BLK_ADAPT_LOCK = 19;
+  localparam int unsigned BLK_TIMING_PULL = 20;
+  localparam int unsigned BLK_TIMING_TARGET = 21;
 
   // readback of estimates and loops
   localparam logic [REG_ADDR_W-1:0] REG_DC_EST0 = 20'h00400;
@@ -69,10 +85,14 @@ package vn_eq_regs_pkg;
   localparam logic [REG_ADDR_W-1:0] REG_TIMING_STEP = 20'h00410;
   localparam logic [REG_ADDR_W-1:0] REG_TIMING_INTEG = 20'h00414;
   localparam logic [REG_ADDR_W-1:0] REG_FOE_EST = 20'h00418;
+  localparam logic [REG_ADDR_W-1:0] REG_FOE_COARSE = 20'h0041C;
   localparam logic [REG_ADDR_W-1:0] REG_ADAPT_STATUS = 20'h00420;
   localparam logic [REG_ADDR_W-1:0] REG_ADAPT_UPDATES = 20'h00424;
   localparam logic [REG_ADDR_W-1:0] REG_ADAPT_DET = 20'h00428;
   localparam logic [REG_ADDR_W-1:0] REG_ADAPT_SNAP_VIDX = 20'h0042C;
+  localparam logic [REG_ADDR_W-1:0] REG_ADAPT_STAGE_VIDX = 20'h00430;
+  localparam logic [REG_ADDR_W-1:0] REG_ADAPT_MEASURE = 20'h00434;
+  localparam logic [REG_ADDR_W-1:0] REG_TIMING_RATE = 20'h00438;
 
   // decision and bit-error counters, one block per polarization
   localparam logic [REG_ADDR_W-1:0] BER_X_BASE = 20'h00500;
@@ -113,6 +133,12 @@ package vn_eq_regs_pkg;
   localparam int unsigned ADAPT_STATUS_GUARD_ACTIVE = 4;
   localparam int unsigned ADAPT_STATUS_SINGULAR = 5;
   localparam int unsigned ADAPT_STATUS_SNAP_VALID = 6;
+  localparam int unsigned ADAPT_STATUS_STAGE_LSB = 8;
+  localparam int unsigned ADAPT_STATUS_ATTEMPT_LSB = 12;
+  localparam int unsigned ADAPT_STATUS_AIDED_X = 16;
+  localparam int unsigned ADAPT_STATUS_AIDED_Y = 17;
+  localparam int unsigned ADAPT_STATUS_ACQ_FAILED = 18;
+  localparam int unsigned ADAPT_STATUS_ACQUIRED = 19;
 
   // STATS_STATUS
   localparam int unsigned STATS_STATUS_COUNTING = 0;
@@ -141,7 +167,7 @@ package vn_eq_regs_pkg;
   localparam int unsigned STATUS_QUEUE_EMPTY = 13;
 
   // interrupt status and enable
-  localparam int unsigned INT_W = 24;
+  localparam int unsigned INT_W = 25;
   localparam int unsigned INT_REC_DONE = 0;
   localparam int unsigned INT_QUEUE_EMPTY = 1;
   localparam int unsigned INT_RD_ERR = 2;
@@ -161,7 +187,8 @@ package vn_eq_regs_pkg;
   localparam int unsigned INT_SLIP_Y = 21;
   localparam int unsigned INT_SNAP_DONE = 22;
   localparam int unsigned INT_GUARD = 23;
-  localparam logic [INT_W-1:0] INT_ENABLE_MASK = 24'hFF07FF;
+  localparam int unsigned INT_ACQ_FAIL = 24;
+  localparam logic [INT_W-1:0] INT_ENABLE_MASK = 25'h1FF07FF;
 
   // COMMIT_STATUS
   localparam int unsigned COMMIT_DIRECT = 0;
@@ -172,8 +199,10 @@ package vn_eq_regs_pkg;
   localparam int unsigned COMMIT_REJ_BPS_WINDOW = 12;
   localparam int unsigned COMMIT_REJ_ADAPT_MODE = 13;
   localparam int unsigned COMMIT_REJ_ADAPT_INTERVAL = 14;
+  localparam int unsigned COMMIT_REJ_ACQ = 15;
+  localparam int unsigned COMMIT_REJ_TIMING_PULL = 16;
   localparam int unsigned COMMIT_REJ_LSB = 8;
-  localparam int unsigned COMMIT_REJ_W = 7;
+  localparam int unsigned COMMIT_REJ_W = 9;
   localparam logic [31:0] COMMIT_VIDX_DIRECT = 32'hFFFF_FFFF;
 
   // REC_STATUS
@@ -236,8 +265,9 @@ package vn_eq_regs_pkg;
   localparam int unsigned BLK_FILTER_COEF_LOAD = 16;
 
   // BLK_FOE
-  localparam int unsigned BLK_FOE_CLOSED = 0;
-  localparam int unsigned BLK_FOE_GAIN_LSB = 8;
+  localparam int unsigned BLK_FOE_MODE_LSB = 0;
+  localparam int unsigned BLK_FOE_TRACK_LSB = 8;
+  localparam int unsigned BLK_FOE_BLOCK_LOG2_LSB = 16;
 
   // BLK_BPS
   localparam int unsigned BLK_BPS_PHASES_LSB = 0;
@@ -260,6 +290,51 @@ package vn_eq_regs_pkg;
   localparam int unsigned BLK_ADAPT_UPD_CMA_LSB = 16;
   localparam int unsigned BLK_ADAPT_UPD_RDE_LSB = 0;
 
+  // BLK_ACQ
+  localparam int unsigned BLK_ACQ_BFLY_TAPS_LSB = 0;
+  localparam int unsigned BLK_ACQ_MIMO_TAPS_LSB = 8;
+  localparam int unsigned BLK_ACQ_MIMO_CROSS = 12;
+  localparam int unsigned BLK_ACQ_DD_MIMO_CROSS = 13;
+  localparam int unsigned BLK_ACQ_ATTEMPTS_LSB = 16;
+  localparam int unsigned BLK_ACQ_MEASURE_LSB = 24;
+
+  // BLK_ACQ_THRESH
+  localparam int unsigned BLK_ACQ_THRESH_CMA_LSB = 0;
+  localparam int unsigned BLK_ACQ_THRESH_RDE_LSB = 16;
+
+  // BLK_ACQ_EYE
+  localparam int unsigned BLK_ACQ_EYE_THRESH_LSB = 0;
+  localparam int unsigned BLK_ACQ_EYE_FOE_BLOCKS_LSB = 16;
+
+  // BLK_ACQ_MU
+  localparam int unsigned BLK_ACQ_MU_DA_LSB = 0;
+  localparam int unsigned BLK_ACQ_MU_MIMO_DD_LSB = 8;
+  localparam int unsigned BLK_ACQ_MU_CMA_STEP1_LSB = 16;
+  localparam int unsigned BLK_ACQ_MU_CMA_STEP2_LSB = 24;
+
+  // BLK_ACQ_STEPS
+  localparam int unsigned BLK_ACQ_STEPS_CMA1_LSB = 0;
+  localparam int unsigned BLK_ACQ_STEPS_CMA2_LSB = 16;
+
+  // BLK_ACQ_INIT: one initial butterfly state code per attempt
+  localparam int unsigned BLK_ACQ_INIT_CODE_W = 3;
+  localparam int unsigned ACQ_ATTEMPTS_MAX = 8;
+
+  // BLK_ADAPT_LOCK
+  localparam int unsigned BLK_ADAPT_LOCK_UPDATES_LSB = 0;
+
+  // BLK_TIMING_PULL
+  localparam int unsigned BLK_TIMING_PULL_SUB_LSB = 0;
+  localparam int unsigned BLK_TIMING_PULL_LAG_LSB = 8;
+  localparam int unsigned BLK_TIMING_PULL_BLOCKS_LSB = 16;
+  localparam int unsigned BLK_TIMING_PULL_SMOOTH_LSB = 24;
+  localparam int unsigned BLK_TIMING_PULL_DIAGONAL = 28;
+  localparam int unsigned BLK_TIMING_PULL_ENABLE = 29;
+
+  // BLK_TIMING_TARGET
+  localparam int unsigned BLK_TIMING_TARGET_LSB = 0;
+  localparam int unsigned BLK_TIMING_TARGET_RAMP_LSB = 16;
+
   // BLK_STATS
   localparam int unsigned BLK_STATS_HIST_RUN = 0;
   localparam int unsigned BLK_STATS_SNAP_ARM = 1;
@@ -276,6 +351,9 @@ package vn_eq_regs_pkg;
   localparam int unsigned BPS_WINDOW_LO = 9;
   localparam int unsigned BPS_WINDOW_HI = 65;
   localparam int unsigned ADAPT_MODE_HI = 4;
+  localparam int unsigned ACQ_ATTEMPTS_LO = 1;
+  localparam int unsigned ACQ_ATTEMPTS_HI = 8;
+  localparam int unsigned ACQ_MEASURE_LO = 1;
 
   // BER_STATUS
   localparam int unsigned BER_STATUS_LOCK = 0;
@@ -289,6 +367,34 @@ package vn_eq_regs_pkg;
   localparam logic [6:0] BPS_WINDOW_RESET = 7'd33;
   localparam logic [1:0] BPS_PHASES_RESET = 2'd2;
   localparam logic [7:0] ADAPT_INTERVAL_RESET = 8'd1;
+
+  // reset values of the acquisition settings, those of the twin's study
+  localparam logic [15:0] ADAPT_GUARD_UPDATES_RESET = 16'd60;
+  localparam logic [4:0] ADAPT_MU_CMA_RESET = 5'd2;
+  localparam logic [4:0] ADAPT_MU_RDE_RESET = 5'd4;
+  localparam logic [4:0] ADAPT_MU_DD_RESET = 5'd7;
+  localparam logic [4:0] ADAPT_MU_MIMO_RESET = 5'd2;
+  localparam logic [15:0] ADAPT_CMA_UPDATES_RESET = 16'd160;
+  localparam logic [15:0] ADAPT_LOCK_UPDATES_RESET = 16'd200;
+  localparam logic [4:0] ACQ_BFLY_TAPS_RESET = 5'd7;
+  localparam logic [3:0] ACQ_MIMO_TAPS_RESET = 4'd5;
+  localparam logic [3:0] ACQ_ATTEMPTS_RESET = 4'd5;
+  localparam logic [3:0] ACQ_MEASURE_RESET = 4'd8;
+  localparam logic [7:0] ACQ_FOE_BLOCKS_RESET = 8'd12;
+  localparam logic [4:0] ADAPT_MU_DA_RESET = 5'd7;
+  localparam logic [4:0] ADAPT_MU_MIMO_DD_RESET = 5'd7;
+  localparam logic [4:0] ADAPT_MU_CMA_STEP1_RESET = 5'd3;
+  localparam logic [4:0] ADAPT_MU_CMA_STEP2_RESET = 5'd4;
+  localparam logic [23:0] ACQ_INITIAL_RESET = {3'd2, 3'd1, 3'd0, 3'd4, 3'd3, 3'd2, 3'd1, 3'd0};
+  localparam logic [1:0] FOE_MODE_RESET = 2'd1;
+  localparam logic [4:0] FOE_TRACK_SHIFT_RESET = 5'd1;
+  localparam logic [3:0] FOE_BLOCK_LOG2_RESET = 4'd8;
+  localparam logic [31:0] FOE_ALIAS_MARGIN_RESET = 32'd42949673;
+  localparam logic [3:0] TIMING_PULL_SUB_RESET = 4'd6;
+  localparam logic [3:0] TIMING_PULL_LAG_RESET = 4'd4;
+  localparam logic [3:0] TIMING_PULL_BLOCKS_RESET = 4'd8;
+  localparam logic [3:0] TIMING_SMOOTH_RESET = 4'd6;
+  localparam logic [15:0] TIMING_TARGET_RESET = 16'd32768;
 
   // verilator lint_on UNUSEDPARAM
 
