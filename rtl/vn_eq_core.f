@@ -41,6 +41,7 @@ rtl/resampler/vn_rs_sum.sv
 rtl/resampler/vn_rs_mult.sv
 rtl/resampler/vn_ted.sv
 rtl/resampler/vn_ted_pass.sv
+rtl/resampler/vn_ted_target.sv
 rtl/resampler/vn_ted_pull.sv
 rtl/resampler/vn_rs_loop.sv
 rtl/resampler/vn_resampler.sv

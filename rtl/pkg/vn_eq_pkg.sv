@@ -100,6 +100,23 @@ package vn_eq_pkg;
     ADAPT_AUTO   = 3'd4
   } vn_adapt_mode_e;
 
+  // acquisition stages of the controller, 0 is held for a calibration stage
+  typedef enum logic [2:0] {
+    STAGE_CAL   = 3'd0,
+    STAGE_CMA   = 3'd1,
+    STAGE_RDE   = 3'd2,
+    STAGE_FOE   = 3'd3,
+    STAGE_DD    = 3'd4
+  } vn_acq_stage_e;
+
+  // word rule of the frequency unit
+  typedef enum logic [1:0] {
+    FOE_OPEN   = 2'd0,
+    FOE_STAGED = 2'd1,
+    FOE_COARSE = 2'd2,
+    FOE_TRACK  = 2'd3
+  } vn_foe_mode_e;
+
   typedef enum logic [1:0] {
     COEF_KEEP   = 2'd0,
     COEF_CENTER = 2'd1,
@@ -193,6 +210,21 @@ package vn_eq_pkg;
     vn_samp_t [NUM_TRIB-1:0][VEC_SAMPLES-1:0]   samp;
   } vn_vec_rs_t;
 
+  // resampler to a calibration stage: the ten entries of the symmetric 4x4 timing-tone matrix,
+  // (0,0) (1,1) (2,2) (3,3) (0,1) (0,2) (0,3) (1,2) (1,3) (2,3), as real and imaginary parts
+  localparam int unsigned TONE_ENTRIES = 10;
+  localparam int unsigned TONE_W = 29;
+
+  typedef logic signed [TONE_W-1:0] vn_tone_part_t;
+
+  typedef struct packed {
+    logic                                 valid;
+    logic                                 sor;
+    logic                                 eor;
+    logic                                 commit;
+    vn_tone_part_t [TONE_ENTRIES-1:0][1:0] entry;
+  } vn_rs_tones_t;
+
   // mimo to butterfly
   typedef struct packed {
     logic                                       valid;
@@ -225,6 +257,31 @@ package vn_eq_pkg;
     logic [NUM_POL-1:0][VEC_SYMBOLS-1:0]                    slip;
     logic [NUM_POL-1:0]                                     lock;
   } vn_vec_out_t;
+
+  // decision unit to adaptation engine, checkers by index p, references by output polarization
+  typedef logic [VEC_SYMBOLS-1:0][2:0] vn_levels_t;
+
+  typedef struct packed {
+    logic                                                   valid;
+    logic [NUM_POL-1:0]                                     lock;
+    logic [NUM_POL-1:0]                                     loss;
+    logic [NUM_POL-1:0][3:0]                                hypothesis;
+    logic [NUM_POL-1:0]                                     aided;
+    vn_levels_t [NUM_POL-1:0]                               level_i;
+    vn_levels_t [NUM_POL-1:0]                               level_q;
+  } vn_dec_ref_t;
+
+  // adaptation engine to butterfly, mimo and frequency unit: a controller decision that applies
+  // from vector vidx on
+  typedef struct packed {
+    logic              valid;
+    logic [VIDX_W-1:0] vidx;
+    vn_acq_stage_e     stage;
+    logic [2:0]        attempt;
+    logic              restart;
+    logic              timeout;
+    logic [2:0]        initial_state;
+  } vn_acq_event_t;
 
   // output queue entry, lead-in and flush slots never enter
   typedef struct packed {
@@ -278,9 +335,11 @@ package vn_eq_pkg;
     logic [MIMO_TAPS_W-1:0]     mimo_taps;
     logic [BFLY_TAPS_W-1:0]     bfly_taps;
     logic                       coef_load;
-    logic                       foe_closed;
+    vn_foe_mode_e               foe_mode;
     logic [FREQ_W-1:0]          foe_freq;
-    logic [4:0]                 foe_gain_shift;
+    logic [4:0]                 foe_track_shift;
+    logic [3:0]                 foe_block_log2;
+    logic [FREQ_W-1:0]          foe_alias_margin;
     vn_bps_phases_e             bps_phases;
     logic [BPS_WIN_W-1:0]       bps_window;
     vn_adapt_mode_e             adapt_mode;
@@ -295,6 +354,32 @@ package vn_eq_pkg;
     logic                       adapt_mimo_frozen;
     logic                       adapt_guard_rearm;
     logic [15:0]                adapt_det_thresh;
+    logic [15:0]                adapt_lock_updates;
+    logic [BFLY_TAPS_W-1:0]     acq_bfly_taps;
+    logic [MIMO_TAPS_W-1:0]     acq_mimo_taps;
+    logic                       acq_mimo_cross;
+    logic                       adapt_mimo_dd_cross;
+    logic [3:0]                 acq_attempts;
+    logic [3:0]                 acq_measure_updates;
+    logic [15:0]                acq_cma_thresh;
+    logic [15:0]                acq_rde_thresh;
+    logic [15:0]                acq_eye_thresh;
+    logic [7:0]                 acq_foe_blocks;
+    logic [4:0]                 adapt_mu_da_shift;
+    logic [4:0]                 adapt_mu_mimo_dd_shift;
+    logic [4:0]                 adapt_mu_cma_step1_shift;
+    logic [4:0]                 adapt_mu_cma_step2_shift;
+    logic [15:0]                adapt_cma_step1_updates;
+    logic [15:0]                adapt_cma_step2_updates;
+    logic [7:0][2:0]            acq_initial;
+    logic [3:0]                 timing_pull_sub_log2;
+    logic [3:0]                 timing_pull_lag;
+    logic [3:0]                 timing_pull_blocks;
+    logic [3:0]                 timing_smooth_shift;
+    logic                       timing_diagonal;
+    logic                       timing_pull_enable;
+    logic [15:0]                timing_target;
+    logic [4:0]                 timing_ramp_shift;
     logic                       stats_hist_run;
     logic                       stats_snap_arm;
     vn_snap_trig_e              stats_snap_trig;
@@ -316,6 +401,8 @@ package vn_eq_pkg;
     logic [31:0] timing_step;
     logic [31:0] timing_integ;
     logic [31:0] foe_est;
+    logic [31:0] foe_coarse;
+    logic [31:0] timing_rate;
   } vn_loop_stat_t;
 
   // adaptation state read by the host
@@ -327,6 +414,13 @@ package vn_eq_pkg;
     logic [31:0]    updates;
     logic [31:0]    det;
     logic [31:0]    snap_vidx;
+    vn_acq_stage_e  stage;
+    logic [2:0]     attempt;
+    logic [NUM_POL-1:0] aided;
+    logic           acq_failed;
+    logic           acquired;
+    logic [31:0]    stage_vidx;
+    logic [31:0]    measure;
   } vn_adapt_stat_t;
 
   // statistics accumulators of one polarization
@@ -345,8 +439,9 @@ package vn_eq_pkg;
     logic [31:0]                 snap_vidx;
   } vn_stats_stat_t;
 
-  // datapath events for interrupt status bits 16 to 23, one-clock pulses
+  // datapath events for interrupt status bits 16 to 24, one-clock pulses
   typedef struct packed {
+    logic               acq_fail;
     logic               guard;
     logic               snap_done;
     logic [NUM_POL-1:0] slip;

@@ -85,6 +85,7 @@ module vn_eq_core
   logic [VEC_SYMBOLS-1:0][PHASE_W-1:0] foe_phase;
   vn_vec_bps_t    bps_vec;
   vn_vec_out_t    dec_vec;
+  vn_dec_ref_t    dec_ref;
   vn_mimo_acc_t   mimo_acc;
   vn_bfly_acc_t   bfly_acc;
   logic           mimo_inc_valid;
@@ -102,6 +103,13 @@ module vn_eq_core
   logic [RATIO_W-1:0] timing_step;
   logic [RATIO_W-1:0] timing_integ;
   logic [FREQ_W-1:0]  foe_est;
+  logic [FREQ_W-1:0]  foe_coarse;
+  vn_acq_event_t  acq_event;
+  logic           mimo_acq_valid;
+  logic           bfly_acq_valid;
+  logic [RATIO_W-1:0] timing_rate;
+  vn_rs_tones_t   rs_tones;
+  logic           adapt_acq_fail;
   vn_adapt_stat_t adapt_stat;
   vn_stats_stat_t stats_stat;
   logic           stats_clearing;
@@ -116,6 +124,7 @@ module vn_eq_core
   logic           stats_snap_done;
 
   assign dp_irq = '{
+    acq_fail:  adapt_acq_fail,
     guard:     adapt_guard,
     snap_done: stats_snap_done,
     slip:      stats_slip,
@@ -230,10 +239,18 @@ module vn_eq_core
     .commit_vidx_o     (commit_vidx),
     .vec_o             (rs_vec),
     .timing_step_o     (timing_step),
-    .timing_integ_o    (timing_integ)
+    .timing_integ_o    (timing_integ),
+    .timing_rate_o     (timing_rate),
+    .tones_o           (rs_tones)
   );
 
-  assign loop_stat = '{timing_step: timing_step, timing_integ: timing_integ, foe_est: foe_est};
+  assign loop_stat = '{
+    timing_step:  timing_step,
+    timing_integ: timing_integ,
+    foe_est:      foe_est,
+    foe_coarse:   foe_coarse,
+    timing_rate:  timing_rate
+  };
 
   // first stage
   vn_mimo u_mimo (
@@ -248,6 +265,8 @@ module vn_eq_core
     .vec_o            (mimo_vec),
     .coef_inc_valid_i (mimo_inc_valid),
     .coef_inc_i       (mimo_inc),
+    .acq_valid_i      (mimo_acq_valid),
+    .acq_i            (acq_event),
     .coef_o           (mimo_acc)
   );
 
@@ -266,21 +285,26 @@ module vn_eq_core
     .coef_inc_i       (bfly_inc),
     .coef_wr_valid_i  (bfly_wr_valid),
     .coef_wr_i        (bfly_wr),
+    .acq_valid_i      (bfly_acq_valid),
+    .acq_i            (acq_event),
     .coef_o           (bfly_acc)
   );
 
   // frequency offset
   vn_foe u_foe (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .clear_i    (dp_clear),
-    .rec_cfg_i  (rec_cfg),
-    .blk_pend_i (blk_pend),
-    .blk_act_i  (blk_act),
-    .vec_i      (bfly_vec),
-    .vec_o      (foe_vec),
-    .phase_o    (foe_phase),
-    .foe_est_o  (foe_est)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .clear_i      (dp_clear),
+    .rec_cfg_i    (rec_cfg),
+    .blk_pend_i   (blk_pend),
+    .blk_act_i    (blk_act),
+    .acq_event_i  (acq_event),
+    .vec_i        (bfly_vec),
+    .bps_vec_i    (bps_vec),
+    .vec_o        (foe_vec),
+    .phase_o      (foe_phase),
+    .foe_est_o    (foe_est),
+    .foe_coarse_o (foe_coarse)
   );
 
   // phase search
@@ -309,6 +333,7 @@ module vn_eq_core
     .foe_vec_i        (foe_vec),
     .foe_phase_i      (foe_phase),
     .bps_vec_i        (bps_vec),
+    .dec_ref_i        (dec_ref),
     .mimo_coef_i      (mimo_acc),
     .bfly_coef_i      (bfly_acc),
     .mimo_inc_valid_o (mimo_inc_valid),
@@ -317,11 +342,15 @@ module vn_eq_core
     .bfly_inc_o       (bfly_inc),
     .bfly_wr_valid_o  (bfly_wr_valid),
     .bfly_wr_o        (bfly_wr),
+    .mimo_acq_valid_o (mimo_acq_valid),
+    .bfly_acq_valid_o (bfly_acq_valid),
+    .acq_o            (acq_event),
     .coef_snap_req_i  (coef_snap_req),
     .win_req_i        (win_req),
     .win_rsp_o        (adapt_win_rsp),
     .stat_o           (adapt_stat),
-    .guard_o          (adapt_guard)
+    .guard_o          (adapt_guard),
+    .acq_fail_o       (adapt_acq_fail)
   );
 
   // decisions and bit errors
@@ -332,6 +361,7 @@ module vn_eq_core
     .rec_cfg_i  (rec_cfg),
     .vec_i      (bps_vec),
     .vec_o      (dec_vec),
+    .ref_o      (dec_ref),
     .ber_stat_o (ber_stat)
   );
 
