@@ -134,6 +134,38 @@ and then by the frequency unit's table ``C(m)``, ``S(m)`` (``FOE_COS`` and ``FOE
 
 so that ``e = (d - z) exp(j 2 pi P / 2**16)`` to within the table resolution.
 
+**Data-aided.** In stage 4 of the automatic mode, an output polarization that is aided at vector v
+takes the decision unit's reference symbol of slot s in place of the slicer decision d (see
+Reference symbols in Decisions and bit errors). Everything else is as for the decision-directed
+error, and the error is called data-aided. Polarizations that are not aided, and both
+polarizations in the forced decision-directed mode (``adapt_mode`` 3), use the slicer decision.
+Lock and reference are those that the decision unit formed for vector v itself, whenever the
+engine reads them.
+
+**Measures.** With the error of every data vector the engine passes the following values to the
+controller. The powers are exact integers and are formed in every mode.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Value
+     - Content
+   * - Contributing
+     - 1 when slot s of the vector contributes.
+   * - Lock, per checker
+     - ``lock[p]`` of the decision unit for vector v.
+   * - Aided, per polarization
+     - 1 when the error is data-aided. It is 0 for a symbol that does not contribute.
+   * - ``E``, per polarization
+     - Decision error power ``(d.re - z.re)**2 + (d.im - z.im)**2`` with the slicer decision d,
+       never the reference. It is below 2**32.
+   * - ``V``, per polarization
+     - Dispersion ``|R - q|`` with ``q = y.re**2 + y.im**2`` and the ring energy of the nearest
+       ring as R when the mode in use is radius-directed, R2 otherwise. It is below 2**27.
+
+``E`` and ``V`` are 0 for a symbol that does not contribute.
+
 Gradients
 ~~~~~~~~~
 
@@ -170,32 +202,71 @@ At the end of an interval that makes an update, every coefficient register gets 
 ``inc = sat(rnd(G, sh), 32)``
 
 for the real and imaginary parts alike, with the step shift ``sh`` of the table. The shift is read
-from the settings of the interval's last vector. Each register then becomes ``sat(a + inc, 32)``
-(this happens in the filter, see the equalizer section).
+from the settings of the interval's last vector m, and the mode and stage are those in effect at
+m. Each register then becomes ``sat(a + inc, 32)`` (this happens in the filter, see the equalizer
+section).
 
 .. list-table:: Step shifts
    :header-rows: 1
-   :widths: 30 30 40
+   :widths: 18 32 50
 
    * - Filter
-     - Mode in use at the last vector
+     - Mode in use at m
      - Shift
    * - Butterfly
      - CMA
-     - ``adapt_mu_cma_shift``
+     - ``adapt_mu_cma_shift``, or a step shift in the automatic mode (below)
    * - Butterfly
      - Radius-directed
      - ``adapt_mu_rde_shift``
    * - Butterfly
-     - Decision-directed
+     - Decision-directed, forced
      - ``adapt_mu_dd_shift``
+   * - Butterfly
+     - Decision-directed, stage 4
+     - ``adapt_mu_da_shift`` when the error of each polarization was data-aided in at least one
+       vector that the update uses, ``adapt_mu_dd_shift`` otherwise
    * - MIMO
-     - any
+     - Forced modes, stages 1 to 3
      - ``adapt_mu_mimo_shift``
+   * - MIMO
+     - Stage 4
+     - ``adapt_mu_mimo_dd_shift``
+
+In the automatic mode the CMA shift steps with the number B of updates that the attempt made in
+stages 1 to 3 before this one (see Acquisition controller). It is ``adapt_mu_cma_step2_shift`` when
+``adapt_cma_step2_updates`` is not zero and ``B >= adapt_cma_step2_updates``, otherwise
+``adapt_mu_cma_step1_shift`` when ``adapt_cma_step1_updates`` is not zero and
+``B >= adapt_cma_step1_updates``, and ``adapt_mu_cma_shift`` in every other case.
 
 The filters drop the increments of taps that are inactive at the vector where they take effect,
 so a tap count changed by commit applies to increments from the same vector as to the filter
-output. When ``adapt_mimo_frozen`` is set at the interval's last vector, the MIMO filter gets no
+output. In the automatic mode the engine also masks the increments of an update by the stage in
+effect at m. A masked increment is zero.
+
+.. list-table:: Increment masks of the automatic mode
+   :header-rows: 1
+   :widths: 14 14 72
+
+   * - Filter
+     - Stage at m
+     - Increments kept
+   * - Butterfly
+     - 1 to 3
+     - Taps k with ``|k - 15| <= floor(acq_bfly_taps / 2)`` of every filter.
+   * - Butterfly
+     - 4
+     - All.
+   * - MIMO
+     - 1 to 3
+     - Taps k with ``|k - 7| <= floor(acq_mimo_taps / 2)`` of the filters ``4 o + i`` with
+       ``floor(o / 2) = floor(i / 2)``, and of every filter when ``acq_mimo_cross`` is 1.
+   * - MIMO
+     - 4
+     - Every tap of the filters ``4 o + i`` with ``floor(o / 2) = floor(i / 2)``, and of every
+       filter when ``adapt_mimo_dd_cross`` is 1.
+
+The forced modes mask nothing. When ``adapt_mimo_frozen`` is set at m, the MIMO filter gets no
 increment from that update.
 
 Intervals and updates
@@ -240,6 +311,9 @@ one per clock, which is the worst case.
    * - Butterfly input vector ``m + 98``
      - at least 88
 
+The data-aided reference of vector m leaves the decision unit 4 clocks after m leaves the phase
+search and is taken in the fourth clock of error forming, so it adds nothing to the count.
+
 The increments of one update are held in the gradient engine until both filters have taken them,
 so the next interval must not end before butterfly input vector ``m + 98`` has been accepted. This
 sets the minimum interval of 88 vectors (D - 8), and smaller values of ``adapt_interval`` are
@@ -251,11 +325,12 @@ Modes
 The engine keeps a copy of the adaptation settings that it loads from ``blk_act_i`` when a vector
 carrying ``sor`` leaves the phase search and from ``blk_pend_i`` when a vector carrying ``commit``
 leaves it (the commit wins when both are set). That vector is the first one to use the new values.
-The mode in use for data vector v follows ``adapt_mode``:
+``adapt_mode`` 0 to 3 force a mode. With 4, the automatic mode, the acquisition controller sets the
+mode from the stage in effect at the vector.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 80
+   :widths: 24 76
 
    * - ``adapt_mode``
      - Mode in use
@@ -267,22 +342,137 @@ The mode in use for data vector v follows ``adapt_mode``:
      - Radius-directed.
    * - 3
      - Decision-directed.
-   * - 4
-     - Automatic. CMA while ``U < adapt_cma_updates``. Then radius-directed while
-       ``U < adapt_cma_updates + adapt_rde_updates`` for 16- and 64-QAM. Then decision-directed.
-       QPSK goes from CMA to decision-directed.
+   * - 4, stage 1
+     - CMA.
+   * - 4, stage 2
+     - Radius-directed.
+   * - 4, stage 3
+     - Radius-directed when ``adapt_rde_updates`` is not zero, CMA otherwise.
+   * - 4, stage 4
+     - Decision-directed, data-aided per output polarization (see Errors).
 
-U is the number of updates of the record before vector v, so an automatic change takes place at
-the first vector after an update. A commit changes the mode from its own vector on. An interval
-whose vectors ran in different modes sums their errors alike and takes the shift of its last
-vector.
+A commit changes the mode from its own vector on. An interval whose vectors ran in different modes
+sums their errors alike and takes the shift of its last vector. In a forced mode the controller
+keeps its stage and attempt and decides nothing, so every unit keeps its stage as well.
+
+Acquisition controller
+~~~~~~~~~~~~~~~~~~~~~~
+
+In the automatic mode the controller leads each record through the stages of ``vn_acq_stage_e``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Operation
+   * - 0
+     - Calibration. Reserved, never entered.
+   * - 1
+     - Blind CMA. The butterfly runs on its acquisition tap count, and the frequency unit holds its
+       start word (when it follows the stage).
+   * - 2
+     - Blind radius-directed, for 16- and 64-QAM.
+   * - 3
+     - Frequency acquisition. Blind adaptation continues while the frequency unit forms its coarse
+       estimate.
+   * - 4
+     - Decision-directed. An output polarization whose PRBS checker is locked is data-aided. The
+       butterfly runs on its programmed tap count, and the frequency unit tracks.
+
+Every attempt starts in stage 1 from an initial butterfly state (see the equalizer section) and
+the MIMO center taps. The controller acts only at updates. The decision made at the update of the
+interval that ends at vector m takes effect from vector ``w = m + D`` on, together with the
+increments of that update, and every unit applies it when its own vector w passes. The stage and
+attempt in effect at a vector are therefore those of the latest decision whose w the vector has
+reached, or those set by the latest record start or initializing commit.
+
+**Vectors used.** An update uses only vectors of the stage and attempt that it runs in. The
+restart point r is the largest of w - 1 over the changes (stage changes and restarts) that the
+record has decided and not voided, and of c over its initializing commits with ``adapt_mode`` 4
+(see Record start and reset), and -1 without either. The gradient sums and the update values
+below restart after r, so the update at m uses the vectors of its interval that lie after r and
+whose slot contributes. An update with ``m <= r`` uses no vector. Its increments are zero, it makes
+no guard write and it adds no measure entry, but it counts as an update everywhere else. With K
+below 96 the first update after a change is such an update.
+
+**Update values.** For the vectors v that the update uses, the engine forms
+
+* C, the number of vectors,
+* ``S_V``, the sum of ``V_X(v) + V_Y(v)``, and ``S_E``, the sum of ``E_X(v) + E_Y(v)``, with the
+  dispersion V and the decision error power E of the two polarizations (see Errors),
+* for each polarization, whether its error was data-aided in at least one of them.
+
+**Measure.** An update with ``C > 0`` appends the entry (S, C) to the measure history, where S is
+``S_V`` when the stage at m is 1 or 2 and ``S_E`` when it is 3 or 4. The history is cleared at
+every change, record start and initializing commit. With ``L = acq_measure_updates`` of the
+settings at m, the smoothed measure exists once the history holds at least L entries, and it is
+formed from the newest L entries as ``S_L``, the sum of their S, and ``C_L``, the sum of their C.
+The measure is below a threshold T when
+
+``S_L < T * C_L * 2**9``
+
+which compares the mean per symbol, ``S_L / (2 C_L)``, with ``T * 2**8`` and needs no divide. A
+threshold of 0 is therefore never reached.
+
+**State.** The controller keeps its current stage (that of its latest decision, which can be ahead
+of the stage in effect at m), the attempt a, the number n of updates since the current stage was
+decided, the number B of updates of the attempt made in stages 1 to 3, the frequency blocks F,
+ACQUIRED and ACQ_FAILED. F counts the frequency blocks of N vectors (the block length of the
+carrier section, from the settings at m), aligned to the record start, that lie wholly between the
+vector ``w3`` at which the current stage 3 took effect and m:
+
+``F = max(floor((m + 1) / N) - ceil(w3 / N), 0)``
+
+**Decision.** At every update of the automatic mode the controller takes these steps in order.
+
+1. It chooses the step shift with the present B, then adds 1 to n, and adds 1 to B when the current
+   stage is 1 to 3.
+2. It sets ACQUIRED when the current stage is 4 and the lock of both checkers, read with the error
+   of vector m, is 1.
+3. It restarts when ACQUIRED is 0 and either the determinant monitor fires at this update or the
+   current stage is 4 and ``n >= adapt_lock_updates``, provided ``a + 1 < acq_attempts``. Without
+   an attempt left it sets ACQ_FAILED instead, with an ACQ_FAIL event when the flag was 0, and
+   goes on with step 4.
+4. Unless it restarted, it changes the stage when the condition of the current stage holds.
+
+.. list-table:: Stage changes
+   :header-rows: 1
+   :widths: 14 56 30
+
+   * - Current stage
+     - Condition
+     - Next stage
+   * - 1
+     - Smoothed measure below ``acq_cma_thresh``, or ``n >= adapt_cma_updates``
+     - 2 for 16- and 64-QAM when ``adapt_rde_updates`` is not zero, 3 otherwise
+   * - 2
+     - Smoothed measure below ``acq_rde_thresh``, or ``n >= adapt_rde_updates``
+     - 3
+   * - 3
+     - Smoothed measure below ``acq_eye_thresh``, or ``F >= acq_foe_blocks``
+     - 4
+
+Stage 4 is left only by a restart. A change sets n to 0, clears the measure history and sets r
+to ``w - 1``. A change to stage 3 sets ``w3 = w``. A restart adds 1 to a, enters stage 1 and
+sets n and B to 0. It also clears ACQUIRED and the measure history, sets r to ``w - 1`` and loads
+the guard counter with ``adapt_guard_updates``, so the following updates are guarded. At vector w
+the butterfly loads the initial state ``acq_initial[a]`` of the new attempt and the MIMO its center
+taps. The loads replace the increments and the guard write of the restarting update. Settings are
+those of the engine's copy at m throughout.
+
+The decision leaves the engine on ``acq_o`` (``vn_acq_event_t``) with w, the new stage and attempt,
+whether it is a restart and why (lock timeout or monitor), and the initial state code. The filters
+receive it with the increments of the update (see Ports). An update that neither changes the stage
+nor restarts sends nothing.
 
 Singularity guard and determinant monitor
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The guard counter is loaded with ``adapt_guard_updates`` at the record's first data vector. An
-update made while the counter is not zero is guarded, and it decrements the counter. While the
-counter is not zero the guard is active.
+The guard counter is loaded with ``adapt_guard_updates`` at the record's first data vector, at a
+restart and at an initializing commit of the automatic mode. An update made while the counter is
+not zero is guarded, and it decrements the counter. While the counter is not zero the guard is
+active.
 
 A guarded update writes filters 2 and 3 of the butterfly at the vector where its increments take
 effect (butterfly output vector ``w = m + D``), from the X filters as they stood for butterfly
@@ -294,7 +484,8 @@ output vector ``w - 8``:
 for every tap k from 0 to 30, whatever the tap count. The write replaces the increments of
 filters 2 and 3, and filters 0 and 1 take their increments as usual. The X filters are taken 8
 vectors early to give the engine time to read them. Note that a host load of the X filters by a
-commit in those 8 vectors is therefore not mirrored until the next guarded update.
+commit in those 8 vectors is therefore not mirrored until the next guarded update. A guarded
+update that uses no vector or that restarts makes no write.
 
 The monitor forms, at every update, the determinant of the center taps that the interval's last
 vector m uses for the MIMO mapping (the capture at butterfly output vector ``64 floor(m / 64)``):
@@ -307,7 +498,8 @@ vector m uses for the MIMO mapping (the capture at butterfly output vector ``64 
 ``mag < adapt_det_thresh``. A firing sets SINGULAR, pulses the guard interrupt event (INT_STATUS
 bit 23) and, when ``adapt_guard_rearm`` is set, loads the guard counter with
 ``adapt_guard_updates`` again, so the following updates are guarded. An unguarded update that
-does not fire clears SINGULAR. A threshold of 0 never fires.
+does not fire clears SINGULAR. A threshold of 0 never fires. In the automatic mode a firing while
+ACQUIRED is 0 also restarts the attempt (see Acquisition controller).
 
 Coefficient snapshot and readout
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -356,6 +548,21 @@ Host view
    * - ADAPT_STATUS
      - bit 6 SNAP_VALID
      - A completed snapshot is readable.
+   * - ADAPT_STATUS
+     - bits 10:8 STAGE
+     - Stage in effect at the same vector as MODE.
+   * - ADAPT_STATUS
+     - bits 14:12 ATTEMPT
+     - Attempt in effect at that vector.
+   * - ADAPT_STATUS
+     - bits 16, 17 AIDED_X, AIDED_Y
+     - Data-aided flag of the polarization's error at the last vector whose slot contributes.
+   * - ADAPT_STATUS
+     - bit 18 ACQ_FAILED
+     - A restart was due without an attempt left.
+   * - ADAPT_STATUS
+     - bit 19 ACQUIRED
+     - Both checkers were locked at an update in stage 4 of the present attempt.
    * - ADAPT_UPDATES
      - bits 31:0
      - U, the number of updates since the record start.
@@ -365,24 +572,56 @@ Host view
    * - ADAPT_SNAP_VIDX
      - bits 31:0
      - Vector index of the snapshot.
+   * - ADAPT_STAGE_VIDX
+     - bits 31:0
+     - Vector index from which STAGE and ATTEMPT are in effect (w of the decision, c of an
+       initializing commit, 0 after a record start).
+   * - ADAPT_MEASURE
+     - bits 11:0 COUNT
+     - ``C_L`` of the last smoothed measure.
+   * - ADAPT_MEASURE
+     - bits 31:12 SUM
+     - ``min(floor(S_L / 2**16), 2**20 - 1)`` of the last smoothed measure.
 
-MODE, GUARD, SINGULAR, ADAPT_UPDATES, ADAPT_DET and the guard event change in the clock after the
-vector that changes them leaves the phase search. SNAP_VALID and ADAPT_SNAP_VIDX change in the
-clock after the butterfly copy is taken.
+The host estimates the mean per symbol of the last smoothed measure as ``SUM * 2**15 / COUNT``.
+
+MODE, STAGE, ATTEMPT, ADAPT_STAGE_VIDX, GUARD, SINGULAR, ADAPT_UPDATES, ADAPT_DET and the guard
+event change in the clock after the vector that changes them leaves the phase search. AIDED_X and
+AIDED_Y change in the clock after the error of the vector is formed. ACQUIRED, ACQ_FAILED,
+ADAPT_MEASURE and the ACQ_FAIL event (INT_STATUS bit 24) change in the clock after the decision,
+which the controller makes at most 12 clocks after the error of the interval's last vector. A
+decision whose vector w the record does not reach is never shown in STAGE. SNAP_VALID and
+ADAPT_SNAP_VIDX change in the clock after the butterfly copy is taken.
 
 Record start and reset
 ~~~~~~~~~~~~~~~~~~~~~~
 
 The first data vector of a record clears U, the interval count, SINGULAR and ADAPT_DET, loads the
-guard counter and starts new sums. Updates still pending from the previous record are dropped. The
-coefficient registers themselves follow ``coef_init`` of the record in the filters, so
-``COEF_KEEP`` carries the adapted coefficients into the next record and adaptation continues
-from them.
+guard counter and starts new sums. Updates and decisions still pending from the previous record
+are dropped. The controller enters stage 1 with attempt 0, sets n and B to 0, sets r to -1 and
+clears ACQUIRED, ACQ_FAILED, ADAPT_MEASURE, the aided flags and the measure history. Every other
+unit enters stage 1, attempt 0 at its own ``sor`` vector. The coefficient registers themselves
+follow ``coef_init`` of the record in the filters, so ``COEF_KEEP`` carries the adapted
+coefficients into the next record and adaptation continues from them.
 
-``rst_ni`` and ``clear_i`` drop every error, sum and update in flight and a pending snapshot
-request, and clear MODE, GUARD, SINGULAR, U and ADAPT_DET. ``rst_ni`` also clears SNAP_VALID and
-ADAPT_SNAP_VIDX. ``clear_i`` keeps a completed snapshot, which the host can still read. The next
-record must start with its ``sor`` vector, as for the other units.
+A commit vector c with ``blk_pend_i.coef_load`` = 1 is an initializing commit. It returns the
+controller and every unit to stage 1 with attempt 0 as a record start does, but keeps U, the
+interval count, SINGULAR, ADAPT_DET, ADAPT_MEASURE and the aided flags, and sets ADAPT_STAGE_VIDX
+to c. The
+updates of the interval ends m from c - 96 to c - 1 take effect at or after c but were formed
+before it, so their decisions are dropped. When ``blk_pend_i.adapt_mode`` is 4 the commit also
+
+* drops the increments and guard writes of those updates, which still count in U,
+* sets r to c, so that the sums restart after the commit vector,
+* loads the guard counter.
+
+In a forced mode an initializing commit leaves the sums, the increments and the guard alone.
+
+``rst_ni`` and ``clear_i`` drop every error, sum, update and decision in flight and a pending
+snapshot request, clear MODE, GUARD, SINGULAR, U, ADAPT_DET and the controller's fields, and return
+the controller to stage 1 with attempt 0. ``rst_ni`` also clears SNAP_VALID and ADAPT_SNAP_VIDX.
+``clear_i`` keeps a completed snapshot, which the host can still read. The next record must start
+with its ``sor`` vector, as for the other units.
 
 Ports
 ~~~~~
@@ -414,7 +653,8 @@ Ports
    * - ``blk_act_i``, ``blk_pend_i``
      - in
      - ``vn_blk_cfg_t``
-     - Active and pending block-class sets. The ``adapt_*`` fields are used.
+     - Active and pending block-class sets. The ``adapt_*`` and ``acq_*`` fields,
+       ``foe_block_log2`` and ``coef_load`` are used.
    * - ``rs_vec_i``
      - in
      - ``vn_vec_rs_t``
@@ -451,6 +691,26 @@ Ports
      - out
      - 1, ``vn_bfly_acc_t``
      - Guard write of filters 2 and 3, valid with the increments of a guarded update.
+   * - ``mimo_acq_valid_o``
+     - out
+     - 1
+     - Decision of the update for the MIMO filter, with its increments. The fields are on
+       ``acq_o``.
+   * - ``bfly_acq_valid_o``
+     - out
+     - 1
+     - Decision of the update for the butterfly, with its increments. The fields are on
+       ``acq_o``.
+   * - ``acq_o``
+     - out
+     - ``vn_acq_event_t``
+     - Controller decision. ``valid`` is set for one clock when the decision is made, and the
+       other fields hold until the next decision.
+   * - ``dec_ref_i``
+     - in
+     - ``vn_dec_ref_t``
+     - Checker lock and reference of the decision unit, one per vector (see the decisions
+       section).
    * - ``coef_snap_req_i``
      - in
      - 1
@@ -471,6 +731,10 @@ Ports
      - out
      - 1
      - Monitor firing, one clock (guard interrupt event).
+   * - ``acq_fail_o``
+     - out
+     - 1
+     - ACQ_FAILED set, one clock (acquisition interrupt event).
 
 The error of data vector v is formed 8 clocks after v leaves the phase search. The filters'
 ``coef_o`` must show the registers after the loads, increments and writes accepted with an input

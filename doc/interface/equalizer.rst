@@ -36,10 +36,12 @@ so that 1.0 is ``2**COEF_FRAC = 16384`` at the multiplier. A host coefficient ``
 loaded as ``a = h * 2**16``, so the multiplier sees exactly ``h``.
 
 A tap ``k`` of a filter with ``T`` taps and center ``C`` is active when ``|k - C| <= floor(T / 2)``.
-The center is 7 for the MIMO and 15 for the butterfly, and ``T`` is the unit's own copy of
-``mimo_taps`` or ``bfly_taps``. Every filter of a unit uses the same ``T``. The registers keep
-their values when a tap is inactive, so a larger tap count brings the old outer taps back. An
-inactive tap takes no increment.
+The center is 7 for the MIMO and 15 for the butterfly. For the MIMO, ``T`` is the unit's own copy
+of ``mimo_taps``. For the butterfly it is the copy of ``acq_bfly_taps`` when the copy of
+``adapt_mode`` is 4 (automatic) and the butterfly's stage is 1 to 3, and the copy of ``bfly_taps``
+otherwise. Every filter of a unit uses the same ``T``. The registers keep their values when a tap
+is inactive, so a larger tap count brings the old outer taps back. An inactive tap takes no
+increment.
 
 The registers are loaded when a vector carrying ``side.sor`` or ``side.commit`` reaches the unit's
 output, at the same time as the unit's copy of the block-class set. That output vector is the
@@ -74,8 +76,68 @@ adaptation interface (below).
 
 The reserved ``coef_init_i`` value 3 acts as ``COEF_KEEP``. Center taps are 1.0 (``2**30``) on
 tap 7 of the MIMO filters ``h[0]``, ``h[5]``, ``h[10]`` and ``h[15]`` and on tap 15 of the
-butterfly filters ``h_xx`` and ``h_yy`` (real part), and zero everywhere else. Hardware reset and
-``clear_i`` set the registers to center taps and the tap counts to 15 and 31.
+butterfly filters ``h_xx`` and ``h_yy`` (real part), and zero everywhere else. When the copy of
+``adapt_mode`` taken at the ``sor`` vector is 4, ``COEF_CENTER`` loads the butterfly with the
+initial state ``acq_initial[0]`` (below) instead, which is the same for the reset value 0. Hardware
+reset and ``clear_i`` set the registers to center taps and the tap counts to 15 and 31.
+
+Acquisition stage and initial states
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The butterfly keeps the stage of the acquisition controller (see the adaptation section), because
+its tap count depends on it. A vector carrying ``sor``, or ``commit`` with ``blk_pend_i.coef_load``
+= 1 (an initializing commit), sets stage 1 when it reaches the unit's output. Later the stage
+changes only through the controller's decisions, which arrive with the increments (see Adaptation
+interface). The MIMO filter uses a decision only for its restart load.
+
+A restart decision loads the MIMO with center taps and the butterfly with the initial state of the
+new attempt a, whose code is ``acq_initial[a]``. Every butterfly register is zero except tap 15 of
+the four filters, which holds the values of the table (1.0 is ``2**30``, and
+``c = 759,250,125 = 0x2D413CCD`` is ``rnd(2**30 / sqrt(2))``). Codes 5 to 7 act as 0.
+
+.. list-table:: Initial butterfly states at tap 15 (real part, imaginary part)
+   :header-rows: 1
+   :widths: 20 20 15 15 15 15
+
+   * - Code
+     - Name
+     - ``h_xx``
+     - ``h_xy``
+     - ``h_yx``
+     - ``h_yy``
+   * - 0
+     - Identity
+     - ``2**30``, 0
+     - 0, 0
+     - 0, 0
+     - ``2**30``, 0
+   * - 1
+     - Rotation
+     - c, 0
+     - c, 0
+     - -c, 0
+     - c, 0
+   * - 2
+     - Circular
+     - c, 0
+     - 0, c
+     - 0, c
+     - c, 0
+   * - 3
+     - Rotation minus
+     - c, 0
+     - -c, 0
+     - c, 0
+     - c, 0
+   * - 4
+     - Circular minus
+     - c, 0
+     - 0, -c
+     - 0, -c
+     - c, 0
+
+Each state is ``h_xx = a``, ``h_xy = b``, ``h_yx = -conj(b)``, ``h_yy = conj(a)``, which the
+singularity guard's mirror leaves unchanged.
 
 4x4 real MIMO
 ~~~~~~~~~~~~~
@@ -203,8 +265,9 @@ Both units have the same ports. The data types differ.
    * - ``blk_act_i``, ``blk_pend_i``
      - in
      - ``vn_blk_cfg_t``
-     - Active and pending block-class sets. Only ``mimo_taps`` or ``bfly_taps`` and
-       ``coef_load`` are used.
+     - Active and pending block-class sets. Only ``mimo_taps`` or ``bfly_taps``,
+       ``coef_load``, and for the butterfly ``adapt_mode``, ``acq_bfly_taps`` and
+       ``acq_initial[0]``, are used.
    * - ``host_coef_i``
      - in
      - ``vn_mimo_coef_t``, ``vn_bfly_coef_t``
@@ -250,6 +313,16 @@ index at which it took effect.
      - in
      - ``vn_bfly_acc_t``
      - Values for the direct write (butterfly only). Filters 0 and 1 are ignored.
+   * - ``acq_valid_i``
+     - in
+     - 1
+     - Controller decision strobe, with the increment strobe of the same update. It must be
+       asserted only in a clock with a valid ``vec_i``.
+   * - ``acq_i``
+     - in
+     - ``vn_acq_event_t``
+     - Stage, attempt, restart flag and initial state code of the decision, read with the strobe.
+       ``valid`` and ``vidx`` are ignored.
    * - ``coef_o``
      - out
      - ``vn_mimo_acc_t``, ``vn_bfly_acc_t``
@@ -259,16 +332,21 @@ An increment or write accepted with input vector ``v`` takes effect on the outpu
 leaves at that arrival (``v - a``), as a commit on that vector would. For that output vector the
 unit applies, in this order:
 
-1. the ``sor`` or commit load of the table above,
-2. the direct write, which sets every tap of ``h_yx`` and ``h_yy`` to ``coef_wr_i``, active or not,
-3. the increments. The register ``a`` of an active tap becomes ``sat(a + d, 32)`` with its
+1. the ``sor`` or commit load of the table above, which also sets stage 1 for ``sor`` and an
+   initializing commit,
+2. the decision, which sets the butterfly's stage to that of ``acq_i``. A restart also loads the
+   registers as stated under Acquisition stage and initial states, and the vector then takes no
+   write and no increment,
+3. the direct write, which sets every tap of ``h_yx`` and ``h_yy`` to ``coef_wr_i``, active or not,
+4. the increments. The register ``a`` of an active tap becomes ``sat(a + d, 32)`` with its
    increment ``d``.
 
-A tap is active under the tap count of that output vector, so a commit that changes the tap count
-on the same vector also decides which increments are dropped. In a vector with a direct write the
-increments of ``h_yx`` and ``h_yy`` are dropped, and those of ``h_xx`` and ``h_xy`` apply as usual.
-A strobe in a clock without a valid ``vec_i`` is ignored and reported by an assertion. A vector
-that ``clear_i`` drops takes its increments and write with it.
+A tap is active under the tap count of that output vector, after the load and the decision, so a
+commit or a stage change on the same vector also decides which increments are dropped. In a
+vector with a direct write the increments of ``h_yx`` and ``h_yy`` are dropped, and those of
+``h_xx`` and ``h_xy`` apply as usual. The engine never sends a decision for the vector of a
+``sor`` or an initializing commit. A strobe in a clock without a valid ``vec_i`` is ignored and
+reported by an assertion. A vector that ``clear_i`` drops takes its increments and write with it.
 
 ``coef_o`` shows the registers after the latest accepted input vector from the second clock after
 the clock in which that vector was on ``vec_i``.

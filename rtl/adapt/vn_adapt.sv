@@ -4,43 +4,50 @@ module vn_adapt
   import vn_eq_pkg::*;
   import vn_adapt_pkg::*;
 (
-    input  logic                                clk_i,
+    input logic        clk_i,
     // verilator lint_off SYNCASYNCNET
     // rst_ni also disables the assertions
-    input  logic                                rst_ni,
+    input logic        rst_ni,
     // verilator lint_on SYNCASYNCNET
-    input  logic                                clear_i,
+    input logic        clear_i,
     // only the modulation is used
     // verilator lint_off UNUSEDSIGNAL
-    input  vn_rec_cfg_t                         rec_cfg_i,
+    input vn_rec_cfg_t rec_cfg_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  vn_blk_cfg_t                         blk_act_i,
-    input  vn_blk_cfg_t                         blk_pend_i,
+    input vn_blk_cfg_t blk_act_i,
+    input vn_blk_cfg_t blk_pend_i,
 
     // datapath taps
-    input  vn_vec_rs_t                          rs_vec_i,
-    input  vn_vec_mimo_t                        mimo_vec_i,
-    input  vn_vec_ceq_t                         bfly_vec_i,
-    input  vn_vec_ceq_t                         foe_vec_i,
-    input  logic [VEC_SYMBOLS-1:0][PHASE_W-1:0] foe_phase_i,
-    input  vn_vec_bps_t                         bps_vec_i,
+    input vn_vec_rs_t                                  rs_vec_i,
+    input vn_vec_mimo_t                                mimo_vec_i,
+    input vn_vec_ceq_t                                 bfly_vec_i,
+    input vn_vec_ceq_t                                 foe_vec_i,
+    input logic         [VEC_SYMBOLS-1:0][PHASE_W-1:0] foe_phase_i,
+    input vn_vec_bps_t                                 bps_vec_i,
+    input vn_dec_ref_t                                 dec_ref_i,
 
     // filter coefficients
-    input  vn_mimo_acc_t                        mimo_coef_i,
-    input  vn_bfly_acc_t                        bfly_coef_i,
-    output logic                                mimo_inc_valid_o,
-    output vn_mimo_acc_t                        mimo_inc_o,
-    output logic                                bfly_inc_valid_o,
-    output vn_bfly_acc_t                        bfly_inc_o,
-    output logic                                bfly_wr_valid_o,
-    output vn_bfly_acc_t                        bfly_wr_o,
+    input  vn_mimo_acc_t mimo_coef_i,
+    input  vn_bfly_acc_t bfly_coef_i,
+    output logic         mimo_inc_valid_o,
+    output vn_mimo_acc_t mimo_inc_o,
+    output logic         bfly_inc_valid_o,
+    output vn_bfly_acc_t bfly_inc_o,
+    output logic         bfly_wr_valid_o,
+    output vn_bfly_acc_t bfly_wr_o,
+
+    // controller decisions
+    output logic          mimo_acq_valid_o,
+    output logic          bfly_acq_valid_o,
+    output vn_acq_event_t acq_o,
 
     // host
-    input  logic                                coef_snap_req_i,
-    input  vn_win_req_t                         win_req_i,
-    output vn_win_rsp_t                         win_rsp_o,
-    output vn_adapt_stat_t                      stat_o,
-    output logic                                guard_o
+    input  logic           coef_snap_req_i,
+    input  vn_win_req_t    win_req_i,
+    output vn_win_rsp_t    win_rsp_o,
+    output vn_adapt_stat_t stat_o,
+    output logic           guard_o,
+    output logic           acq_fail_o
 );
 
   localparam int unsigned ALIGN = 7;
@@ -74,106 +81,159 @@ module vn_adapt
   end
 
   // error forming
-  logic                   vec_valid;
-  logic                   vec_sor;
-  logic                   vec_commit;
-  logic [VIDX_W-1:0]      vec_idx;
-  vn_adapt_mode_e         seq_mode;
-  logic                   err_valid;
-  logic [VIDX_W-1:0]      err_vidx;
-  logic                   err_first;
-  vn_cerr_t [NUM_POL-1:0] err;
+  logic                                     vec_valid;
+  logic                                     vec_sor;
+  logic                                     vec_commit;
+  logic           [ VIDX_W-1:0]             vec_idx;
+  vn_adapt_mode_e                           seq_mode;
+  logic                                     seq_aid;
+  logic                                     err_valid;
+  logic           [ VIDX_W-1:0]             err_vidx;
+  logic                                     err_first;
+  vn_cerr_t       [NUM_POL-1:0]             err;
+  logic                                     err_contrib;
+  logic           [NUM_POL-1:0]             err_lock;
+  logic           [NUM_POL-1:0]             err_aided;
+  logic           [NUM_POL-1:0][ EYE_W-1:0] err_eye;
+  logic           [NUM_POL-1:0][DISP_W-1:0] err_disp;
 
   vn_adapt_err u_err (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (clear_i),
-      .modulation_i(rec_cfg_i.modulation),
-      .bfly_vec_i  (bfly_vec_i),
-      .foe_vec_i   (foe_vec_i),
-      .foe_phase_i (foe_phase_i),
-      .bps_vec_i   (bps_vec_i),
-      .vec_valid_o (vec_valid),
-      .vec_sor_o   (vec_sor),
-      .vec_commit_o(vec_commit),
-      .vec_idx_o   (vec_idx),
-      .mode_i      (seq_mode),
-      .err_valid_o (err_valid),
-      .err_vidx_o  (err_vidx),
-      .err_first_o (err_first),
-      .err_o       (err)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (clear_i),
+      .modulation_i (rec_cfg_i.modulation),
+      .bfly_vec_i   (bfly_vec_i),
+      .foe_vec_i    (foe_vec_i),
+      .foe_phase_i  (foe_phase_i),
+      .bps_vec_i    (bps_vec_i),
+      .ref_i        (dec_ref_i),
+      .vec_valid_o  (vec_valid),
+      .vec_sor_o    (vec_sor),
+      .vec_commit_o (vec_commit),
+      .vec_idx_o    (vec_idx),
+      .mode_i       (seq_mode),
+      .aid_i        (seq_aid),
+      .err_valid_o  (err_valid),
+      .err_vidx_o   (err_vidx),
+      .err_first_o  (err_first),
+      .err_o        (err),
+      .err_contrib_o(err_contrib),
+      .err_lock_o   (err_lock),
+      .err_aided_o  (err_aided),
+      .err_eye_o    (err_eye),
+      .err_disp_o   (err_disp)
   );
 
-  // modes, intervals, guard and monitor
-  logic                     seq_valid;
-  logic                     seq_int_end;
-  logic                     seq_upd;
-  logic                     seq_guarded;
-  logic [SHIFT_W-1:0]       seq_bfly_shift;
-  logic [SHIFT_W-1:0]       seq_mimo_shift;
-  logic                     seq_mimo_frozen;
-  logic                     seq_fire;
-  logic [1:0][DET_W-1:0]    det_mag;
-  vn_adapt_mode_e           stat_mode;
-  logic                     stat_guard;
-  logic                     stat_singular;
-  logic [31:0]              stat_updates;
-  logic [DET_W-1:0]         stat_det;
+  // modes, intervals, stages, guard and monitor
+  logic                                   seq_valid;
+  vn_adapt_dec_t                          seq_dec;
+  logic                                   seq_fire;
+  logic                                   seq_upd_valid;
+  vn_adapt_upd_t                          seq_upd;
+  logic                                   seq_init;
+  logic                                   seq_init_sor;
+  logic           [ GEN_W-1:0]            seq_gen;
+  logic           [       1:0][DET_W-1:0] det_mag;
+  vn_adapt_mode_e                         stat_mode;
+  vn_acq_stage_e                          stat_stage;
+  logic           [       2:0]            stat_attempt;
+  logic           [VIDX_W-1:0]            stat_stage_vidx;
+  logic                                   stat_guard;
+  logic                                   stat_singular;
+  logic           [      31:0]            stat_updates;
+  logic           [ DET_W-1:0]            stat_det;
+  logic                                   ctl_valid;
+  vn_acq_event_t                          ctl_event;
+  logic           [      15:0]            ctl_guard;
+  logic           [      15:0]            ctl_blind;
 
   vn_adapt_seq u_seq (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .clear_i        (clear_i),
-      .modulation_i   (rec_cfg_i.modulation),
-      .blk_act_i      (blk_act_i),
-      .blk_pend_i     (blk_pend_i),
-      .vec_valid_i    (vec_valid),
-      .vec_sor_i      (vec_sor),
-      .vec_commit_i   (vec_commit),
-      .vec_idx_i      (vec_idx),
-      .det_mag_i      (det_mag),
-      .valid_o        (seq_valid),
-      .mode_o         (seq_mode),
-      .int_end_o      (seq_int_end),
-      .upd_o          (seq_upd),
-      .guarded_o      (seq_guarded),
-      .bfly_shift_o   (seq_bfly_shift),
-      .mimo_shift_o   (seq_mimo_shift),
-      .mimo_frozen_o  (seq_mimo_frozen),
-      .fire_o         (seq_fire),
-      .stat_mode_o    (stat_mode),
-      .stat_guard_o   (stat_guard),
-      .stat_singular_o(stat_singular),
-      .stat_updates_o (stat_updates),
-      .stat_det_o     (stat_det)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .clear_i          (clear_i),
+      .blk_act_i        (blk_act_i),
+      .blk_pend_i       (blk_pend_i),
+      .vec_valid_i      (vec_valid),
+      .vec_sor_i        (vec_sor),
+      .vec_commit_i     (vec_commit),
+      .vec_idx_i        (vec_idx),
+      .det_mag_i        (det_mag),
+      .ctl_valid_i      (ctl_valid),
+      .ctl_i            (ctl_event),
+      .ctl_guard_i      (ctl_guard),
+      .blind_i          (ctl_blind),
+      .valid_o          (seq_valid),
+      .mode_o           (seq_mode),
+      .aid_o            (seq_aid),
+      .dec_o            (seq_dec),
+      .fire_o           (seq_fire),
+      .upd_valid_o      (seq_upd_valid),
+      .upd_o            (seq_upd),
+      .init_o           (seq_init),
+      .init_sor_o       (seq_init_sor),
+      .gen_o            (seq_gen),
+      .stat_mode_o      (stat_mode),
+      .stat_stage_o     (stat_stage),
+      .stat_attempt_o   (stat_attempt),
+      .stat_stage_vidx_o(stat_stage_vidx),
+      .stat_guard_o     (stat_guard),
+      .stat_singular_o  (stat_singular),
+      .stat_updates_o   (stat_updates),
+      .stat_det_o       (stat_det)
   );
 
   // sequencer decisions travel with their error
-  typedef struct packed {
-    logic               int_end;
-    logic               upd;
-    logic               guarded;
-    logic [SHIFT_W-1:0] bfly_shift;
-    logic [SHIFT_W-1:0] mimo_shift;
-    logic               mimo_frozen;
-  } decision_t;
-
-  decision_t [ALIGN-1:0] decision_q;
-  decision_t             decision;
+  vn_adapt_dec_t [ALIGN-1:0] decision_q;
+  vn_adapt_dec_t             decision;
 
   always_ff @(posedge clk_i) begin
-    decision_q[0] <= '{
-        int_end: seq_int_end,
-        upd: seq_upd,
-        guarded: seq_guarded,
-        bfly_shift: seq_bfly_shift,
-        mimo_shift: seq_mimo_shift,
-        mimo_frozen: seq_mimo_frozen
-    };
+    decision_q[0] <= seq_dec;
     for (int d = 1; d < ALIGN; d++) decision_q[d] <= decision_q[d-1];
   end
 
   assign decision = decision_q[ALIGN-1];
+
+  // acquisition controller
+  logic [SHIFT_W-1:0] bfly_shift;
+  logic               ctl_acquired;
+  logic               ctl_failed;
+  logic [NUM_POL-1:0] ctl_aided;
+  logic [       31:0] ctl_measure;
+
+  vn_adapt_ctl u_ctl (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (clear_i),
+      .modulation_i   (rec_cfg_i.modulation),
+      .upd_valid_i    (seq_upd_valid),
+      .upd_i          (seq_upd),
+      .init_i         (seq_init),
+      .init_sor_i     (seq_init_sor),
+      .gen_i          (seq_gen),
+      .err_valid_i    (err_valid),
+      .err_first_i    (err_first),
+      .dec_i          (decision),
+      .err_contrib_i  (err_contrib),
+      .err_lock_i     (err_lock),
+      .err_aided_i    (err_aided),
+      .err_eye_i      (err_eye),
+      .err_disp_i     (err_disp),
+      .bfly_shift_o   (bfly_shift),
+      .acq_valid_o    (ctl_valid),
+      .acq_o          (ctl_event),
+      .guard_updates_o(ctl_guard),
+      .blind_o        (ctl_blind),
+      .acquired_o     (ctl_acquired),
+      .failed_o       (ctl_failed),
+      .fail_o         (acq_fail_o),
+      .aided_o        (ctl_aided),
+      .measure_o      (ctl_measure)
+  );
+
+  always_comb begin
+    acq_o       = ctl_event;
+    acq_o.valid = ctl_valid;
+  end
 
   // center taps and determinant
   vn_ctap_t [1:0] ctap;
@@ -190,10 +250,12 @@ module vn_adapt
   );
 
   // gradients
-  logic upd_valid;
-  logic inc_valid;
+  logic         upd_valid;
+  logic         inc_valid;
+  vn_mimo_acc_t mimo_inc;
+  vn_bfly_acc_t bfly_inc;
 
-  assign upd_valid = err_valid && decision.int_end && decision.upd;
+  assign upd_valid = err_valid && decision.upd;
 
   vn_adapt_grad u_grad (
       .clk_i       (clk_i),
@@ -206,36 +268,46 @@ module vn_adapt
       .err_first_i (err_first),
       .err_i       (err),
       .ctap_i      (ctap[err_vidx[CTAP_BLOCK_LOG2]]),
-      .int_end_i   (decision.int_end),
+      .int_end_i   (decision.discard),
       .upd_i       (decision.upd),
-      .bfly_shift_i(decision.bfly_shift),
+      .bfly_shift_i(bfly_shift),
       .mimo_shift_i(decision.mimo_shift),
       .inc_valid_o (inc_valid),
-      .mimo_inc_o  (mimo_inc_o),
-      .bfly_inc_o  (bfly_inc_o)
+      .mimo_inc_o  (mimo_inc),
+      .bfly_inc_o  (bfly_inc)
   );
 
-  // update schedule and guard writes
+  // update schedule, masks, decisions and guard writes
   vn_adapt_sched u_sched (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .clear_i          (clear_i),
-      .upd_valid_i      (upd_valid),
-      .upd_vidx_i       (err_vidx),
-      .upd_guarded_i    (decision.guarded),
-      .upd_mimo_frozen_i(decision.mimo_frozen),
-      .inc_valid_i      (inc_valid),
-      .rs_valid_i       (rs_valid),
-      .rs_sor_i         (rs_vec_i.side.sor),
-      .rs_idx_i         (rs_idx),
-      .bf_valid_i       (bf_valid),
-      .bf_sor_i         (mimo_vec_i.side.sor),
-      .bf_idx_i         (bf_idx),
-      .bfly_coef_i      (bfly_coef_i),
-      .mimo_inc_valid_o (mimo_inc_valid_o),
-      .bfly_inc_valid_o (bfly_inc_valid_o),
-      .bfly_wr_valid_o  (bfly_wr_valid_o),
-      .bfly_wr_o        (bfly_wr_o)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clear_i         (clear_i),
+      .blk_pend_i      (blk_pend_i),
+      .upd_valid_i     (upd_valid),
+      .upd_vidx_i      (err_vidx),
+      .upd_i           (decision),
+      .acq_valid_i     (ctl_valid),
+      .acq_restart_i   (ctl_event.restart),
+      .inc_valid_i     (inc_valid),
+      .mimo_inc_i      (mimo_inc),
+      .bfly_inc_i      (bfly_inc),
+      .rs_valid_i      (rs_valid),
+      .rs_sor_i        (rs_vec_i.side.sor),
+      .rs_commit_i     (rs_vec_i.side.commit),
+      .rs_idx_i        (rs_idx),
+      .bf_valid_i      (bf_valid),
+      .bf_sor_i        (mimo_vec_i.side.sor),
+      .bf_commit_i     (mimo_vec_i.side.commit),
+      .bf_idx_i        (bf_idx),
+      .bfly_coef_i     (bfly_coef_i),
+      .mimo_inc_valid_o(mimo_inc_valid_o),
+      .mimo_inc_o      (mimo_inc_o),
+      .bfly_inc_valid_o(bfly_inc_valid_o),
+      .bfly_inc_o      (bfly_inc_o),
+      .bfly_wr_valid_o (bfly_wr_valid_o),
+      .bfly_wr_o       (bfly_wr_o),
+      .mimo_acq_valid_o(mimo_acq_valid_o),
+      .bfly_acq_valid_o(bfly_acq_valid_o)
   );
 
   // snapshot and readout windows
@@ -270,6 +342,13 @@ module vn_adapt
     stat_o.updates      = stat_updates;
     stat_o.det          = 32'(stat_det);
     stat_o.snap_vidx    = snap_vidx;
+    stat_o.stage        = stat_stage;
+    stat_o.attempt      = stat_attempt;
+    stat_o.aided        = ctl_aided;
+    stat_o.acq_failed   = ctl_failed;
+    stat_o.acquired     = ctl_acquired;
+    stat_o.stage_vidx   = stat_stage_vidx;
+    stat_o.measure      = ctl_measure;
   end
 
   assign guard_o = seq_fire;
@@ -279,5 +358,6 @@ module vn_adapt
   `VN_ASSERT(adapt_inc_with_vector, mimo_inc_valid_o |-> rs_vec_i.valid)
   `VN_ASSERT(adapt_bfly_with_vector, bfly_inc_valid_o |-> mimo_vec_i.valid)
   `VN_ASSERT(adapt_write_with_update, bfly_wr_valid_o |-> bfly_inc_valid_o)
+  `VN_ASSERT(adapt_acq_with_vector, bfly_acq_valid_o |-> mimo_vec_i.valid)
 
 endmodule

@@ -18,6 +18,9 @@ package vn_adapt_pkg;
   localparam int unsigned ERR_W = 16;
   localparam int unsigned SHIFT_W = 5;
   localparam int unsigned DET_W = 16;
+  // decision error power and dispersion of one symbol, both exact
+  localparam int unsigned EYE_W = 32;
+  localparam int unsigned DISP_W = 27;
 
   typedef struct packed {
     logic signed [ERR_W-1:0] re;
@@ -26,39 +29,116 @@ package vn_adapt_pkg;
 
   typedef vn_ccoef_t [BFLY_FILTERS-1:0] vn_ctap_t;
 
-  // adaptation settings copy carried with the error stage
+  // controller
+  localparam int unsigned GEN_W = 2;
+  localparam int unsigned HIST_ENTRIES = 15;
+  localparam int unsigned COUNT_W = 9;
+  // per-update sums over intervals of up to 255 vectors
+  localparam int unsigned MEASURE_W = EYE_W + 1 + 8;
+  localparam int unsigned MEASURE_COUNT_W = 8;
+  localparam int unsigned FOE_BLOCK_LOG2_MIN = 4;
+
+  // adaptation settings copy
   typedef struct packed {
-    vn_adapt_mode_e        mode;
-    logic [SHIFT_W-1:0]    mu_cma_shift;
-    logic [SHIFT_W-1:0]    mu_dd_shift;
-    logic [SHIFT_W-1:0]    mu_mimo_shift;
-    logic [SHIFT_W-1:0]    mu_rde_shift;
-    logic [7:0]            interval;
-    logic [15:0]           guard_updates;
-    logic [15:0]           cma_updates;
-    logic [15:0]           rde_updates;
-    logic                  mimo_frozen;
-    logic                  guard_rearm;
-    logic [DET_W-1:0]      det_thresh;
+    vn_adapt_mode_e         mode;
+    logic [SHIFT_W-1:0]     mu_cma_shift;
+    logic [SHIFT_W-1:0]     mu_dd_shift;
+    logic [SHIFT_W-1:0]     mu_mimo_shift;
+    logic [SHIFT_W-1:0]     mu_rde_shift;
+    logic [7:0]             interval;
+    logic [15:0]            guard_updates;
+    logic [15:0]            cma_updates;
+    logic [15:0]            rde_updates;
+    logic                   mimo_frozen;
+    logic                   guard_rearm;
+    logic [DET_W-1:0]       det_thresh;
+    logic [15:0]            lock_updates;
+    logic [BFLY_TAPS_W-1:0] acq_bfly_taps;
+    logic [MIMO_TAPS_W-1:0] acq_mimo_taps;
+    logic                   acq_mimo_cross;
+    logic                   mimo_dd_cross;
+    logic [3:0]             attempts;
+    logic [3:0]             measure_updates;
+    logic [15:0]            cma_thresh;
+    logic [15:0]            rde_thresh;
+    logic [15:0]            eye_thresh;
+    logic [7:0]             foe_blocks;
+    logic [3:0]             foe_block_log2;
+    logic [SHIFT_W-1:0]     mu_da_shift;
+    logic [SHIFT_W-1:0]     mu_mimo_dd_shift;
+    logic [SHIFT_W-1:0]     mu_cma_step1_shift;
+    logic [SHIFT_W-1:0]     mu_cma_step2_shift;
+    logic [15:0]            cma_step1_updates;
+    logic [15:0]            cma_step2_updates;
+    logic [7:0][2:0]        acq_initial;
   } vn_adapt_cfg_t;
 
   // verilator lint_off UNUSEDSIGNAL
   function automatic vn_adapt_cfg_t adapt_cfg(vn_blk_cfg_t blk);
     vn_adapt_cfg_t cfg;
-    cfg.mode          = blk.adapt_mode;
-    cfg.mu_cma_shift  = blk.adapt_mu_cma_shift;
-    cfg.mu_dd_shift   = blk.adapt_mu_dd_shift;
-    cfg.mu_mimo_shift = blk.adapt_mu_mimo_shift;
-    cfg.mu_rde_shift  = blk.adapt_mu_rde_shift;
-    cfg.interval      = blk.adapt_interval;
-    cfg.guard_updates = blk.adapt_guard_updates;
-    cfg.cma_updates   = blk.adapt_cma_updates;
-    cfg.rde_updates   = blk.adapt_rde_updates;
-    cfg.mimo_frozen   = blk.adapt_mimo_frozen;
-    cfg.guard_rearm   = blk.adapt_guard_rearm;
-    cfg.det_thresh    = blk.adapt_det_thresh;
+    cfg.mode               = blk.adapt_mode;
+    cfg.mu_cma_shift       = blk.adapt_mu_cma_shift;
+    cfg.mu_dd_shift        = blk.adapt_mu_dd_shift;
+    cfg.mu_mimo_shift      = blk.adapt_mu_mimo_shift;
+    cfg.mu_rde_shift       = blk.adapt_mu_rde_shift;
+    cfg.interval           = blk.adapt_interval;
+    cfg.guard_updates      = blk.adapt_guard_updates;
+    cfg.cma_updates        = blk.adapt_cma_updates;
+    cfg.rde_updates        = blk.adapt_rde_updates;
+    cfg.mimo_frozen        = blk.adapt_mimo_frozen;
+    cfg.guard_rearm        = blk.adapt_guard_rearm;
+    cfg.det_thresh         = blk.adapt_det_thresh;
+    cfg.lock_updates       = blk.adapt_lock_updates;
+    cfg.acq_bfly_taps      = blk.acq_bfly_taps;
+    cfg.acq_mimo_taps      = blk.acq_mimo_taps;
+    cfg.acq_mimo_cross     = blk.acq_mimo_cross;
+    cfg.mimo_dd_cross      = blk.adapt_mimo_dd_cross;
+    cfg.attempts           = blk.acq_attempts;
+    cfg.measure_updates    = blk.acq_measure_updates;
+    cfg.cma_thresh         = blk.acq_cma_thresh;
+    cfg.rde_thresh         = blk.acq_rde_thresh;
+    cfg.eye_thresh         = blk.acq_eye_thresh;
+    cfg.foe_blocks         = blk.acq_foe_blocks;
+    cfg.foe_block_log2     = blk.foe_block_log2;
+    cfg.mu_da_shift        = blk.adapt_mu_da_shift;
+    cfg.mu_mimo_dd_shift   = blk.adapt_mu_mimo_dd_shift;
+    cfg.mu_cma_step1_shift = blk.adapt_mu_cma_step1_shift;
+    cfg.mu_cma_step2_shift = blk.adapt_mu_cma_step2_shift;
+    cfg.cma_step1_updates  = blk.adapt_cma_step1_updates;
+    cfg.cma_step2_updates  = blk.adapt_cma_step2_updates;
+    cfg.acq_initial        = blk.acq_initial;
     return cfg;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
+
+  // sequencer decisions for one vector, carried alongside its error
+  typedef struct packed {
+    logic                   int_end;
+    logic                   upd;
+    logic                   discard;
+    logic                   empty;
+    logic                   guarded;
+    logic                   auto_mode;
+    vn_acq_stage_e          stage;
+    logic [SHIFT_W-1:0]     bfly_shift;
+    logic [SHIFT_W-1:0]     da_shift;
+    logic                   da_allowed;
+    logic [SHIFT_W-1:0]     mimo_shift;
+    logic                   mimo_frozen;
+    logic [BFLY_TAPS_W-1:0] acq_bfly_taps;
+    logic [MIMO_TAPS_W-1:0] acq_mimo_taps;
+    logic                   acq_mimo_cross;
+    logic                   mimo_dd_cross;
+  } vn_adapt_dec_t;
+
+  // what the controller needs of an update, taken when its last vector leaves the phase search
+  typedef struct packed {
+    logic [VIDX_W-1:0] vidx;
+    logic [GEN_W-1:0]  gen;
+    logic              empty;
+    logic              fire;
+    logic              auto_mode;
+    vn_adapt_cfg_t     cfg;
+  } vn_adapt_upd_t;
 
 endpackage

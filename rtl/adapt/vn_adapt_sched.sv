@@ -4,39 +4,57 @@ module vn_adapt_sched
   import vn_eq_pkg::*;
   import vn_adapt_pkg::*;
 (
-    input  logic                clk_i,
+    input logic        clk_i,
     // verilator lint_off SYNCASYNCNET
     // rst_ni also disables the assertions
-    input  logic                rst_ni,
+    input logic        rst_ni,
     // verilator lint_on SYNCASYNCNET
-    input  logic                clear_i,
+    input logic        clear_i,
+    // only coef_load and the mode of the pending set are read
+    // verilator lint_off UNUSEDSIGNAL
+    input vn_blk_cfg_t blk_pend_i,
+    // verilator lint_on UNUSEDSIGNAL
 
     // update decided at the interval's last error
-    input  logic                upd_valid_i,
-    input  logic [VIDX_W-1:0]   upd_vidx_i,
-    input  logic                upd_guarded_i,
-    input  logic                upd_mimo_frozen_i,
+    input logic                       upd_valid_i,
+    input logic          [VIDX_W-1:0] upd_vidx_i,
+    // the shifts are not used here
+    // verilator lint_off UNUSEDSIGNAL
+    input vn_adapt_dec_t              upd_i,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // controller decision of that update, a few clocks later
+    input logic acq_valid_i,
+    input logic acq_restart_i,
 
     // increments loaded by the gradient engine
-    input  logic                inc_valid_i,
+    input logic         inc_valid_i,
+    input vn_mimo_acc_t mimo_inc_i,
+    input vn_bfly_acc_t bfly_inc_i,
 
     // vectors accepted by the mimo and by the butterfly, with their record index
-    input  logic                rs_valid_i,
-    input  logic                rs_sor_i,
-    input  logic [VIDX_W-1:0]   rs_idx_i,
-    input  logic                bf_valid_i,
-    input  logic                bf_sor_i,
-    input  logic [VIDX_W-1:0]   bf_idx_i,
+    input logic              rs_valid_i,
+    input logic              rs_sor_i,
+    input logic              rs_commit_i,
+    input logic [VIDX_W-1:0] rs_idx_i,
+    input logic              bf_valid_i,
+    input logic              bf_sor_i,
+    input logic              bf_commit_i,
+    input logic [VIDX_W-1:0] bf_idx_i,
 
     // only the x filters are read
     // verilator lint_off UNUSEDSIGNAL
-    input  vn_bfly_acc_t        bfly_coef_i,
+    input vn_bfly_acc_t bfly_coef_i,
     // verilator lint_on UNUSEDSIGNAL
 
-    output logic                mimo_inc_valid_o,
-    output logic                bfly_inc_valid_o,
-    output logic                bfly_wr_valid_o,
-    output vn_bfly_acc_t        bfly_wr_o
+    output logic         mimo_inc_valid_o,
+    output vn_mimo_acc_t mimo_inc_o,
+    output logic         bfly_inc_valid_o,
+    output vn_bfly_acc_t bfly_inc_o,
+    output logic         bfly_wr_valid_o,
+    output vn_bfly_acc_t bfly_wr_o,
+    output logic         mimo_acq_valid_o,
+    output logic         bfly_acq_valid_o
 );
 
   localparam int unsigned MIMO_LEAD = 1;
@@ -51,46 +69,150 @@ module vn_adapt_sched
   logic              bfly_pend_q;
   logic              mirror_pend_q;
   logic              guarded_q;
+  logic              mimo_inc_ok_q;
+  logic              bfly_inc_ok_q;
+  logic              mimo_acq_ok_q;
+  logic              bfly_acq_ok_q;
+  logic              mimo_acq_q;
+  logic              bfly_acq_q;
+  logic              restart_q;
   logic [VIDX_W-1:0] mimo_target_q;
   logic [VIDX_W-1:0] bfly_target_q;
   logic [VIDX_W-1:0] mirror_target_q;
   logic              inc_ready_q;
 
+  // latest initializing commit seen by each filter
+  logic              mimo_commit_q;
+  logic              mimo_commit_auto_q;
+  logic [VIDX_W-1:0] mimo_commit_idx_q;
+  logic              bfly_commit_q;
+  logic              bfly_commit_auto_q;
+  logic [VIDX_W-1:0] bfly_commit_idx_q;
+
   logic              mimo_hit;
   logic              bfly_hit;
   logic              mirror_hit;
+  logic              mimo_init;
+  logic              bfly_init;
+  logic              commit_auto;
+  logic              mimo_void;
+  logic              bfly_void;
 
-  assign mimo_hit   = mimo_pend_q && rs_valid_i && !rs_sor_i && rs_idx_i == mimo_target_q;
-  assign bfly_hit   = bfly_pend_q && bf_valid_i && !bf_sor_i && bf_idx_i == bfly_target_q;
-  assign mirror_hit = mirror_pend_q && bf_valid_i && !bf_sor_i && bf_idx_i == mirror_target_q;
+  assign mimo_hit    = mimo_pend_q && rs_valid_i && !rs_sor_i && rs_idx_i == mimo_target_q;
+  assign bfly_hit    = bfly_pend_q && bf_valid_i && !bf_sor_i && bf_idx_i == bfly_target_q;
+  assign mirror_hit  = mirror_pend_q && bf_valid_i && !bf_sor_i && bf_idx_i == mirror_target_q;
+  assign commit_auto = blk_pend_i.adapt_mode == ADAPT_AUTO;
+  assign mimo_init   = rs_valid_i && !rs_sor_i && rs_commit_i && blk_pend_i.coef_load;
+  assign bfly_init   = bf_valid_i && !bf_sor_i && bf_commit_i && blk_pend_i.coef_load;
+
+  // an update formed before an initializing commit that the filter has already passed
+  assign mimo_void = mimo_commit_q && upd_vidx_i < mimo_commit_idx_q;
+  assign bfly_void = bfly_commit_q && upd_vidx_i < bfly_commit_idx_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mimo_pend_q   <= 1'b0;
-      bfly_pend_q   <= 1'b0;
-      mirror_pend_q <= 1'b0;
-      guarded_q     <= 1'b0;
-      inc_ready_q   <= 1'b0;
+      mimo_pend_q        <= 1'b0;
+      bfly_pend_q        <= 1'b0;
+      mirror_pend_q      <= 1'b0;
+      guarded_q          <= 1'b0;
+      mimo_inc_ok_q      <= 1'b0;
+      bfly_inc_ok_q      <= 1'b0;
+      mimo_acq_ok_q      <= 1'b0;
+      bfly_acq_ok_q      <= 1'b0;
+      mimo_acq_q         <= 1'b0;
+      bfly_acq_q         <= 1'b0;
+      restart_q          <= 1'b0;
+      inc_ready_q        <= 1'b0;
+      mimo_commit_q      <= 1'b0;
+      mimo_commit_auto_q <= 1'b0;
+      mimo_commit_idx_q  <= '0;
+      bfly_commit_q      <= 1'b0;
+      bfly_commit_auto_q <= 1'b0;
+      bfly_commit_idx_q  <= '0;
     end else if (clear_i) begin
-      mimo_pend_q   <= 1'b0;
-      bfly_pend_q   <= 1'b0;
-      mirror_pend_q <= 1'b0;
-      guarded_q     <= 1'b0;
-      inc_ready_q   <= 1'b0;
+      mimo_pend_q        <= 1'b0;
+      bfly_pend_q        <= 1'b0;
+      mirror_pend_q      <= 1'b0;
+      guarded_q          <= 1'b0;
+      mimo_inc_ok_q      <= 1'b0;
+      bfly_inc_ok_q      <= 1'b0;
+      mimo_acq_ok_q      <= 1'b0;
+      bfly_acq_ok_q      <= 1'b0;
+      mimo_acq_q         <= 1'b0;
+      bfly_acq_q         <= 1'b0;
+      restart_q          <= 1'b0;
+      inc_ready_q        <= 1'b0;
+      mimo_commit_q      <= 1'b0;
+      mimo_commit_auto_q <= 1'b0;
+      mimo_commit_idx_q  <= '0;
+      bfly_commit_q      <= 1'b0;
+      bfly_commit_auto_q <= 1'b0;
+      bfly_commit_idx_q  <= '0;
     end else begin
-      if (rs_valid_i && rs_sor_i) mimo_pend_q <= 1'b0;
-      else if (upd_valid_i) mimo_pend_q <= !upd_mimo_frozen_i;
-      else if (mimo_hit) mimo_pend_q <= 1'b0;
+      // mimo side
+      if (rs_valid_i && rs_sor_i) begin
+        mimo_pend_q   <= 1'b0;
+        mimo_commit_q <= 1'b0;
+        mimo_acq_q    <= 1'b0;
+      end else begin
+        if (upd_valid_i) begin
+          mimo_pend_q <= 1'b1;
+          mimo_inc_ok_q <= !upd_i.mimo_frozen && !upd_i.empty && !(mimo_void && mimo_commit_auto_q);
+          mimo_acq_ok_q <= !mimo_void;
+          mimo_acq_q <= 1'b0;
+        end else if (mimo_hit) begin
+          mimo_pend_q <= 1'b0;
+          mimo_acq_q  <= 1'b0;
+        end else if (mimo_init && mimo_pend_q) begin
+          mimo_acq_ok_q <= 1'b0;
+          mimo_acq_q    <= 1'b0;
+          if (commit_auto) mimo_inc_ok_q <= 1'b0;
+        end else if (acq_valid_i) begin
+          mimo_acq_q <= mimo_acq_ok_q && mimo_pend_q;
+        end
+        if (mimo_init) begin
+          mimo_commit_q      <= 1'b1;
+          mimo_commit_auto_q <= commit_auto;
+          mimo_commit_idx_q  <= rs_idx_i;
+        end
+      end
 
-      if (bf_valid_i && bf_sor_i) bfly_pend_q <= 1'b0;
-      else if (upd_valid_i) bfly_pend_q <= 1'b1;
-      else if (bfly_hit) bfly_pend_q <= 1'b0;
+      // butterfly side, with the guard mirror
+      if (bf_valid_i && bf_sor_i) begin
+        bfly_pend_q   <= 1'b0;
+        mirror_pend_q <= 1'b0;
+        bfly_commit_q <= 1'b0;
+        bfly_acq_q    <= 1'b0;
+      end else begin
+        if (upd_valid_i) begin
+          bfly_pend_q   <= 1'b1;
+          mirror_pend_q <= upd_i.guarded && !upd_i.empty && !bfly_void;
+          bfly_inc_ok_q <= !upd_i.empty && !(bfly_void && bfly_commit_auto_q);
+          bfly_acq_ok_q <= !bfly_void;
+          bfly_acq_q    <= 1'b0;
+          restart_q     <= 1'b0;
+        end else begin
+          if (bfly_hit) begin
+            bfly_pend_q <= 1'b0;
+            bfly_acq_q  <= 1'b0;
+          end else if (bfly_init && bfly_pend_q) begin
+            bfly_acq_ok_q <= 1'b0;
+            bfly_acq_q    <= 1'b0;
+            if (commit_auto) bfly_inc_ok_q <= 1'b0;
+          end else if (acq_valid_i) begin
+            bfly_acq_q <= bfly_acq_ok_q && bfly_pend_q;
+            restart_q  <= acq_restart_i;
+          end
+          if (mirror_hit) mirror_pend_q <= 1'b0;
+        end
+        if (bfly_init) begin
+          bfly_commit_q      <= 1'b1;
+          bfly_commit_auto_q <= commit_auto;
+          bfly_commit_idx_q  <= bf_idx_i;
+        end
+      end
 
-      if (bf_valid_i && bf_sor_i) mirror_pend_q <= 1'b0;
-      else if (upd_valid_i) mirror_pend_q <= upd_guarded_i;
-      else if (mirror_hit) mirror_pend_q <= 1'b0;
-
-      if (upd_valid_i) guarded_q <= upd_guarded_i;
+      if (upd_valid_i) guarded_q <= upd_i.guarded;
 
       if (upd_valid_i) inc_ready_q <= 1'b0;
       else if (inc_valid_i) inc_ready_q <= 1'b1;
@@ -105,9 +227,71 @@ module vn_adapt_sched
     end
   end
 
-  assign mimo_inc_valid_o = mimo_hit;
-  assign bfly_inc_valid_o = bfly_hit;
-  assign bfly_wr_valid_o  = bfly_hit && guarded_q;
+  assign mimo_inc_valid_o = mimo_hit && mimo_inc_ok_q;
+  assign bfly_inc_valid_o = bfly_hit && bfly_inc_ok_q;
+  assign bfly_wr_valid_o  = bfly_hit && bfly_inc_ok_q && guarded_q && !(bfly_acq_q && restart_q);
+  assign mimo_acq_valid_o = mimo_hit && mimo_acq_q;
+  assign bfly_acq_valid_o = bfly_hit && bfly_acq_q;
+
+  // increment masks of the automatic mode, from the stage at the interval's last vector
+  typedef struct packed {
+    logic                   bfly_narrow;
+    logic                   mimo_narrow;
+    logic                   mimo_dd;
+    logic [BFLY_TAPS_W-1:0] bfly_taps;
+    logic [MIMO_TAPS_W-1:0] mimo_taps;
+    logic                   acq_cross;
+    logic                   dd_cross;
+  } vn_mask_t;
+
+  vn_mask_t mask_q;
+
+  always_ff @(posedge clk_i) begin
+    if (upd_valid_i) begin
+      mask_q <= '{
+          bfly_narrow: upd_i.auto_mode && upd_i.stage != STAGE_DD,
+          mimo_narrow: upd_i.auto_mode && upd_i.stage != STAGE_DD,
+          mimo_dd: upd_i.auto_mode && upd_i.stage == STAGE_DD,
+          bfly_taps: upd_i.acq_bfly_taps,
+          mimo_taps: upd_i.acq_mimo_taps,
+          acq_cross: upd_i.acq_mimo_cross,
+          dd_cross: upd_i.mimo_dd_cross
+      };
+    end
+  end
+
+  function automatic bit tap_kept(int unsigned k, int unsigned center, int unsigned taps);
+    int unsigned distance;
+    distance = (k > center) ? k - center : center - k;
+    return distance <= (taps >> 1);
+  endfunction
+
+  always_comb begin
+    for (int f = 0; f < BFLY_FILTERS; f++) begin
+      for (int k = 0; k < BFLY_TAPS_MAX; k++) begin
+        if (mask_q.bfly_narrow && !tap_kept(k, BFLY_CENTER, 32'(mask_q.bfly_taps))) begin
+          bfly_inc_o[f][k] = '0;
+        end else begin
+          bfly_inc_o[f][k] = bfly_inc_i[f][k];
+        end
+      end
+    end
+    for (int f = 0; f < MIMO_FILTERS; f++) begin
+      for (int k = 0; k < MIMO_TAPS_MAX; k++) begin
+        logic same;
+        same = (f / NUM_TRIB) / 2 == (f % NUM_TRIB) / 2;
+        if (mask_q.mimo_narrow && !((same || mask_q.acq_cross) && tap_kept(
+                k, MIMO_CENTER, 32'(mask_q.mimo_taps)
+            ))) begin
+          mimo_inc_o[f][k] = '0;
+        end else if (mask_q.mimo_dd && !(same || mask_q.dd_cross)) begin
+          mimo_inc_o[f][k] = '0;
+        end else begin
+          mimo_inc_o[f][k] = mimo_inc_i[f][k];
+        end
+      end
+    end
+  end
 
   // mirror of the x filters, read once coef_o shows the vector
   logic [COEF_O_LAT-1:0] mirror_q;
@@ -148,8 +332,11 @@ module vn_adapt_sched
   `VN_ASSERT(sched_one_pending, upd_valid_i |-> !mimo_pend_q && !bfly_pend_q && !mirror_pend_q)
   `VN_ASSERT(sched_mimo_inc_ready, mimo_hit |-> inc_ready_q || inc_valid_i)
   `VN_ASSERT(sched_bfly_inc_ready, bfly_hit |-> inc_ready_q || inc_valid_i)
+  `VN_ASSERT(sched_decision_in_time, acq_valid_i |-> !upd_valid_i && mimo_pend_q && bfly_pend_q)
   `VN_ASSERT(sched_mirror_first, bfly_hit && guarded_q |-> !mirror_pend_q && mirror_q == '0)
   `VN_COVER(sched_guard_write_c, bfly_wr_valid_o)
   `VN_COVER(sched_mimo_apply_c, mimo_inc_valid_o)
+  `VN_COVER(sched_restart_c, bfly_acq_valid_o && restart_q)
+  `VN_COVER(sched_void_c, upd_valid_i && bfly_void)
 
 endmodule

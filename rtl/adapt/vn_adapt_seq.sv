@@ -4,65 +4,99 @@ module vn_adapt_seq
   import vn_eq_pkg::*;
   import vn_adapt_pkg::*;
 (
-    input  logic                     clk_i,
+    input logic        clk_i,
     // verilator lint_off SYNCASYNCNET
     // rst_ni also disables the assertions
-    input  logic                     rst_ni,
+    input logic        rst_ni,
     // verilator lint_on SYNCASYNCNET
-    input  logic                     clear_i,
-    input  vn_mod_e                  modulation_i,
+    input logic        clear_i,
     // the adaptation fields are used
     // verilator lint_off UNUSEDSIGNAL
-    input  vn_blk_cfg_t              blk_act_i,
-    input  vn_blk_cfg_t              blk_pend_i,
+    input vn_blk_cfg_t blk_act_i,
+    input vn_blk_cfg_t blk_pend_i,
     // verilator lint_on UNUSEDSIGNAL
 
     // data vector leaving the phase search
-    input  logic                     vec_valid_i,
-    input  logic                     vec_sor_i,
-    input  logic                     vec_commit_i,
-    input  logic [       VIDX_W-1:0] vec_idx_i,
+    input logic              vec_valid_i,
+    input logic              vec_sor_i,
+    input logic              vec_commit_i,
+    input logic [VIDX_W-1:0] vec_idx_i,
 
     // monitor value of the center taps of each 64-vector block parity
-    input  logic [1:0][DET_W-1:0]    det_mag_i,
+    input logic [1:0][DET_W-1:0] det_mag_i,
+
+    // controller decisions and the attempt's blind update count
+    input logic                 ctl_valid_i,
+    // the strobe, the restart reason and the initial state are not needed here
+    // verilator lint_off UNUSEDSIGNAL
+    input vn_acq_event_t        ctl_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic          [15:0] ctl_guard_i,
+    input logic          [15:0] blind_i,
 
     // decisions for that vector, one clock later
-    output logic                     valid_o,
-    output vn_adapt_mode_e           mode_o,
-    output logic                     int_end_o,
-    output logic                     upd_o,
-    output logic                     guarded_o,
-    output logic [      SHIFT_W-1:0] bfly_shift_o,
-    output logic [      SHIFT_W-1:0] mimo_shift_o,
-    output logic                     mimo_frozen_o,
-    output logic                     fire_o,
+    output logic           valid_o,
+    output vn_adapt_mode_e mode_o,
+    output logic           aid_o,
+    output vn_adapt_dec_t  dec_o,
+    output logic           fire_o,
+
+    // update summary for the controller, with valid_o
+    output logic          upd_valid_o,
+    output vn_adapt_upd_t upd_o,
+
+    // record start or initializing commit one clock ago, and the generation after this clock
+    output logic             init_o,
+    output logic             init_sor_o,
+    output logic [GEN_W-1:0] gen_o,
 
     // host view
-    output vn_adapt_mode_e           stat_mode_o,
-    output logic                     stat_guard_o,
-    output logic                     stat_singular_o,
-    output logic [             31:0] stat_updates_o,
-    output logic [        DET_W-1:0] stat_det_o
+    output vn_adapt_mode_e              stat_mode_o,
+    output vn_acq_stage_e               stat_stage_o,
+    output logic           [       2:0] stat_attempt_o,
+    output logic           [VIDX_W-1:0] stat_stage_vidx_o,
+    output logic                        stat_guard_o,
+    output logic                        stat_singular_o,
+    output logic           [      31:0] stat_updates_o,
+    output logic           [ DET_W-1:0] stat_det_o
 );
 
-  localparam int unsigned COUNT_W = 9;
   localparam logic [COUNT_W-1:0] K_MIN = COUNT_W'(ADAPT_K_MIN);
+  localparam int unsigned QUEUE = 2;
+  // restart points, newest first: an initializing commit can void the latest two
+  localparam int unsigned POINTS = 3;
 
-  vn_adapt_cfg_t        cfg_q;
-  logic [COUNT_W-1:0]   count_q;
-  logic [31:0]          updates_q;
-  logic [15:0]          guard_q;
-  logic                 singular_q;
-  logic [DET_W-1:0]     det_q;
-  vn_adapt_mode_e       mode_q;
+  typedef struct packed {
+    logic [VIDX_W-1:0] vidx;
+    vn_acq_stage_e     stage;
+    logic [2:0]        attempt;
+  } vn_pending_t;
 
-  // settings copy and record start
-  vn_adapt_cfg_t        cfg;
-  logic [COUNT_W-1:0]   count;
-  logic [31:0]          updates;
-  logic [15:0]          guard;
-  logic                 singular;
-  logic [DET_W-1:0]     det;
+  vn_adapt_cfg_t                            cfg_q;
+  logic           [COUNT_W-1:0]             count_q;
+  logic           [       31:0]             updates_q;
+  logic           [       15:0]             guard_q;
+  logic                                     singular_q;
+  logic           [  DET_W-1:0]             det_q;
+  vn_adapt_mode_e                           mode_q;
+  logic           [  GEN_W-1:0]             gen_q;
+  logic           [ POINTS-1:0]             point_valid_q;
+  logic           [ POINTS-1:0][VIDX_W-1:0] point_q;
+  vn_acq_stage_e                            stage_q;
+  logic           [        2:0]             attempt_q;
+  logic           [ VIDX_W-1:0]             stage_vidx_q;
+  logic           [  QUEUE-1:0]             queue_valid_q;
+  vn_pending_t    [  QUEUE-1:0]             queue_q;
+
+  // settings copy, record start and initializing commit
+  vn_adapt_cfg_t                            cfg;
+  logic                                     init;
+  logic                                     init_auto;
+  logic           [COUNT_W-1:0]             count;
+  logic           [       31:0]             updates;
+  logic           [       15:0]             guard;
+  logic                                     singular;
+  logic           [  DET_W-1:0]             det;
 
   always_comb begin
     cfg = cfg_q;
@@ -70,26 +104,82 @@ module vn_adapt_seq
     else if (vec_sor_i) cfg = adapt_cfg(blk_act_i);
   end
 
-  assign count    = vec_sor_i ? '0 : count_q;
-  assign updates  = vec_sor_i ? '0 : updates_q;
-  assign guard    = vec_sor_i ? cfg.guard_updates : guard_q;
-  assign singular = vec_sor_i ? 1'b0 : singular_q;
-  assign det      = vec_sor_i ? '0 : det_q;
+  assign init      = vec_sor_i || (vec_commit_i && blk_pend_i.coef_load);
+  assign init_auto = vec_commit_i && blk_pend_i.coef_load && blk_pend_i.adapt_mode == ADAPT_AUTO;
+  assign count     = vec_sor_i ? '0 : count_q;
+  assign updates   = vec_sor_i ? '0 : updates_q;
+  assign singular  = vec_sor_i ? 1'b0 : singular_q;
+  assign det       = vec_sor_i ? '0 : det_q;
+  assign guard     = (vec_sor_i || init_auto) ? cfg.guard_updates : guard_q;
+
+  // stage in effect: a decision applies from its vector on
+  vn_acq_stage_e              stage;
+  logic          [       2:0] attempt;
+  logic          [VIDX_W-1:0] stage_vidx;
+  logic                       apply;
+
+  assign apply = !init && queue_valid_q[0] && vec_idx_i == queue_q[0].vidx;
+
+  always_comb begin
+    stage      = stage_q;
+    attempt    = attempt_q;
+    stage_vidx = stage_vidx_q;
+    if (init) begin
+      stage      = STAGE_CMA;
+      attempt    = '0;
+      stage_vidx = vec_idx_i;
+    end else if (apply) begin
+      stage      = queue_q[0].stage;
+      attempt    = queue_q[0].attempt;
+      stage_vidx = queue_q[0].vidx;
+    end
+  end
+
+  // restart point: the sums restart after it
+  logic [POINTS-1:0]             points_valid;
+  logic [POINTS-1:0][VIDX_W-1:0] points;
+  logic                          point_valid;
+  logic [VIDX_W-1:0]             point;
+
+  // An initializing commit at c voids the decisions of the interval ends from c - 96 on, whose
+  // points are c - 1 or later, so it drops them before it adds its own.
+  always_comb begin
+    points_valid = point_valid_q;
+    points       = point_q;
+    if (vec_sor_i) begin
+      points_valid = '0;
+    end else if (init) begin
+      for (int drop = 0; drop < POINTS - 1; drop++) begin
+        if (points_valid[0] && points[0] >= vec_idx_i - 1'b1) begin
+          points_valid = {1'b0, points_valid[POINTS-1:1]};
+          points       = {VIDX_W'(0), points[POINTS-1:1]};
+        end
+      end
+      if (init_auto) begin
+        points_valid = {points_valid[POINTS-2:0], 1'b1};
+        points       = {points[POINTS-2:0], vec_idx_i};
+      end
+    end
+  end
+
+  assign point_valid = points_valid[0];
+  assign point       = points[0];
 
   // mode in use
+  logic           auto_mode;
   vn_adapt_mode_e mode;
-  logic [32:0]    cma_end;
-  logic [32:0]    rde_end;
 
-  assign cma_end = 33'(cfg.cma_updates);
-  assign rde_end = 33'(cfg.cma_updates) + 33'(cfg.rde_updates);
+  assign auto_mode = cfg.mode == ADAPT_AUTO;
 
   always_comb begin
     mode = cfg.mode;
-    if (cfg.mode == ADAPT_AUTO) begin
-      if (33'(updates) < cma_end) mode = ADAPT_CMA;
-      else if (modulation_i != MOD_QPSK && 33'(updates) < rde_end) mode = ADAPT_RDE;
-      else mode = ADAPT_DD;
+    if (auto_mode) begin
+      unique case (stage)
+        STAGE_RDE: mode = ADAPT_RDE;
+        STAGE_FOE: mode = cfg.rde_updates != '0 ? ADAPT_RDE : ADAPT_CMA;
+        STAGE_DD:  mode = ADAPT_DD;
+        default:   mode = ADAPT_CMA;
+      endcase
     end else if (cfg.mode > ADAPT_AUTO) begin
       mode = ADAPT_FROZEN;
     end
@@ -102,7 +192,9 @@ module vn_adapt_seq
   logic               upd;
   logic               guarded;
   logic               fire;
-  logic [DET_W-1:0]   mag;
+  logic               empty;
+  logic               discard;
+  logic [  DET_W-1:0] mag;
 
   assign interval   = (COUNT_W'(cfg.interval) < K_MIN) ? K_MIN : COUNT_W'(cfg.interval);
   assign count_next = count + 1'b1;
@@ -111,78 +203,194 @@ module vn_adapt_seq
   assign guarded    = upd && guard != '0;
   assign mag        = det_mag_i[vec_idx_i[CTAP_BLOCK_LOG2]];
   assign fire       = upd && !guarded && mag < cfg.det_thresh;
+  assign empty      = point_valid && vec_idx_i <= point;
+  assign discard    = int_end || (point_valid && vec_idx_i == point);
 
+  // step shifts, the data-aided one is chosen with the last error
+  logic               blind_stage;
+  logic [SHIFT_W-1:0] cma_shift;
+  logic [SHIFT_W-1:0] bfly_shift;
+
+  assign blind_stage = stage != STAGE_DD;
+
+  always_comb begin
+    cma_shift = cfg.mu_cma_shift;
+    if (auto_mode) begin
+      if (cfg.cma_step2_updates != '0 && blind_i >= cfg.cma_step2_updates) begin
+        cma_shift = cfg.mu_cma_step2_shift;
+      end else if (cfg.cma_step1_updates != '0 && blind_i >= cfg.cma_step1_updates) begin
+        cma_shift = cfg.mu_cma_step1_shift;
+      end
+    end
+    unique case (mode)
+      ADAPT_RDE: bfly_shift = cfg.mu_rde_shift;
+      ADAPT_DD:  bfly_shift = cfg.mu_dd_shift;
+      default:   bfly_shift = cma_shift;
+    endcase
+  end
+
+  // state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cfg_q      <= '0;
-      count_q    <= '0;
-      updates_q  <= '0;
-      guard_q    <= '0;
-      singular_q <= 1'b0;
-      det_q      <= '0;
-      mode_q     <= ADAPT_FROZEN;
+      cfg_q         <= '0;
+      count_q       <= '0;
+      updates_q     <= '0;
+      guard_q       <= '0;
+      singular_q    <= 1'b0;
+      det_q         <= '0;
+      mode_q        <= ADAPT_FROZEN;
+      gen_q         <= '0;
+      point_valid_q <= '0;
+      point_q       <= '0;
+      stage_q       <= STAGE_CMA;
+      attempt_q     <= '0;
+      stage_vidx_q  <= '0;
+      queue_valid_q <= '0;
+      queue_q       <= '0;
     end else if (clear_i) begin
-      cfg_q      <= '0;
-      count_q    <= '0;
-      updates_q  <= '0;
-      guard_q    <= '0;
-      singular_q <= 1'b0;
-      det_q      <= '0;
-      mode_q     <= ADAPT_FROZEN;
-    end else if (vec_valid_i) begin
-      cfg_q     <= cfg;
-      count_q   <= int_end ? '0 : count_next;
-      updates_q <= updates + 32'(upd);
-      mode_q    <= mode;
+      cfg_q         <= '0;
+      count_q       <= '0;
+      updates_q     <= '0;
+      guard_q       <= '0;
+      singular_q    <= 1'b0;
+      det_q         <= '0;
+      mode_q        <= ADAPT_FROZEN;
+      gen_q         <= gen_q + 1'b1;
+      point_valid_q <= '0;
+      point_q       <= '0;
+      stage_q       <= STAGE_CMA;
+      attempt_q     <= '0;
+      stage_vidx_q  <= '0;
+      queue_valid_q <= '0;
+      queue_q       <= '0;
+    end else begin
+      if (vec_valid_i) begin
+        cfg_q        <= cfg;
+        count_q      <= int_end ? '0 : count_next;
+        updates_q    <= updates + 32'(upd);
+        mode_q       <= mode;
+        stage_q      <= stage;
+        attempt_q    <= attempt;
+        stage_vidx_q <= stage_vidx;
 
-      if (guarded) guard_q <= guard - 1'b1;
-      else if (fire && cfg.guard_rearm) guard_q <= cfg.guard_updates;
-      else guard_q <= guard;
+        if (fire && cfg.guard_rearm) guard_q <= cfg.guard_updates;
+        else if (guarded) guard_q <= guard - 1'b1;
+        else guard_q <= guard;
 
-      if (fire) singular_q <= 1'b1;
-      else if (upd && !guarded) singular_q <= 1'b0;
-      else singular_q <= singular;
+        if (fire) singular_q <= 1'b1;
+        else if (upd && !guarded) singular_q <= 1'b0;
+        else singular_q <= singular;
 
-      det_q <= upd ? mag : det;
+        det_q <= upd ? mag : det;
+      end
+
+      // A restart decided by the controller loads the guard counter. No update can be in the same
+      // clock, because the next interval end is at least 88 vectors after the decided one.
+      if (ctl_valid_i && ctl_i.restart && !(vec_valid_i && init)) begin
+        guard_q <= ctl_guard_i;
+      end
+
+      // restart point and the queue of decisions, an initializing vector drops both
+      if (vec_valid_i && init) begin
+        gen_q         <= gen_q + 1'b1;
+        point_valid_q <= points_valid;
+        point_q       <= points;
+        queue_valid_q <= '0;
+      end else begin
+        if (ctl_valid_i) begin
+          point_valid_q <= {point_valid_q[POINTS-2:0], 1'b1};
+          point_q       <= {point_q[POINTS-2:0], ctl_i.vidx - 1'b1};
+        end
+        if (vec_valid_i && apply) begin
+          queue_valid_q <= {1'b0, queue_valid_q[QUEUE-1]};
+          queue_q[0]    <= queue_q[QUEUE-1];
+          if (ctl_valid_i) begin
+            queue_valid_q[queue_valid_q[QUEUE-1]] <= 1'b1;
+            queue_q[queue_valid_q[QUEUE-1]]       <= '{ctl_i.vidx, ctl_i.stage, ctl_i.attempt};
+          end
+        end else if (ctl_valid_i) begin
+          queue_valid_q[queue_valid_q[0]] <= 1'b1;
+          queue_q[queue_valid_q[0]]       <= '{ctl_i.vidx, ctl_i.stage, ctl_i.attempt};
+        end
+      end
     end
   end
 
   // per-vector decisions
+  logic init_q;
+  logic init_sor_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_o <= 1'b0;
-      fire_o  <= 1'b0;
+      valid_o     <= 1'b0;
+      fire_o      <= 1'b0;
+      upd_valid_o <= 1'b0;
+      init_q      <= 1'b0;
+      init_sor_q  <= 1'b0;
     end else begin
-      valid_o <= vec_valid_i && !clear_i;
-      fire_o  <= vec_valid_i && !clear_i && fire;
+      valid_o     <= vec_valid_i && !clear_i;
+      fire_o      <= vec_valid_i && !clear_i && fire;
+      upd_valid_o <= vec_valid_i && !clear_i && upd;
+      init_q      <= vec_valid_i && !clear_i && init;
+      init_sor_q  <= vec_valid_i && !clear_i && vec_sor_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    mode_o        <= mode;
-    int_end_o     <= int_end;
-    upd_o         <= upd;
-    guarded_o     <= guarded;
-    mimo_shift_o  <= cfg.mu_mimo_shift;
-    mimo_frozen_o <= cfg.mimo_frozen;
-    unique case (mode)
-      ADAPT_RDE: bfly_shift_o <= cfg.mu_rde_shift;
-      ADAPT_DD:  bfly_shift_o <= cfg.mu_dd_shift;
-      default:   bfly_shift_o <= cfg.mu_cma_shift;
-    endcase
+    mode_o <= mode;
+    aid_o <= auto_mode && stage == STAGE_DD;
+    dec_o <= '{
+        int_end: int_end,
+        upd: upd,
+        discard: discard,
+        empty: empty,
+        guarded: guarded,
+        auto_mode: auto_mode,
+        stage: stage,
+        bfly_shift: bfly_shift,
+        da_shift: cfg.mu_da_shift,
+        da_allowed: auto_mode && !blind_stage,
+        mimo_shift: (auto_mode && !blind_stage) ? cfg.mu_mimo_dd_shift : cfg.mu_mimo_shift,
+        mimo_frozen: cfg.mimo_frozen,
+        acq_bfly_taps: cfg.acq_bfly_taps,
+        acq_mimo_taps: cfg.acq_mimo_taps,
+        acq_mimo_cross: cfg.acq_mimo_cross,
+        mimo_dd_cross: cfg.mimo_dd_cross
+    };
+    upd_o <= '{
+        vidx: vec_idx_i,
+        gen: (vec_valid_i && init) ? gen_q + 1'b1 : gen_q,
+        empty: empty,
+        fire: fire,
+        auto_mode: auto_mode,
+        cfg: cfg
+    };
   end
 
-  assign stat_mode_o     = mode_q;
-  assign stat_guard_o    = guard_q != '0;
-  assign stat_singular_o = singular_q;
-  assign stat_updates_o  = updates_q;
-  assign stat_det_o      = det_q;
+  assign init_o            = init_q;
+  assign init_sor_o        = init_sor_q;
+  assign gen_o             = gen_q + GEN_W'(vec_valid_i && init);
+
+  assign stat_mode_o       = mode_q;
+  assign stat_stage_o      = stage_q;
+  assign stat_attempt_o    = attempt_q;
+  assign stat_stage_vidx_o = stage_vidx_q;
+  assign stat_guard_o      = guard_q != '0;
+  assign stat_singular_o   = singular_q;
+  assign stat_updates_o    = updates_q;
+  assign stat_det_o        = det_q;
 
   `VN_ASSERT_KNOWN(seq_valid_known, valid_o)
   `VN_ASSERT(seq_count_below_interval, count_q < 9'(256))
   `VN_ASSERT(seq_mode_in_use, valid_o |-> mode_o != ADAPT_AUTO)
-  `VN_ASSERT(seq_fire_unguarded, fire_o |-> upd_o && !guarded_o)
-  `VN_COVER(seq_guarded_update_c, valid_o && guarded_o)
+  `VN_ASSERT(seq_fire_unguarded, fire_o |-> dec_o.upd && !dec_o.guarded)
+  `VN_ASSERT(seq_queue_room, ctl_valid_i |-> !queue_valid_q[QUEUE-1] || (vec_valid_i && apply))
+  `VN_ASSERT(seq_queue_ahead,
+             vec_valid_i && queue_valid_q[0] && !init |-> vec_idx_i <= queue_q[0].vidx)
+  `VN_ASSERT(seq_decision_ahead, ctl_valid_i && vec_valid_i |-> vec_idx_i < ctl_i.vidx - 1'b1)
+  `VN_COVER(seq_guarded_update_c, valid_o && dec_o.guarded)
   `VN_COVER(seq_fire_c, fire_o)
+  `VN_COVER(seq_empty_update_c, valid_o && dec_o.upd && dec_o.empty)
+  `VN_COVER(seq_stage_apply_c, vec_valid_i && apply)
 
 endmodule

@@ -11,7 +11,7 @@ module vn_butterfly
     input  logic          clear_i,
     input  vn_coef_init_e coef_init_i,
     // verilator lint_off UNUSEDSIGNAL
-    // only the tap count and coef_load of the block-class sets concern this unit
+    // only the tap counts, the mode, the first initial state and coef_load concern this unit
     input  vn_blk_cfg_t   blk_pend_i,
     input  vn_blk_cfg_t   blk_act_i,
     // verilator lint_on UNUSEDSIGNAL
@@ -24,6 +24,11 @@ module vn_butterfly
     // verilator lint_off UNUSEDSIGNAL
     // only filters 2 and 3 are written
     input  vn_bfly_acc_t  coef_wr_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic          acq_valid_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // acq_valid_i stands for the strobe and the vector index
+    input  vn_acq_event_t acq_i,
     // verilator lint_on UNUSEDSIGNAL
     output vn_bfly_acc_t  coef_o
 );
@@ -78,6 +83,42 @@ module vn_butterfly
   endfunction
 
   localparam vn_bfly_acc_t CenterAcc = center_set();
+
+  // initial states of the acquisition attempts, c = rnd(2**30 / sqrt(2))
+  localparam vn_acc_t AccRoot = vn_acc_t'(32'sd759250125);
+
+  function automatic vn_bfly_acc_t initial_set(logic [2:0] code);
+    vn_bfly_acc_t set;
+    set = '0;
+    unique case (code)
+      3'd1: begin
+        set[0][BFLY_CENTER].re = AccRoot;
+        set[1][BFLY_CENTER].re = AccRoot;
+        set[2][BFLY_CENTER].re = -AccRoot;
+        set[3][BFLY_CENTER].re = AccRoot;
+      end
+      3'd2: begin
+        set[0][BFLY_CENTER].re = AccRoot;
+        set[1][BFLY_CENTER].im = AccRoot;
+        set[2][BFLY_CENTER].im = AccRoot;
+        set[3][BFLY_CENTER].re = AccRoot;
+      end
+      3'd3: begin
+        set[0][BFLY_CENTER].re = AccRoot;
+        set[1][BFLY_CENTER].re = -AccRoot;
+        set[2][BFLY_CENTER].re = AccRoot;
+        set[3][BFLY_CENTER].re = AccRoot;
+      end
+      3'd4: begin
+        set[0][BFLY_CENTER].re = AccRoot;
+        set[1][BFLY_CENTER].im = -AccRoot;
+        set[2][BFLY_CENTER].im = -AccRoot;
+        set[3][BFLY_CENTER].re = AccRoot;
+      end
+      default: set = CenterAcc;
+    endcase
+    return set;
+  endfunction
 
   function automatic vn_bfly_acc_t host_set(vn_bfly_coef_t host);
     vn_bfly_acc_t set;
@@ -246,81 +287,123 @@ module vn_butterfly
       .side_o (side_out)
   );
 
-  // increments and writes, registered with their vector
-  logic                                    inc_valid_q;
-  logic                                    wr_valid_q;
-  vn_bfly_acc_t                            inc_q;
-  vn_cacc_t     [WR_FILTERS-1:0][TAPS-1:0] wr_q;
+  // increments, writes and controller decisions, registered with their vector
+  logic                                     inc_valid_q;
+  logic                                     wr_valid_q;
+  logic                                     acq_valid_q;
+  logic                                     acq_restart_q;
+  vn_acq_stage_e                            acq_stage_q;
+  logic          [           2:0]           acq_initial_q;
+  vn_bfly_acc_t                             inc_q;
+  vn_cacc_t      [WR_FILTERS-1:0][TAPS-1:0] wr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       inc_valid_q <= 1'b0;
       wr_valid_q  <= 1'b0;
+      acq_valid_q <= 1'b0;
     end else begin
       inc_valid_q <= vec_i.valid && coef_inc_valid_i && !clear_i;
       wr_valid_q  <= vec_i.valid && coef_wr_valid_i && !clear_i;
+      acq_valid_q <= vec_i.valid && acq_valid_i && !clear_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
     inc_q <= coef_inc_i;
+    acq_restart_q <= acq_i.restart;
+    acq_stage_q <= acq_i.stage;
+    acq_initial_q <= acq_i.initial_state;
     for (int f = 0; f < WR_FILTERS; f++) begin
       wr_q[f] <= coef_wr_i[WR_FIRST+f];
     end
   end
 
-  // coefficient and tap-count loads
-  logic                           load_sor;
-  logic                           load_commit;
-  logic                           base_center;
-  logic                           base_host;
-  logic         [BFLY_TAPS_W-1:0] taps_q;
-  logic         [BFLY_TAPS_W-1:0] taps_d;
-  logic         [       TAPS-1:0] step;
-  vn_bfly_acc_t                   host_acc;
-  vn_bfly_acc_t                   acc_q;
-  vn_bfly_acc_t                   acc_d;
+  // coefficient, tap-count and stage loads
+  logic                            load_sor;
+  logic                            load_commit;
+  logic                            restart;
+  logic                            base_center;
+  logic                            base_host;
+  logic          [BFLY_TAPS_W-1:0] taps_q;
+  logic          [BFLY_TAPS_W-1:0] taps_d;
+  logic          [BFLY_TAPS_W-1:0] acq_taps_q;
+  logic          [BFLY_TAPS_W-1:0] acq_taps_d;
+  logic                            auto_q;
+  logic                            auto_d;
+  vn_acq_stage_e                   stage_q;
+  vn_acq_stage_e                   stage_d;
+  logic          [BFLY_TAPS_W-1:0] active_q;
+  logic          [BFLY_TAPS_W-1:0] active_d;
+  logic          [       TAPS-1:0] step;
+  vn_bfly_acc_t                    host_acc;
+  vn_bfly_acc_t                    center_acc;
+  vn_bfly_acc_t                    restart_acc;
+  vn_bfly_acc_t                    acc_q;
+  vn_bfly_acc_t                    acc_d;
 
-  assign load_sor    = in_valid_q && side_out.sor;
+  assign load_sor = in_valid_q && side_out.sor;
   assign load_commit = in_valid_q && side_out.commit;
-  assign host_acc    = host_set(host_coef_i);
+  assign restart = acq_valid_q && acq_restart_q;
+  assign host_acc = host_set(host_coef_i);
+  assign center_acc = blk_act_i.adapt_mode == ADAPT_AUTO ? initial_set(
+      blk_act_i.acq_initial[0]
+  ) : CenterAcc;
+  assign restart_acc = initial_set(acq_initial_q);
 
   always_comb begin
     base_center = 1'b0;
     base_host   = 1'b0;
     taps_d      = taps_q;
+    acq_taps_d  = acq_taps_q;
+    auto_d      = auto_q;
+    stage_d     = stage_q;
     if (load_sor) begin
       taps_d      = blk_act_i.bfly_taps;
+      acq_taps_d  = blk_act_i.acq_bfly_taps;
+      auto_d      = blk_act_i.adapt_mode == ADAPT_AUTO;
+      stage_d     = STAGE_CMA;
       base_center = coef_init_i == COEF_CENTER;
       base_host   = coef_init_i == COEF_HOST;
     end
     if (load_commit) begin
-      taps_d = blk_pend_i.bfly_taps;
+      taps_d     = blk_pend_i.bfly_taps;
+      acq_taps_d = blk_pend_i.acq_bfly_taps;
+      auto_d     = blk_pend_i.adapt_mode == ADAPT_AUTO;
       if (blk_pend_i.coef_load) begin
+        stage_d     = STAGE_CMA;
         base_center = 1'b0;
         base_host   = 1'b1;
       end
     end
+    if (acq_valid_q) begin
+      stage_d = acq_stage_q;
+    end
   end
+
+  // acquisition tap count in the blind and frequency stages of the automatic mode
+  assign active_d = (auto_d && stage_d != STAGE_DD && stage_d != STAGE_CAL) ? acq_taps_d : taps_d;
 
   always_comb begin
     for (int k = 0; k < TAPS; k++) begin
-      step[k] = inc_valid_q && tap_active(k, taps_d);
+      step[k] = inc_valid_q && tap_active(k, active_d);
     end
   end
 
   // The increment is added to each of the three bases and the load picks one sum afterwards,
   // so that the late load select does not precede the adders. A write replaces filters 2 and 3
-  // whole, over their increments.
+  // whole, over their increments, and a restart replaces every filter.
   always_comb begin
     for (int f = 0; f < BFLY_FILTERS; f++) begin
       for (int k = 0; k < TAPS; k++) begin
-        if (wr_valid_q && f >= WR_FIRST) begin
+        if (restart) begin
+          acc_d[f][k] = restart_acc[f][k];
+        end else if (wr_valid_q && f >= WR_FIRST) begin
           acc_d[f][k] = wr_q[f-WR_FIRST][k];
         end else if (base_host) begin
           acc_d[f][k] = step[k] ? cadd_sat(host_acc[f][k], inc_q[f][k]) : host_acc[f][k];
         end else if (base_center) begin
-          acc_d[f][k] = step[k] ? cadd_sat(CenterAcc[f][k], inc_q[f][k]) : CenterAcc[f][k];
+          acc_d[f][k] = step[k] ? cadd_sat(center_acc[f][k], inc_q[f][k]) : center_acc[f][k];
         end else begin
           acc_d[f][k] = step[k] ? cadd_sat(acc_q[f][k], inc_q[f][k]) : acc_q[f][k];
         end
@@ -330,14 +413,26 @@ module vn_butterfly
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      acc_q  <= CenterAcc;
-      taps_q <= BFLY_TAPS_W'(BFLY_TAPS_MAX);
+      acc_q      <= CenterAcc;
+      taps_q     <= BFLY_TAPS_W'(BFLY_TAPS_MAX);
+      acq_taps_q <= BFLY_TAPS_W'(BFLY_TAPS_MAX);
+      auto_q     <= 1'b0;
+      stage_q    <= STAGE_CMA;
+      active_q   <= BFLY_TAPS_W'(BFLY_TAPS_MAX);
     end else if (clear_i) begin
-      acc_q  <= CenterAcc;
-      taps_q <= BFLY_TAPS_W'(BFLY_TAPS_MAX);
+      acc_q      <= CenterAcc;
+      taps_q     <= BFLY_TAPS_W'(BFLY_TAPS_MAX);
+      acq_taps_q <= BFLY_TAPS_W'(BFLY_TAPS_MAX);
+      auto_q     <= 1'b0;
+      stage_q    <= STAGE_CMA;
+      active_q   <= BFLY_TAPS_W'(BFLY_TAPS_MAX);
     end else begin
-      acc_q  <= acc_d;
-      taps_q <= taps_d;
+      acc_q      <= acc_d;
+      taps_q     <= taps_d;
+      acq_taps_q <= acq_taps_d;
+      auto_q     <= auto_d;
+      stage_q    <= stage_d;
+      active_q   <= active_d;
     end
   end
 
@@ -348,7 +443,7 @@ module vn_butterfly
   vn_cpre_set_t  cpre_q;
 
   always_ff @(posedge clk_i) begin
-    coef_q <= coef_set(acc_q, taps_q);
+    coef_q <= coef_set(acc_q, active_q);
     cpre_q <= presum_set(coef_q);
   end
 
@@ -505,6 +600,11 @@ module vn_butterfly
   `VN_ASSERT(load_on_data_a, load_sor || load_commit |-> !side_out.leadin && !side_out.flush)
   `VN_ASSERT(inc_with_vector_a, coef_inc_valid_i |-> vec_i.valid)
   `VN_ASSERT(wr_with_vector_a, coef_wr_valid_i |-> vec_i.valid)
+  `VN_ASSERT(acq_with_vector_a, acq_valid_i |-> vec_i.valid)
+  `VN_ASSERT(acq_not_on_load_a, acq_valid_q |-> !load_sor && !(load_commit && blk_pend_i.coef_load))
+  `VN_ASSERT(stage_known_a, stage_q != STAGE_CAL)
+  `VN_COVER(restart_c, restart)
+  `VN_COVER(acq_taps_c, auto_q && stage_q == STAGE_FOE)
   `VN_COVER(commit_load_c, load_commit && blk_pend_i.coef_load)
   `VN_COVER(inc_on_load_c, inc_valid_q && (load_sor || load_commit))
   `VN_COVER(wr_with_inc_c, wr_valid_q && inc_valid_q)

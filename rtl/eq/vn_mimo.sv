@@ -20,6 +20,11 @@ module vn_mimo
     output vn_vec_mimo_t  vec_o,
     input  logic          coef_inc_valid_i,
     input  vn_mimo_acc_t  coef_inc_i,
+    input  logic          acq_valid_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // only a restart concerns this unit
+    input  vn_acq_event_t acq_i,
+    // verilator lint_on UNUSEDSIGNAL
     output vn_mimo_acc_t  coef_o
 );
 
@@ -198,15 +203,18 @@ module vn_mimo
       .side_o (side_out)
   );
 
-  // increments, registered with their vector
+  // increments and restarts, registered with their vector
   logic         inc_valid_q;
+  logic         restart_q;
   vn_mimo_acc_t inc_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       inc_valid_q <= 1'b0;
+      restart_q   <= 1'b0;
     end else begin
       inc_valid_q <= vec_i.valid && coef_inc_valid_i && !clear_i;
+      restart_q   <= vec_i.valid && acq_valid_i && acq_i.restart && !clear_i;
     end
   end
 
@@ -255,11 +263,13 @@ module vn_mimo
   end
 
   // The increment is added to each of the three bases and the load picks one sum afterwards,
-  // so that the late load select does not precede the adders.
+  // so that the late load select does not precede the adders. A restart replaces the sum.
   always_comb begin
     for (int f = 0; f < MIMO_FILTERS; f++) begin
       for (int k = 0; k < TAPS; k++) begin
-        if (base_host) begin
+        if (restart_q) begin
+          acc_d[f][k] = CenterAcc[f][k];
+        end else if (base_host) begin
           acc_d[f][k] = step[k] ? add_sat(host_acc[f][k], inc_q[f][k]) : host_acc[f][k];
         end else if (base_center) begin
           acc_d[f][k] = step[k] ? add_sat(CenterAcc[f][k], inc_q[f][k]) : CenterAcc[f][k];
@@ -396,6 +406,10 @@ module vn_mimo
   `VN_ASSERT(leadin_zero_a, vec_o.valid && vec_o.side.leadin |-> vec_o.samp == '0)
   `VN_ASSERT(load_on_data_a, load_sor || load_commit |-> !side_out.leadin && !side_out.flush)
   `VN_ASSERT(inc_with_vector_a, coef_inc_valid_i |-> vec_i.valid)
+  `VN_ASSERT(acq_with_vector_a, acq_valid_i |-> vec_i.valid)
+  `VN_ASSERT(restart_not_on_load_a,
+             restart_q |-> !load_sor && !(load_commit && blk_pend_i.coef_load))
+  `VN_COVER(restart_c, restart_q)
   `VN_COVER(commit_load_c, load_commit && blk_pend_i.coef_load)
   `VN_COVER(inc_on_load_c, inc_valid_q && (load_sor || load_commit))
   `VN_COVER(sor_commit_c, load_sor && load_commit)
