@@ -6,7 +6,9 @@ Gray-coded bits, and checks the bits of each polarization against a PRBS. It has
 Symbols, sideband and slip flags pass through unchanged, and the unit adds a decision byte per
 symbol and a lock flag per polarization. The PRBS checker synchronizes by itself on each record,
 tries 16 hypotheses about the channel's residual rotation and polarization order, and counts bits,
-bit errors, sync attempts, losses of lock and cycle slips in 48-bit counters.
+bit errors, sync attempts, losses of lock and cycle slips in 48-bit counters. With every vector it
+also hands the adaptation engine the checkers' state and the symbols regenerated from their
+reference bits, which the engine uses as data-aided decisions.
 
 Slicer and Gray demapper
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -200,6 +202,50 @@ Hunting continues on the same streams after a loss of lock, so no bits are skipp
 the received bits, so a bit error among them gives a wrong reference, a loss of lock at the end
 of the first block and a new hunt.
 
+Reference symbols
+~~~~~~~~~~~~~~~~~
+
+While the checker of polarization ``p`` is locked with hypothesis ``h = (r, c, w)``, its
+reference bits give a symbol for every valid slot of a data vector. For a vector whose first
+stream bit is ``m1``, slot ``s`` carries ``r[m1 + 2bs]`` to ``r[m1 + 2bs + 2b - 1]``. The first
+``b`` bits are the Gray code ``gI`` and the next ``b`` bits the Gray code ``gQ``, most significant
+bit first, as in the stream. Each code gives the level index
+``a = g xor floor(g / 2) xor floor(g / 4)``, which yields ``aI`` and ``aQ``.
+
+These are levels after the hypothesis. They are taken back into the frame of the received symbol
+by undoing the rotation and then the conjugation:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - ``r``
+     - I level ``jI``
+     - Q level ``jQ``
+   * - 0
+     - ``aI``
+     - ``aQ``
+   * - 1
+     - ``aQ``
+     - ``L - 1 - aI``
+   * - 2
+     - ``L - 1 - aI``
+     - ``L - 1 - aQ``
+   * - 3
+     - ``L - 1 - aQ``
+     - ``aI``
+
+When ``c`` = 1, ``jQ`` is then replaced by ``L - 1 - jQ``. The reference symbol is
+``((2 jI - L + 1) A, (2 jQ - L + 1) A)`` and belongs to output polarization ``q = p xor w``, the
+polarization whose symbols the hypothesis checks. Passed through the hypothesis, it gives back
+exactly the reference bits.
+
+A reference exists for the data vectors that are checked in lock, from the lock vector up to the
+vector before a loss of lock. The ``sor`` vector, lead-in and flush vectors never have one. Output
+polarization ``q`` is aided at a vector when one of the checkers provides its reference. When
+both checkers provide a reference for the same ``q`` (both locked with different ``w``), the Y
+checker's reference is taken and the other polarization is not aided.
+
 Record start, counters and reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -243,6 +289,30 @@ Output and timing
 lock state at the time it passed). A vector on ``vec_i`` in clock ``t`` is on ``vec_o`` in clock
 ``t + 4``. ``ber_stat_o`` includes a vector's counts from clock ``t + 6``.
 
+``ref_o`` is valid in the same clock as the vector on ``vec_o`` and carries that vector's checker
+state and reference symbols.
+
+.. list-table:: ``ref_o`` (``vn_dec_ref_t``)
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Field
+     - Content
+   * - ``valid``
+     - Equal to ``vec_o.valid``.
+   * - ``lock[p]``
+     - Equal to ``vec_o.lock[p]``.
+   * - ``loss[p]``
+     - 1 at the data vector where checker ``p`` loses lock (``n + 4``).
+   * - ``hypothesis[p]``
+     - Hypothesis of checker ``p`` when ``lock[p]`` is 1, otherwise 0.
+   * - ``aided[q]``
+     - 1 when output polarization ``q`` has a reference symbol for this vector.
+   * - ``level_i[q][s]``, ``level_q[q][s]``
+     - Level indices ``jI`` and ``jQ`` of the reference symbol of output polarization ``q`` in
+       slot ``s``. They are 0 when ``aided[q]`` is 0, and they are not used for slots that are
+       not valid.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 6 22 50
@@ -276,6 +346,10 @@ lock state at the time it passed). A vector on ``vec_i`` in clock ``t`` is on ``
      - out
      - ``vn_vec_out_t``
      - Symbols, decisions, slip flags and lock, one vector for each input vector.
+   * - ``ref_o``
+     - out
+     - ``vn_dec_ref_t``
+     - Checker state and reference symbols of the vector on ``vec_o``, to the adaptation engine.
    * - ``ber_stat_o``
      - out
      - ``vn_ber_stat_t [2]``

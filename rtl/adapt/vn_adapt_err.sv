@@ -19,6 +19,8 @@ module vn_adapt_err
     input  vn_vec_ceq_t                         foe_vec_i,
     input  logic [VEC_SYMBOLS-1:0][PHASE_W-1:0] foe_phase_i,
     input  vn_vec_bps_t                         bps_vec_i,
+    // the decision unit's state of the same vector, four clocks after it left the phase search
+    input  vn_dec_ref_t                         ref_i,
     // verilator lint_on UNUSEDSIGNAL
 
     // data vector leaving the phase search, to the sequencer
@@ -29,11 +31,17 @@ module vn_adapt_err
 
     // mode in use from the sequencer, one clock after vec_valid_o
     input  vn_adapt_mode_e                      mode_i,
+    input  logic                                aid_i,
 
     output logic                                err_valid_o,
     output logic [VIDX_W-1:0]                   err_vidx_o,
     output logic                                err_first_o,
-    output vn_cerr_t [NUM_POL-1:0]              err_o
+    output vn_cerr_t [NUM_POL-1:0]              err_o,
+    output logic                                err_contrib_o,
+    output logic [NUM_POL-1:0]                  err_lock_o,
+    output logic [NUM_POL-1:0]                  err_aided_o,
+    output logic [NUM_POL-1:0][EYE_W-1:0]       err_eye_o,
+    output logic [NUM_POL-1:0][DISP_W-1:0]      err_disp_o
 );
 
   localparam int unsigned LATENCY = 8;
@@ -57,6 +65,7 @@ module vn_adapt_err
   localparam int unsigned ROT_PROD_W = W_W + TAB_W;
   localparam int unsigned ROT_SUM_W = ROT_PROD_W + 1;
   localparam int unsigned CMA_PROD_W = EQ_W + GAIN_W;
+  localparam int unsigned DECIDE_LATENCY = 4;
   localparam int unsigned INDEX_W = 10;
 
   // target energies
@@ -141,6 +150,15 @@ module vn_adapt_err
     endcase
   endfunction
 
+  function automatic logic signed [DEC_LEVEL_W-1:0] level_value(vn_mod_e modulation,
+                                                                logic [2:0] index);
+    unique case (modulation)
+      MOD_QAM16: return LEVEL_QAM16[index[1:0]];
+      MOD_QAM64: return LEVEL_QAM64[index];
+      default:   return LEVEL_QPSK[index[0]];
+    endcase
+  endfunction
+
   function automatic logic [RING_W-1:0] ring(vn_mod_e modulation, logic [SQ_W-1:0] energy);
     int unsigned count;
     count = 0;
@@ -172,7 +190,8 @@ module vn_adapt_err
   logic [LATENCY-1:0] first_q;
   logic [LATENCY-1:0] contrib_q;
   logic [LATENCY-1:0][VIDX_W-1:0] vidx_q;
-  vn_mod_e [2:0] modulation_q;
+  logic [DECIDE_LATENCY-1:0][SLOT_W-1:0] slot_q;
+  vn_mod_e [DECIDE_LATENCY-1:0] modulation_q;
 
   // butterfly symbols of the used slot
   logic                  bfly_data;
@@ -283,14 +302,15 @@ module vn_adapt_err
     first_q      <= {first_q[LATENCY-2:0], bps_vec_i.side.sor};
     contrib_q    <= {contrib_q[LATENCY-2:0], contrib};
     vidx_q       <= {vidx_q[LATENCY-2:0], bps_idx};
-    modulation_q <= {modulation_q[1:0], modulation_i};
+    slot_q       <= {slot_q[DECIDE_LATENCY-2:0], bps_slot};
+    modulation_q <= {modulation_q[DECIDE_LATENCY-2:0], modulation_i};
   end
 
   // stage 1: used slot
-  vn_ceq_t [NUM_POL-1:0]                    y1_q;
-  vn_sym_t [NUM_POL-1:0]                    z1_q;
-  logic    [NUM_POL-1:0][PHASE_W-1:0]       pb1_q;
-  logic    [PHASE_W-1:0]                    pf1_q;
+  vn_ceq_t [NUM_POL-1:0]              y1_q;
+  vn_sym_t [NUM_POL-1:0]              z1_q;
+  logic    [NUM_POL-1:0][PHASE_W-1:0] pb1_q;
+  logic    [PHASE_W-1:0]              pf1_q;
 
   always_ff @(posedge clk_i) begin
     y1_q  <= y_pop;
@@ -302,10 +322,15 @@ module vn_adapt_err
   end
 
   vn_adapt_mode_e [LATENCY-1:1] mode_q;
+  logic           [LATENCY-1:1] aid_q;
 
   always_ff @(posedge clk_i) begin
     mode_q[1] <= mode_i;
-    for (int d = 2; d < LATENCY; d++) mode_q[d] <= mode_q[d-1];
+    aid_q[1]  <= aid_i;
+    for (int d = 2; d < LATENCY; d++) begin
+      mode_q[d] <= mode_q[d-1];
+      aid_q[d]  <= aid_q[d-1];
+    end
   end
 
   // stage 2: squares, decisions, total phase
@@ -335,14 +360,19 @@ module vn_adapt_err
     end
   end
 
-  // stage 3: energy, decision difference, table index
+  // stage 3: energy, slicer difference, table index
   vn_ceq_t [NUM_POL-1:0]              y3_q;
+  vn_sym_t [NUM_POL-1:0]              z3_q;
+  level_t  [NUM_POL-1:0]              d_re3_q, d_im3_q;
   logic    [NUM_POL-1:0][SQ_W-1:0]    energy3_q;
   diff_t   [NUM_POL-1:0]              w_re3_q, w_im3_q;
   logic    [NUM_POL-1:0][INDEX_W-1:0] index3_q;
 
   always_ff @(posedge clk_i) begin
-    y3_q <= y2_q;
+    y3_q    <= y2_q;
+    z3_q    <= z2_q;
+    d_re3_q <= d_re2_q;
+    d_im3_q <= d_im2_q;
     for (int p = 0; p < NUM_POL; p++) begin
       energy3_q[p] <= sq_re2_q[p] + sq_im2_q[p];
       w_re3_q[p]   <= diff_t'(d_re2_q[p]) - diff_t'(z2_q[p].re);
@@ -351,43 +381,34 @@ module vn_adapt_err
     end
   end
 
-  // stage 4: target energy, quarter turn, table
-  vn_ceq_t [NUM_POL-1:0]             y4_q;
-  logic    [NUM_POL-1:0][SQ_W-1:0]   energy4_q;
-  logic    [NUM_POL-1:0][RING_W-1:0] target4_q;
-  diff_t   [NUM_POL-1:0]             u_re4_q, u_im4_q;
-  tab_t    [NUM_POL-1:0]             cos4_q, sin4_q;
+  // stage 4: target energy, table, eye squares
+  vn_ceq_t [NUM_POL-1:0]              y4_q;
+  vn_sym_t [NUM_POL-1:0]              z4_q;
+  level_t  [NUM_POL-1:0]              d_re4_q, d_im4_q;
+  logic    [NUM_POL-1:0][SQ_W-1:0]    energy4_q;
+  logic    [NUM_POL-1:0][RING_W-1:0]  target4_q;
+  logic    [NUM_POL-1:0][1:0]         quarter4_q;
+  tab_t    [NUM_POL-1:0]              cos4_q, sin4_q;
+  logic    [NUM_POL-1:0][EYE_W-1:0]   eye_re4_q, eye_im4_q;
 
   always_ff @(posedge clk_i) begin
     y4_q      <= y3_q;
+    z4_q      <= z3_q;
+    d_re4_q   <= d_re3_q;
+    d_im4_q   <= d_im3_q;
     energy4_q <= energy3_q;
     for (int p = 0; p < NUM_POL; p++) begin
-      target4_q[p] <= (mode_q[2] == ADAPT_RDE) ? ring(modulation_q[2], energy3_q[p]) :
-                                                 cma_radius(modulation_q[2]);
-      unique case (index3_q[p][INDEX_W-1-:2])
-        2'd0: begin
-          u_re4_q[p] <= w_re3_q[p];
-          u_im4_q[p] <= w_im3_q[p];
-        end
-        2'd1: begin
-          u_re4_q[p] <= -w_im3_q[p];
-          u_im4_q[p] <= w_re3_q[p];
-        end
-        2'd2: begin
-          u_re4_q[p] <= -w_re3_q[p];
-          u_im4_q[p] <= -w_im3_q[p];
-        end
-        default: begin
-          u_re4_q[p] <= w_im3_q[p];
-          u_im4_q[p] <= -w_re3_q[p];
-        end
-      endcase
-      cos4_q[p] <= tab_t'({1'b0, FOE_COS[index3_q[p][INDEX_W-3:0]]});
-      sin4_q[p] <= tab_t'({1'b0, FOE_SIN[index3_q[p][INDEX_W-3:0]]});
+      target4_q[p]  <= (mode_q[2] == ADAPT_RDE) ? ring(modulation_q[2], energy3_q[p]) :
+                                                  cma_radius(modulation_q[2]);
+      quarter4_q[p] <= index3_q[p][INDEX_W-1-:2];
+      cos4_q[p]     <= tab_t'({1'b0, FOE_COS[index3_q[p][INDEX_W-3:0]]});
+      sin4_q[p]     <= tab_t'({1'b0, FOE_SIN[index3_q[p][INDEX_W-3:0]]});
+      eye_re4_q[p]  <= EYE_W'(w_re3_q[p] * w_re3_q[p]);
+      eye_im4_q[p]  <= EYE_W'(w_im3_q[p] * w_im3_q[p]);
     end
   end
 
-  // stage 5: energy error, rotation products
+  // stage 5: reference select, quarter turn, energy error, measures
   function automatic gain_t energy_gain(logic [RING_W-1:0] target, logic [SQ_W-1:0] energy);
     logic signed [DIFF_W-1:0] diff;
     logic signed [DIFF_W-1:0] sum;
@@ -400,42 +421,138 @@ module vn_adapt_err
     return gain_t'(shifted);
   endfunction
 
-  vn_ceq_t   [NUM_POL-1:0] y5_q;
-  gain_t     [NUM_POL-1:0] gain5_q;
-  rot_prod_t [NUM_POL-1:0] re_cos5_q, im_sin5_q, im_cos5_q, re_sin5_q;
+  function automatic logic [DISP_W-1:0] dispersion(logic [RING_W-1:0] target,
+                                                   logic [SQ_W-1:0] energy);
+    logic signed [DIFF_W-1:0] under;
+    logic signed [DIFF_W-1:0] over;
+    under = $signed({4'b0, target}) - $signed({1'b0, energy});
+    over  = $signed({1'b0, energy}) - $signed({4'b0, target});
+    return DISP_W'(under < 0 ? over : under);
+  endfunction
 
-  always_ff @(posedge clk_i) begin
-    y5_q <= y4_q;
+  logic    [SLOT_W-1:0]           ref_slot;
+  logic    [NUM_POL-1:0]          aided4;
+  level_t  [NUM_POL-1:0]          ref_re4, ref_im4;
+  level_t  [NUM_POL-1:0]          dsel_re4, dsel_im4;
+  diff_t   [NUM_POL-1:0]          w_re4, w_im4;
+  logic                           aid4;
+
+  assign ref_slot = slot_q[DECIDE_LATENCY-1];
+  assign aid4     = aid_q[DECIDE_LATENCY-1] && mode_q[DECIDE_LATENCY-1] == ADAPT_DD;
+
+  always_comb begin
     for (int p = 0; p < NUM_POL; p++) begin
-      gain5_q[p]   <= energy_gain(target4_q[p], energy4_q[p]);
-      re_cos5_q[p] <= rot_prod_t'(u_re4_q[p] * cos4_q[p]);
-      im_sin5_q[p] <= rot_prod_t'(u_im4_q[p] * sin4_q[p]);
-      im_cos5_q[p] <= rot_prod_t'(u_im4_q[p] * cos4_q[p]);
-      re_sin5_q[p] <= rot_prod_t'(u_re4_q[p] * sin4_q[p]);
+      aided4[p]   = aid4 && ref_i.aided[p];
+      ref_re4[p]  = level_value(modulation_q[DECIDE_LATENCY-1], ref_i.level_i[p][ref_slot]);
+      ref_im4[p]  = level_value(modulation_q[DECIDE_LATENCY-1], ref_i.level_q[p][ref_slot]);
+      dsel_re4[p] = aided4[p] ? ref_re4[p] : d_re4_q[p];
+      dsel_im4[p] = aided4[p] ? ref_im4[p] : d_im4_q[p];
+      w_re4[p]    = diff_t'(dsel_re4[p]) - diff_t'(z4_q[p].re);
+      w_im4[p]    = diff_t'(dsel_im4[p]) - diff_t'(z4_q[p].im);
     end
   end
 
-  // stage 6: modulus products, rotation sums
-  cma_prod_t [NUM_POL-1:0] cma_re6_q, cma_im6_q;
-  rot_sum_t  [NUM_POL-1:0] rot_re6_q, rot_im6_q;
+  vn_ceq_t [NUM_POL-1:0]              y5_q;
+  gain_t   [NUM_POL-1:0]              gain5_q;
+  diff_t   [NUM_POL-1:0]              u_re5_q, u_im5_q;
+  tab_t    [NUM_POL-1:0]              cos5_q, sin5_q;
+  logic    [NUM_POL-1:0][EYE_W-1:0]   eye5_q;
+  logic    [NUM_POL-1:0][DISP_W-1:0]  disp5_q;
+  logic    [NUM_POL-1:0]              aided5_q;
+  logic    [NUM_POL-1:0]              lock5_q;
+
+  // The negated differences are formed beside the plain ones so that the quarter turn is a
+  // mux behind a single adder.
+  always_ff @(posedge clk_i) begin
+    y5_q    <= y4_q;
+    cos5_q  <= cos4_q;
+    sin5_q  <= sin4_q;
+    lock5_q <= ref_i.lock;
+    for (int p = 0; p < NUM_POL; p++) begin
+      gain5_q[p]  <= energy_gain(target4_q[p], energy4_q[p]);
+      eye5_q[p]   <= contrib_q[DECIDE_LATENCY-1] ? eye_re4_q[p] + eye_im4_q[p] : '0;
+      disp5_q[p]  <= contrib_q[DECIDE_LATENCY-1] ? dispersion(target4_q[p], energy4_q[p]) : '0;
+      aided5_q[p] <= contrib_q[DECIDE_LATENCY-1] && aided4[p];
+      unique case (quarter4_q[p])
+        2'd0: begin
+          u_re5_q[p] <= w_re4[p];
+          u_im5_q[p] <= w_im4[p];
+        end
+        2'd1: begin
+          u_re5_q[p] <= diff_t'(z4_q[p].im) - diff_t'(dsel_im4[p]);
+          u_im5_q[p] <= w_re4[p];
+        end
+        2'd2: begin
+          u_re5_q[p] <= diff_t'(z4_q[p].re) - diff_t'(dsel_re4[p]);
+          u_im5_q[p] <= diff_t'(z4_q[p].im) - diff_t'(dsel_im4[p]);
+        end
+        default: begin
+          u_re5_q[p] <= w_im4[p];
+          u_im5_q[p] <= diff_t'(z4_q[p].re) - diff_t'(dsel_re4[p]);
+        end
+      endcase
+    end
+  end
+
+  // stage 6: modulus and rotation products
+  cma_prod_t [NUM_POL-1:0]              cma_re6_q, cma_im6_q;
+  rot_prod_t [NUM_POL-1:0]              re_cos6_q, im_sin6_q, im_cos6_q, re_sin6_q;
+  logic      [NUM_POL-1:0][EYE_W-1:0]   eye6_q;
+  logic      [NUM_POL-1:0][DISP_W-1:0]  disp6_q;
+  logic      [NUM_POL-1:0]              aided6_q;
+  logic      [NUM_POL-1:0]              lock6_q;
 
   always_ff @(posedge clk_i) begin
+    eye6_q   <= eye5_q;
+    disp6_q  <= disp5_q;
+    aided6_q <= aided5_q;
+    lock6_q  <= lock5_q;
     for (int p = 0; p < NUM_POL; p++) begin
       cma_re6_q[p] <= cma_prod_t'(y5_q[p].re * gain5_q[p]);
       cma_im6_q[p] <= cma_prod_t'(y5_q[p].im * gain5_q[p]);
-      rot_re6_q[p] <= rot_sum_t'(re_cos5_q[p]) - rot_sum_t'(im_sin5_q[p]);
-      rot_im6_q[p] <= rot_sum_t'(im_cos5_q[p]) + rot_sum_t'(re_sin5_q[p]);
+      re_cos6_q[p] <= rot_prod_t'(u_re5_q[p] * cos5_q[p]);
+      im_sin6_q[p] <= rot_prod_t'(u_im5_q[p] * sin5_q[p]);
+      im_cos6_q[p] <= rot_prod_t'(u_im5_q[p] * cos5_q[p]);
+      re_sin6_q[p] <= rot_prod_t'(u_re5_q[p] * sin5_q[p]);
     end
   end
 
-  // stage 7: rounding
-  function automatic logic signed [ERR_W-1:0] round_cma(cma_prod_t value);
-    cma_prod_t sum;
-    sum = value + CMA_PROD_W'(8192) - CMA_PROD_W'(value < 0);
-    return ERR_W'(sum >>> 14);
-  endfunction
+  // stage 7: rotation sums and mode select
+  rot_sum_t [NUM_POL-1:0]              rot_re6, rot_im6;
+  rot_sum_t [NUM_POL-1:0]              sel_re7_q, sel_im7_q;
+  logic     [NUM_POL-1:0][EYE_W-1:0]   eye7_q;
+  logic     [NUM_POL-1:0][DISP_W-1:0]  disp7_q;
+  logic     [NUM_POL-1:0]              aided7_q;
+  logic     [NUM_POL-1:0]              lock7_q;
 
-  function automatic logic signed [ERR_W-1:0] round_rot(rot_sum_t value);
+  always_comb begin
+    for (int p = 0; p < NUM_POL; p++) begin
+      rot_re6[p] = rot_sum_t'(re_cos6_q[p]) - rot_sum_t'(im_sin6_q[p]);
+      rot_im6[p] = rot_sum_t'(im_cos6_q[p]) + rot_sum_t'(re_sin6_q[p]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    eye7_q   <= eye6_q;
+    disp7_q  <= disp6_q;
+    aided7_q <= aided6_q;
+    lock7_q  <= lock6_q;
+    for (int p = 0; p < NUM_POL; p++) begin
+      if (!contrib_q[LATENCY-3] || mode_q[LATENCY-3] == ADAPT_FROZEN) begin
+        sel_re7_q[p] <= '0;
+        sel_im7_q[p] <= '0;
+      end else if (mode_q[LATENCY-3] == ADAPT_DD) begin
+        sel_re7_q[p] <= rot_re6[p];
+        sel_im7_q[p] <= rot_im6[p];
+      end else begin
+        sel_re7_q[p] <= rot_sum_t'(cma_re6_q[p]);
+        sel_im7_q[p] <= rot_sum_t'(cma_im6_q[p]);
+      end
+    end
+  end
+
+  // stage 8: rounding, which never saturates a modulus error
+  function automatic logic signed [ERR_W-1:0] round_err(rot_sum_t value);
     rot_sum_t sum;
     rot_sum_t shifted;
     sum     = value + ROT_SUM_W'(8192) - ROT_SUM_W'(value < 0);
@@ -445,30 +562,32 @@ module vn_adapt_err
     return ERR_W'(shifted);
   endfunction
 
-  vn_cerr_t [NUM_POL-1:0] cma7_q, dd7_q;
+  vn_cerr_t [NUM_POL-1:0]              err8_q;
+  logic     [NUM_POL-1:0][EYE_W-1:0]   eye8_q;
+  logic     [NUM_POL-1:0][DISP_W-1:0]  disp8_q;
+  logic     [NUM_POL-1:0]              aided8_q;
+  logic     [NUM_POL-1:0]              lock8_q;
 
   always_ff @(posedge clk_i) begin
+    eye8_q   <= eye7_q;
+    disp8_q  <= disp7_q;
+    aided8_q <= aided7_q;
+    lock8_q  <= lock7_q;
     for (int p = 0; p < NUM_POL; p++) begin
-      cma7_q[p].re <= round_cma(cma_re6_q[p]);
-      cma7_q[p].im <= round_cma(cma_im6_q[p]);
-      dd7_q[p].re  <= round_rot(rot_re6_q[p]);
-      dd7_q[p].im  <= round_rot(rot_im6_q[p]);
+      err8_q[p].re <= round_err(sel_re7_q[p]);
+      err8_q[p].im <= round_err(sel_im7_q[p]);
     end
   end
 
-  // stage 8: mode select
-  vn_cerr_t [NUM_POL-1:0] err8_q;
-
-  always_ff @(posedge clk_i) begin
-    if (!contrib_q[LATENCY-2] || mode_q[LATENCY-2] == ADAPT_FROZEN) err8_q <= '0;
-    else if (mode_q[LATENCY-2] == ADAPT_DD) err8_q <= dd7_q;
-    else err8_q <= cma7_q;
-  end
-
-  assign err_valid_o = valid_q[LATENCY-1];
-  assign err_vidx_o  = vidx_q[LATENCY-1];
-  assign err_first_o = first_q[LATENCY-1];
-  assign err_o       = err8_q;
+  assign err_valid_o   = valid_q[LATENCY-1];
+  assign err_vidx_o    = vidx_q[LATENCY-1];
+  assign err_first_o   = first_q[LATENCY-1];
+  assign err_contrib_o = contrib_q[LATENCY-1];
+  assign err_o         = err8_q;
+  assign err_lock_o    = lock8_q;
+  assign err_aided_o   = aided8_q;
+  assign err_eye_o     = eye8_q;
+  assign err_disp_o    = disp8_q;
 
   `VN_ASSERT_KNOWN(err_valid_known, err_valid_o)
   `VN_ASSERT(err_y_no_overflow, bfly_data |-> !y_full)
@@ -477,8 +596,14 @@ module vn_adapt_err
   `VN_ASSERT(err_y_wait_bound, y_count <= ($clog2(Y_DEPTH+1))'(Y_MAX_WAIT))
   `VN_ASSERT(err_phase_wait_bound, phase_count <= ($clog2(PHASE_DEPTH+1))'(PHASE_MAX_WAIT))
   `VN_ASSERT(err_phase_present, bps_data |-> !phase_empty)
-  `VN_ASSERT(err_mode_known, valid_q[0] |-> !$isunknown(mode_i))
+  `VN_ASSERT(err_mode_known, valid_q[0] |-> !$isunknown(mode_i) && !$isunknown(aid_i))
+  `VN_ASSERT(err_ref_aligned, valid_q[DECIDE_LATENCY-1] |-> ref_i.valid)
+  `VN_ASSERT(err_ref_known, valid_q[DECIDE_LATENCY-1] |-> !$isunknown({ref_i.aided, ref_i.lock}))
+  `VN_ASSERT(err_aided_dd, err_valid_o && err_aided_o != '0 |-> mode_q[LATENCY-1] == ADAPT_DD)
+  `VN_ASSERT(err_quiet_slot, err_valid_o && !err_contrib_o |-> err_eye_o == '0 && err_disp_o == '0)
   `VN_COVER(err_dd_c, err_valid_o && mode_q[LATENCY-1] == ADAPT_DD)
+  `VN_COVER(err_aided_c, err_valid_o && err_aided_o == '1)
+  `VN_COVER(err_aided_one_c, err_valid_o && err_aided_o == 2'b01 && mode_q[LATENCY-1] == ADAPT_DD)
   `VN_COVER(err_skip_slot_c, err_valid_o && !contrib_q[LATENCY-1])
 
 endmodule

@@ -16,6 +16,7 @@ module vn_decide
     input  vn_vec_bps_t                vec_i,
     // verilator lint_on UNUSEDSIGNAL
     output vn_vec_out_t                vec_o,
+    output vn_dec_ref_t                ref_o,
     output vn_ber_stat_t [NUM_POL-1:0] ber_stat_o
 );
 
@@ -141,26 +142,56 @@ module vn_decide
   end
 
   // checkers, one per output polarization
-  logic [NUM_POL-1:0] lock;
+  logic       [NUM_POL-1:0]      lock;
+  logic       [NUM_POL-1:0]      loss;
+  logic       [NUM_POL-1:0][3:0] hyp;
+  logic       [NUM_POL-1:0]      ref_valid;
+  vn_levels_t [NUM_POL-1:0]      ref_i;
+  vn_levels_t [NUM_POL-1:0]      ref_q;
 
   for (genvar p = 0; p < NUM_POL; p++) begin : g_check
     vn_prbs_check #(
         .POL(p)
     ) u_prbs_check (
-        .clk_i   (clk_i),
-        .rst_ni  (rst_ni),
-        .clear_i (clear_i),
-        .data_i  (b_data_q),
-        .sor_i   (b_side_q.sor),
-        .nsym_i  (b_nsym_q),
-        .mod_i   (modulation),
-        .prbs_i  ((p == 0) ? rec_cfg_i.prbs_x : rec_cfg_i.prbs_y),
-        .gray_i_i(b_code_i_q),
-        .gray_q_i(b_code_q_q),
-        .slips_i (b_slips_q[p]),
-        .lock_o  (lock[p]),
-        .stat_o  (ber_stat_o[p])
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .clear_i    (clear_i),
+        .data_i     (b_data_q),
+        .sor_i      (b_side_q.sor),
+        .nsym_i     (b_nsym_q),
+        .mod_i      (modulation),
+        .prbs_i     ((p == 0) ? rec_cfg_i.prbs_x : rec_cfg_i.prbs_y),
+        .gray_i_i   (b_code_i_q),
+        .gray_q_i   (b_code_q_q),
+        .slips_i    (b_slips_q[p]),
+        .lock_o     (lock[p]),
+        .loss_o     (loss[p]),
+        .hyp_o      (hyp[p]),
+        .ref_valid_o(ref_valid[p]),
+        .ref_i_o    (ref_i[p]),
+        .ref_q_o    (ref_q[p]),
+        .stat_o     (ber_stat_o[p])
     );
+  end
+
+  // reference per output polarization, the y checker wins when both name the same one
+  logic       [NUM_POL-1:0] aided;
+  vn_levels_t [NUM_POL-1:0] level_i;
+  vn_levels_t [NUM_POL-1:0] level_q;
+
+  always_comb begin
+    for (int q = 0; q < NUM_POL; q++) begin
+      aided[q]   = 1'b0;
+      level_i[q] = '0;
+      level_q[q] = '0;
+      for (int p = 0; p < NUM_POL; p++) begin
+        if (ref_valid[p] && (1'(p) ^ hyp[p][3]) == 1'(q)) begin
+          aided[q]   = 1'b1;
+          level_i[q] = ref_i[p];
+          level_q[q] = ref_q[p];
+        end
+      end
+    end
   end
 
   // pass-through stage, aligned with the checkers' own register
@@ -188,12 +219,13 @@ module vn_decide
   end
 
   // output register
-  logic                                         out_valid_q;
-  vn_side_t                                     out_side_q;
-  logic     [NUM_POL-1:0][VEC_SYMBOLS-1:0]      out_slip_q;
-  logic     [NUM_POL-1:0]                       out_lock_q;
-  vn_sym_t  [NUM_POL-1:0][VEC_SYMBOLS-1:0]      out_sym_q;
-  logic     [NUM_POL-1:0][VEC_SYMBOLS-1:0][7:0] out_dec_q;
+  logic                                            out_valid_q;
+  vn_side_t                                        out_side_q;
+  logic        [NUM_POL-1:0][VEC_SYMBOLS-1:0]      out_slip_q;
+  logic        [NUM_POL-1:0]                       out_lock_q;
+  vn_dec_ref_t                                     out_ref_q;
+  vn_sym_t     [NUM_POL-1:0][VEC_SYMBOLS-1:0]      out_sym_q;
+  logic        [NUM_POL-1:0][VEC_SYMBOLS-1:0][7:0] out_dec_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -201,11 +233,19 @@ module vn_decide
       out_side_q  <= '0;
       out_slip_q  <= '0;
       out_lock_q  <= '0;
+      out_ref_q   <= '0;
     end else begin
-      out_valid_q <= c_valid_q && !clear_i;
-      out_side_q  <= c_side_q;
-      out_slip_q  <= c_slip_q;
-      out_lock_q  <= lock;
+      out_valid_q          <= c_valid_q && !clear_i;
+      out_side_q           <= c_side_q;
+      out_slip_q           <= c_slip_q;
+      out_lock_q           <= lock;
+      out_ref_q.valid      <= c_valid_q && !clear_i;
+      out_ref_q.lock       <= lock;
+      out_ref_q.loss       <= loss;
+      out_ref_q.hypothesis <= hyp;
+      out_ref_q.aided      <= aided;
+      out_ref_q.level_i    <= level_i;
+      out_ref_q.level_q    <= level_q;
     end
   end
 
@@ -220,11 +260,17 @@ module vn_decide
   assign vec_o.dec   = out_dec_q;
   assign vec_o.slip  = out_slip_q;
   assign vec_o.lock  = out_lock_q;
+  assign ref_o       = out_ref_q;
 
   `VN_ASSERT_KNOWN(valid_known_a, vec_o.valid)
   `VN_ASSERT_KNOWN(side_known_a, vec_o.valid ? vec_o.side : '0)
   `VN_ASSERT(nvalid_range_a, in_valid_q |-> in_side_q.nvalid <= NVALID_W'(VEC_SAMPLES))
   `VN_ASSERT(dec_upper_zero_a, vec_o.valid |-> vec_o.dec[0][0][7:6] == 2'b00)
   `VN_COVER(lock_both_c, vec_o.valid && vec_o.lock == '1)
+  `VN_ASSERT(ref_aided_lock_a, ref_o.aided != '0 |-> ref_o.valid && ref_o.lock != '0)
+  `VN_ASSERT(ref_x_zero_a, !ref_o.aided[0] |-> {ref_o.level_i[0], ref_o.level_q[0]} == '0)
+  `VN_ASSERT(ref_y_zero_a, !ref_o.aided[1] |-> {ref_o.level_i[1], ref_o.level_q[1]} == '0)
+  `VN_COVER(ref_aided_both_c, ref_o.aided == '1)
+  `VN_COVER(ref_swapped_c, ref_o.aided[0] && ref_o.hypothesis[1][3])
 
 endmodule

@@ -20,6 +20,11 @@ module vn_prbs_check
     input  logic         [NUM_POL-1:0][VEC_SYMBOLS-1:0][2:0] gray_q_i,
     input  logic         [        2:0]                       slips_i,
     output logic                                             lock_o,
+    output logic                                             loss_o,
+    output logic         [        3:0]                       hyp_o,
+    output logic                                             ref_valid_o,
+    output vn_levels_t                                       ref_i_o,
+    output vn_levels_t                                       ref_q_o,
     output vn_ber_stat_t                                     stat_o
 );
 
@@ -329,6 +334,60 @@ module vn_prbs_check
   end
 
   assign lock_o = c_data_q ? lock_eff : lock_q;
+  assign loss_o = apply_loss;
+  assign hyp_o  = !lock_o ? '0 : c_data_q ? hyp_eff : hyp_q;
+
+  // reference symbols, levels taken back through the locked hypothesis
+  logic [2:0] top;
+
+  assign top         = msb | (msb - 3'd1);
+  assign ref_valid_o = c_data_q && lock_eff;
+
+  always_comb begin
+    for (int s = 0; s < VEC_SYMBOLS; s++) begin
+      logic [2:0] gray_i;
+      logic [2:0] gray_q;
+      logic [2:0] level_i;
+      logic [2:0] level_q;
+      unique case (bits_per_dim)
+        3'd2: begin
+          gray_i = {1'b0, ref_seq[HIST+4*s], ref_seq[HIST+4*s+1]};
+          gray_q = {1'b0, ref_seq[HIST+4*s+2], ref_seq[HIST+4*s+3]};
+        end
+        3'd3: begin
+          gray_i = {ref_seq[HIST+6*s], ref_seq[HIST+6*s+1], ref_seq[HIST+6*s+2]};
+          gray_q = {ref_seq[HIST+6*s+3], ref_seq[HIST+6*s+4], ref_seq[HIST+6*s+5]};
+        end
+        default: begin
+          gray_i = {2'b0, ref_seq[HIST+2*s]};
+          gray_q = {2'b0, ref_seq[HIST+2*s+1]};
+        end
+      endcase
+      level_i = gray_i ^ (gray_i >> 1) ^ (gray_i >> 2);
+      level_q = gray_q ^ (gray_q >> 1) ^ (gray_q >> 2);
+      unique case (hyp_eff[1:0])
+        2'd1: begin
+          ref_i_o[s] = level_q;
+          ref_q_o[s] = level_i ^ top;
+        end
+        2'd2: begin
+          ref_i_o[s] = level_i ^ top;
+          ref_q_o[s] = level_q ^ top;
+        end
+        2'd3: begin
+          ref_i_o[s] = level_q ^ top;
+          ref_q_o[s] = level_i;
+        end
+        default: begin
+          ref_i_o[s] = level_i;
+          ref_q_o[s] = level_q;
+        end
+      endcase
+      if (hyp_eff[2]) begin
+        ref_q_o[s] = ref_q_o[s] ^ top;
+      end
+    end
+  end
 
   // error pipeline: popcounts
   logic                e_hunt_q;
@@ -552,8 +611,9 @@ module vn_prbs_check
   `VN_ASSERT(lock_seed_a, apply_lock |-> hist[select_q] != '0)
   `VN_COVER(lock_c, apply_lock)
   `VN_COVER(loss_c, apply_loss)
-  `VN_COVER(few_ones_c, final_hunt_q && final_q[0] <= vn_cnt_t'(ERR_LIMIT)
-            && final_ones_q[0] < vn_cnt_t'(ONES_MIN))
+  `VN_COVER(
+      few_ones_c,
+      final_hunt_q && final_q[0] <= vn_cnt_t'(ERR_LIMIT) && final_ones_q[0] < vn_cnt_t'(ONES_MIN))
   `VN_COVER(zero_seed_c, apply && !lock_q && any_pass_q && !seed_nonzero_q[select_q])
 
 endmodule
