@@ -3,7 +3,8 @@ Frequency derotation and phase search
 
 Carrier recovery takes the butterfly output (one 14-bit complex symbol per polarization and slot,
 four slots per vector) through two units. The frequency unit (``vn_foe``) removes a frequency
-offset with a parallel four-phase NCO. The phase search (``vn_bps``) then finds the carrier phase
+offset with a parallel four-phase NCO, whose word it estimates from the butterfly output and then
+tracks from the phase search. The phase search (``vn_bps``) then finds the carrier phase
 of every symbol by blind phase search over B test phases and a window of W symbols, unwraps it,
 and derotates the symbol. The symbols leave as 16-bit values with their phase and a cycle-slip
 flag.
@@ -51,7 +52,8 @@ Ports
    * - ``clear_i``
      - in
      - 1
-     - Synchronous clear. Drops every vector in flight and resets the NCO and the settings copy.
+     - Synchronous clear. Drops every vector in flight and resets the NCO, the frequency state and
+       the settings copy.
    * - ``rec_cfg_i``
      - in
      - ``vn_rec_cfg_t``
@@ -59,12 +61,20 @@ Ports
    * - ``blk_act_i``, ``blk_pend_i``
      - in
      - ``vn_blk_cfg_t``
-     - Active and pending block-class sets. Only ``foe_freq``, ``foe_closed`` and
-       ``foe_gain_shift`` are used.
+     - Active and pending block-class sets. Only ``coef_load`` and the ``foe_`` fields are used.
+   * - ``acq_event_i``
+     - in
+     - ``vn_acq_event_t``
+     - Stage change or restart of the acquisition controller, with the vector index from which it
+       applies.
    * - ``vec_i``
      - in
      - ``vn_vec_ceq_t``
      - Butterfly output vector.
+   * - ``bps_vec_i``
+     - in
+     - ``vn_vec_bps_t``
+     - Phase-search output. Only ``valid``, the sideband and ``phase`` are used.
    * - ``vec_o``
      - out
      - ``vn_vec_ceq_t``
@@ -78,16 +88,17 @@ Ports
      - out
      - 32
      - Frequency word f of the vector that entered last (FOE_EST).
+   * - ``foe_coarse_o``
+     - out
+     - 32
+     - Coarse register C (FOE_COARSE).
 
-Operation
-~~~~~~~~~
+Derotation
+~~~~~~~~~~
 
-The frequency word f is a signed 32-bit number, in units of 2**-32 turn per symbol. The supported
-range is -2**29 to 2**29 (one eighth of the symbol rate). The unit loads f with ``foe_freq`` from
-``blk_act_i`` when a vector with ``sor`` enters it, and from ``blk_pend_i`` when a vector with
-``commit`` enters it (the commit wins when both are set). The marked vector is the first one
-derotated with the new value. Between these loads f changes only by the corrections of the
-closed loop.
+The frequency word f is a signed 32-bit number, in units of 2**-32 turn per symbol. Every vector
+is derotated with its own word f(v), which is fixed when the vector enters the unit by the rules of
+the following subsections.
 
 The NCO phase ``theta`` (32 bits, a full turn is 2**32) is 0 for the vector that carries ``sor``.
 Every valid vector then adds ``4 * f``, using the f of that vector, modulo 2**32. Slot s (0 to 3)
@@ -131,35 +142,100 @@ so ``y = x * exp(-j * 2 * pi * phi / 2**32)`` to within the table resolution. Sa
 reached only by inputs near the corners of the 14-bit range. Both polarizations use the same
 phase. Lead-in and flush vectors are derotated like any other and advance the NCO.
 
-A value of f outside the supported range is applied as written, because the NCO works modulo a
-full turn. Note that f and ``f + 2**30`` differ by a quarter turn per symbol, which the phase
-search cannot tell apart.
+Every input vector appears on ``vec_o`` exactly 7 clocks after it is on ``vec_i``.
 
-Latency and reset
-~~~~~~~~~~~~~~~~~
+Settings and vector index
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every input vector appears on ``vec_o`` exactly 7 clocks after it is on ``vec_i``. ``clear_i`` and
-``rst_ni`` drop the vectors in flight (``vec_o.valid`` is low from the clock after ``clear_i``),
-set theta, f and the settings copy to 0, drop every correction in flight, and the next record
-starts from its ``sor`` vector as usual.
+Each vector takes a copy of the settings as it enters: ``blk_pend_i`` when it carries ``commit``,
+``blk_act_i`` when it carries ``sor`` without ``commit``, and otherwise the copy of the vector
+before it. Every rule below reads the copy of the vector it concerns. The fields are:
 
-Closed loop
-~~~~~~~~~~~
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
 
-A differential fourth-power estimator works on the unit's own output and combines both
-polarizations. Its result corrects f in vector time.
+   * - Field
+     - Use
+   * - ``foe_mode``
+     - 0 open (the word holds its start value), 1 staged (the unit follows the controller's stage),
+       2 coarse estimate always, 3 fine tracking always.
+   * - ``foe_freq``
+     - Start word of the NCO.
+   * - ``foe_block_log2``
+     - Block length ``N = 2**k`` in vectors, with ``k = max(foe_block_log2, 4)``. Values 0 to 3 act
+       as 4.
+   * - ``foe_track_shift``
+     - Gain shift t of fine tracking.
+   * - ``foe_alias_margin``
+     - Alias margin M, unsigned, in units of 2**-32 turn per symbol.
 
-Vectors are counted as they enter the unit, every valid vector (lead-in, data and flush alike)
-taking the next index m. Each vector takes a copy of ``foe_closed`` and ``foe_gain_shift`` by the
-rule that loads f: ``blk_pend_i`` with ``commit``, ``blk_act_i`` with ``sor`` and without
-``commit``, and otherwise the copy of the vector before it. Vectors with ``sor`` or ``commit``
-are reload vectors.
+Vectors carry the record vector index v of the adaptation section (0 for the vector with ``sor``,
+flush vectors continuing the count). Lead-in vectors have no index and take part in no estimate.
+A record must start with its ``sor`` vector after a reset or clear. Vector b is a block end when
+``b mod N = N - 1``, with the N of its copy.
 
-#. Kept slots. A slot of output vector m is kept when the vector is a data vector (neither
-   ``leadin`` nor ``flush``), the slot is valid (``2s < nvalid``) and its energy
-   ``e = y.re**2 + y.im**2`` lies on a ring whose points all sit on the diagonals. Such rings
-   form QPSK constellations. The limits lie halfway between neighbouring ring energies, with the
-   level unit A of the modulation:
+Stage, epoch and start word
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The unit keeps the stage and attempt of the acquisition controller, an epoch, the start word St
+and the coarse register C. An epoch is a run of vectors in which the rules for the word do not
+change. Its first vector has the index e0. When a vector v enters, the following steps are taken
+in order.
+
+#. Reload. The vector is a reload vector when it carries ``sor``, or ``commit`` with
+   ``blk_pend_i.coef_load`` = 1 (an initializing commit), or ``commit`` with a new copy whose
+   ``foe_mode`` is not 1. A reload vector sets ``f``, St and C to the ``foe_freq`` of its copy and
+   starts an epoch. ``sor`` and an initializing commit also set the stage to 1 and the attempt to
+   0. A commit that is not a reload (``coef_load`` = 0 in mode 1) changes only the copy, so an
+   acquisition in progress continues through it.
+#. Event. A controller event whose vector index is v sets the stage and attempt to those of the
+   event. In mode 1 it also starts an epoch, and a restart sets f, St and C to the start word of
+   the next attempt (Restart, below). In the other modes an event changes nothing else. An event
+   is dropped when its vector carries ``sor`` or lies less than 96 vectors after an initializing
+   commit (index c, with ``c <= v < c + 96``), because the controller voids the updates that such
+   a commit overtakes.
+#. Block results. A result computed at block end b is applied to vector ``v = b + D_foe`` when v
+   lies in the epoch of b. A coarse result sets f and C to its word, a tracking result adds its
+   step to f modulo 2**32. Results for vectors in a later epoch are dropped.
+
+``D_foe`` is 48. Otherwise ``f(v) = f(v-1)``. The kind of a vector follows from its copy and the
+stage after these steps:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - ``foe_mode``
+     - Coarse estimate
+     - Fine tracking
+   * - 0
+     - never
+     - never
+   * - 1
+     - stage 3
+     - stage 4
+   * - 2
+     - always
+     - never
+   * - 3
+     - never
+     - always
+
+In mode 1 the word therefore holds St through stages 0 to 2, takes the coarse estimate in stage 3
+and is tracked in stage 4. Modes 2 and 3 serve the forced adaptation modes, in which the controller
+sends no events. In every mode a record starts from ``foe_freq``.
+
+Coarse estimate
+~~~~~~~~~~~~~~~
+
+A fourth-power estimator works on the unit's input (the butterfly output, before derotation) and
+combines both polarizations.
+
+#. Kept slots. A slot of vector v is kept when the vector has an index and is not a flush vector,
+   the slot is valid (``2s < nvalid``) and its energy ``e = x.re**2 + x.im**2`` lies on a ring
+   whose points all sit on the diagonals. Such rings form QPSK constellations. The limits lie
+   halfway between neighbouring ring energies, with the level unit A of the modulation:
 
    .. list-table::
       :header-rows: 1
@@ -181,45 +257,124 @@ are reload vectors.
    The limits are ``6 A**2`` and ``14 A**2`` for 16-QAM and ``6 A**2``, ``14 A**2``,
    ``22 A**2`` and ``86 A**2`` for 64-QAM. The ring at ``50 A**2`` of 64-QAM also holds points
    off the diagonals and is not kept.
-#. Pairs. Within a polarization, symbol t of a record is slot s of vector m, and symbol t - 1 is
-   slot s - 1 of the same vector or, for s = 0, slot 3 of the vector before it. A kept symbol t
-   whose symbol t - 1 is also kept forms a pair. Slot 0 of a vector with ``sor`` forms no pair.
-#. Fourth power of each pair, with ``RU`` as in Notation, ``norm16`` as in the closed timing
-   loop (Resampler and timing, Closed timing loop) and complex squares
+#. Pairs. Within a polarization, symbol t is slot s of vector v, and symbol t - 1 is slot s - 1
+   of the same vector or, for s = 0, slot 3 of the vector before it. A kept symbol t whose symbol
+   t - 1 is also kept forms a pair. Slot 0 of a vector with ``sor`` forms no pair.
+#. Fourth power of each pair, at a fixed scale and with complex squares
    ``(a + ib)**2 = a**2 - b**2 + 2iab``:
 
-   * ``z1 = y(t) * conj(y(t-1))``, exact
-   * ``w1 = norm16(z1.re, z1.im)``
-   * ``w2 = RU(w1**2, 15)`` for each part
-   * ``w4 = RU(w2**2, 17)`` for each part
+   * ``z1 = x(t) * conj(x(t-1))``, exact
+   * ``w1 = sat16(RU(z1, 11))`` for each part
+   * ``w2 = sat18(RU(w1**2, 13))`` for each part
+   * ``w4 = RU(w2**2, 13)`` for each part, which fits 24 bits
 
-   A slot that forms no pair gives ``w4 = 0``. The normalization of z1 gives every pair nearly
-   the same weight whatever its ring, so the inner rings of 16-QAM and 64-QAM count as much as
-   the outer ones. The parts of w2 and w4 fit 18 bits.
-#. Sum. ``S(m)`` is the sum of ``w4`` over both polarizations and the four slots, exact
-   (21 bits).
-#. Phase. ``theta(m) = atan(norm16(S(m).re, S(m).im))``, using the arctangent of the closed
-   timing loop. A full turn is 2**16, and a zero sum gives 0.
-#. Correction. ``delta(m) = floor(theta(m) * 2**14 / 2**g)`` with g the ``foe_gain_shift`` of the
-   copy of vector m, when vector m is a data vector and its copy has ``foe_closed`` set, and 0
-   otherwise. ``theta / 4`` is the residual frequency in turns per symbol, within plus or minus
-   one eighth of a turn, and ``theta * 2**14`` is that residual in units of f.
+   A slot that forms no pair gives ``w4 = 0``. The scale is the same for every pair, so a pair
+   counts with the fourth power of its amplitude and the outer rings dominate. A per-pair
+   normalization would weight each pair by an amount that depends on its angle and bias the
+   estimate. Saturation is reached only by symbols well outside the constellation.
+#. Vector sum. ``S(v)`` is the sum of ``w4`` over both polarizations and the four slots, exact.
+#. Accumulation. The coarse sum ``R`` is set to 0 at the start of every epoch. Each vector v of
+   the coarse kind adds ``S(v)`` to R, each part saturating to 48 bits. The sum therefore covers
+   every block since the epoch started, and each block refines the earlier ones.
+#. Result. At a block end b of the coarse kind with ``b - e0 + 1 >= N`` and R not zero,
 
-A correction derived from vector m applies from vector m + 24 on (D = 24). For a vector m that
-is not a reload vector,
+   * ``a = atan(norm16(R.re, R.im))``, with ``norm16`` and the arctangent of the
+     closed timing loop (Resampler and timing, Detector and Arctangent), a full turn being 2**16
+   * ``d = (a * 2**16 - 4 * St) mod 2**32``, taken as a signed 32-bit number
+   * ``word = (St + floor(d / 4)) mod 2**32``
 
-``f(m) = (f(m-1) + delta(m-24)) mod 2**32``
+   with R and St as they stand after vector b. A block end with R = 0 gives no result.
 
-when vector m - 24 is neither before the latest reload vector nor before the first vector after
-reset or ``clear_i``, and ``f(m) = f(m-1)`` otherwise. A reload vector takes ``foe_freq`` as
-before, so ``foe_freq`` is the starting value at every record start and commit, and corrections
-from vectors before it are dropped. While ``foe_closed`` is clear every correction is 0 and the
-unit runs open loop. A correction takes 24 vectors to act, so ``foe_gain_shift`` must be 5 or more
-for a stable loop.
+The fourth power removes the QPSK modulation, so ``d / 4`` is the offset from St of the frequency
+left in the butterfly output, unambiguous within plus or minus one eighth of a turn per symbol.
+Measuring it against St keeps the estimate within one eighth of the start word. The word is
+written directly, without a loop gain.
 
-The estimator follows the unit's output by 16 clocks and its result for vector m is ready in the
-clock in which vector m + 24 can first enter. Its pipeline advances with the vectors, so the
-output remains a function of the record and the settings alone.
+Fine tracking
+~~~~~~~~~~~~~
+
+Tracking takes the advance of the phase search's unwrapped phase over a block, which uses every
+symbol. For each polarization p and phase-search output symbol t, with
+``P(t) = floor(phase / 256)`` (8 bits, from ``bps_vec_i.phase``),
+
+``delta_p(t) = ((P(t) - P(t-1) + 128) mod 256) - 128``
+
+where ``P(t-1)`` is 0 for the first symbol of a record. Lead-in slots are skipped. The phase search
+moves P by at most 32 from one symbol to the next, so ``delta_p`` is its unwrap step exactly.
+
+``A_p(b)`` is the sum of ``delta_p`` over the four slots of every vector after the previous block
+end (of any kind) up to and including vector b, or from the record start for the first block. At
+a block end b of the tracking kind with ``b - e0 + 1 >= N``, the result is the step
+
+``step = RU((A_0(b) + A_1(b)) * 2**21, k + t)``
+
+with k and t of the copy of vector b. A block of ``4 N`` symbols and the mean over both
+polarizations make this the advance in 2**-32 turn per symbol, scaled by ``2**-t``, so no divide
+is needed. The step fits 31 bits.
+
+A correction acts after ``D_foe`` vectors, within the block that follows when N is 64 or more. The
+tracking loop is stable for ``foe_track_shift`` of 1 or more with blocks of 32 vectors or more.
+Tracking assumes that the phase search follows the residual frequency left by the coarse estimate
+without slips.
+
+Restart and alias
+~~~~~~~~~~~~~~~~~
+
+A restart event in mode 1 at vector w starts the next attempt from the start word
+
+* ``C - 2**30`` when the restart reason is a timeout and ``C > 2**29 - M``,
+* ``C + 2**30`` when the reason is a timeout and ``C < -(2**29 - M)``,
+* ``foe_freq`` of the copy otherwise,
+
+with C taken as a signed 32-bit number and the comparisons exact. C, M and ``foe_freq`` are
+those that stand before vector w enters (after vector w - 1). A timeout ends an attempt in
+stage 4, so C then holds the coarse estimate with which stage 4 began. An offset close to one
+eighth of a turn per symbol can be read from the other edge, a quarter of a turn off, which the
+phase search cannot see and no checker hypothesis matches. The next attempt then starts from the
+other reading.
+
+Range
+~~~~~
+
+The guaranteed range is plus or minus one eighth of a turn per symbol around ``foe_freq`` (one
+eighth of the symbol rate, ``2**29`` in units of f), within which the coarse estimate is
+unambiguous. Offsets more than M from its edges are read directly. Closer to an edge, noise can
+wrap the estimate to the other edge, and the alias rule starts the following attempt from the
+other reading. A host that knows the offset approximately can center the range on it with
+``foe_freq``.
+
+Latency of the block results
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A result must be ready when vector ``b + D_foe`` enters, however the vectors are spaced. Vectors
+enter at most one per clock, so the count is in clocks from the entry of the last vector that the
+result needs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Path
+     - Needs vector
+     - Ready after
+   * - Coarse estimate of block end b
+     - b
+     - 23 clocks
+   * - Tracking step of block end b, through the phase search
+     - b + 8
+     - 35 clocks
+
+The phase search emits vector b 29 clocks after vector b + 8 enters the frequency unit (7 clocks
+in this unit and 22 in the phase search), and the tracking step is ready 6 clocks later. The
+vector that takes it can therefore be b + 43 at the earliest, so ``D_foe = 48`` leaves 5 vectors
+to spare.
+
+Reset and clear
+~~~~~~~~~~~~~~~
+
+``clear_i`` and ``rst_ni`` drop the vectors in flight (``vec_o.valid`` is low from the clock after
+``clear_i``), every pending event and result, and set theta, f, St, C, the stage, attempt and
+settings copy to 0. The next record starts from its ``sor`` vector as usual.
 
 Blind phase search
 ------------------

@@ -2,112 +2,373 @@
 
 module vn_foe
   import vn_eq_pkg::*;
+  import vn_foe_pkg::*;
   import vn_carrier_tab_pkg::*;
 (
-    input  logic        clk_i,
+    input  logic                                         clk_i,
     // verilator lint_off SYNCASYNCNET
     // rst_ni also disables the assertions
-    input  logic        rst_ni,
+    input  logic                                         rst_ni,
     // verilator lint_on SYNCASYNCNET
-    input  logic        clear_i,
-    // only the modulation and the frequency fields are used
+    input  logic                                         clear_i,
+    // only the modulation, coef_load, the frequency fields and the event's own fields are used
     // verilator lint_off UNUSEDSIGNAL
-    input  vn_rec_cfg_t rec_cfg_i,
-    input  vn_blk_cfg_t blk_pend_i,
-    input  vn_blk_cfg_t blk_act_i,
+    input  vn_rec_cfg_t                                  rec_cfg_i,
+    input  vn_blk_cfg_t                                  blk_pend_i,
+    input  vn_blk_cfg_t                                  blk_act_i,
+    input  vn_acq_event_t                                acq_event_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  vn_vec_ceq_t vec_i,
-    output vn_vec_ceq_t vec_o,
-    output logic [VEC_SYMBOLS-1:0][PHASE_W-1:0] phase_o,
-    output logic [FREQ_W-1:0] foe_est_o
+    input  vn_vec_ceq_t                                  vec_i,
+    input  vn_vec_bps_t                                  bps_vec_i,
+    output vn_vec_ceq_t                                  vec_o,
+    output logic          [VEC_SYMBOLS-1:0][PHASE_W-1:0] phase_o,
+    output logic          [     FREQ_W-1:0]              foe_est_o,
+    output logic          [     FREQ_W-1:0]              foe_coarse_o
 );
 
   localparam int unsigned LATENCY = 7;
   localparam int unsigned INDEX_W = 10;
   localparam logic [FREQ_W-1:0] ROUND_OFFSET = FREQ_W'(1) << (FREQ_W - INDEX_W - 1);
 
+  localparam int unsigned AGE_W = 16;
+  localparam logic [AGE_W-1:0] AGE_MAX = AGE_W'(1) << (AGE_W - 1);
+  localparam int unsigned HOLD_W = $clog2(FOE_INIT_HOLD + 1);
+  localparam logic [HOLD_W-1:0] HOLD_DONE = HOLD_W'(FOE_INIT_HOLD);
+  localparam int unsigned EVENT_DEPTH = 4;
+  localparam int unsigned RESULT_DEPTH = 4;
+  localparam int unsigned EVENT_COUNT_W = $clog2(EVENT_DEPTH + 1);
+  localparam int unsigned RESULT_COUNT_W = $clog2(RESULT_DEPTH + 1);
+  localparam int unsigned WIDE_W = FREQ_W + 2;
+  localparam logic [FREQ_W-1:0] QUARTER_TURN = FREQ_W'(1) << (FREQ_W - 2);
+  localparam logic signed [WIDE_W-1:0] EIGHTH_TURN = WIDE_W'(1) << (FREQ_W - 3);
+
   typedef vn_ceq_t [NUM_POL-1:0][VEC_SYMBOLS-1:0] sym_block_t;
 
-  localparam int unsigned DELAY = 24;
-  localparam int unsigned AGE_W = $clog2(DELAY + 1);
+  // vector class and index
+  logic valid;
+  logic sor;
+  logic commit;
+  logic init_commit;
+  logic indexed;
+  logic reload;
+  logic in_record_q;
+  logic [VIDX_W-1:0] next_vidx_q;
+  logic [VIDX_W-1:0] vidx;
 
-  // corrections from the estimator, one per vector, applied DELAY vectors later
-  logic              delta_push;
-  logic [FREQ_W-1:0] delta_in;
-  logic [FREQ_W-1:0] delta_head;
-  logic              delta_empty;
-  logic              delta_full;
-  logic [AGE_W-1:0]  delta_count;
-  logic              delta_pop;
-  logic              reload;
-  logic [ AGE_W-1:0] entered_q;
-  logic [ AGE_W-1:0] age_q, age_d;
-  logic              apply;
-
-  assign reload    = vec_i.side.sor || vec_i.side.commit;
-  assign delta_pop = vec_i.valid && entered_q == AGE_W'(DELAY);
-
-  // age counts the vectors since the latest reload, or since the clear
-  always_comb begin
-    if (reload || entered_q == '0) begin
-      age_d = '0;
-    end else if (age_q == AGE_W'(DELAY)) begin
-      age_d = age_q;
-    end else begin
-      age_d = age_q + AGE_W'(1);
-    end
-  end
-
-  assign apply = delta_pop && age_d == AGE_W'(DELAY);
+  assign valid = vec_i.valid;
+  assign sor = valid && vec_i.side.sor;
+  assign commit = valid && vec_i.side.commit;
+  assign init_commit = commit && blk_pend_i.coef_load;
+  assign indexed = valid && (vec_i.side.sor || (in_record_q && !vec_i.side.leadin));
+  assign vidx = vec_i.side.sor ? '0 : next_vidx_q;
+  assign reload = sor || (commit && (blk_pend_i.coef_load || blk_pend_i.foe_mode != FOE_STAGED));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      entered_q <= '0;
-      age_q     <= '0;
+      in_record_q <= 1'b0;
+      next_vidx_q <= '0;
     end else if (clear_i) begin
-      entered_q <= '0;
-      age_q     <= '0;
-    end else if (vec_i.valid) begin
-      age_q <= age_d;
-      if (entered_q != AGE_W'(DELAY)) begin
-        entered_q <= entered_q + AGE_W'(1);
-      end
+      in_record_q <= 1'b0;
+      next_vidx_q <= '0;
+    end else if (indexed) begin
+      in_record_q <= 1'b1;
+      next_vidx_q <= vidx + VIDX_W'(1);
     end
   end
 
+  // settings copy
+  vn_foe_cfg_t cfg_q, cfg_d;
+
+  always_comb begin
+    cfg_d = cfg_q;
+    if (commit) begin
+      cfg_d = '{
+          blk_pend_i.foe_mode,
+          blk_pend_i.foe_freq,
+          blk_pend_i.foe_block_log2,
+          blk_pend_i.foe_track_shift,
+          blk_pend_i.foe_alias_margin
+      };
+    end else if (sor) begin
+      cfg_d = '{
+          blk_act_i.foe_mode,
+          blk_act_i.foe_freq,
+          blk_act_i.foe_block_log2,
+          blk_act_i.foe_track_shift,
+          blk_act_i.foe_alias_margin
+      };
+    end
+  end
+
+  // controller events, applied at their vector
+  // verilator lint_off UNUSEDSIGNAL
+  vn_acq_event_t event_head;
+  // verilator lint_on UNUSEDSIGNAL
+  logic event_empty;
+  logic event_full;
+  logic [EVENT_COUNT_W-1:0] event_count;
+  logic event_due;
+  logic event_apply;
+  logic [HOLD_W-1:0] hold_q, hold_d;
+
+  // The sor vector drops the events still held. They belong to the record before, because the
+  // controller decides no event of a record before its sor vector has passed this unit.
   vn_fifo_flop #(
-      .WIDTH(FREQ_W),
-      .DEPTH(DELAY)
-  ) u_delta (
+      .WIDTH($bits(vn_acq_event_t)),
+      .DEPTH(EVENT_DEPTH)
+  ) u_events (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(clear_i || sor),
+      .push_i (acq_event_i.valid),
+      .data_i (acq_event_i),
+      .full_o (event_full),
+      .pop_i  (event_due),
+      .data_o (event_head),
+      .empty_o(event_empty),
+      .count_o(event_count)
+  );
+
+  // vectors since the latest initializing commit, whose earlier decisions the controller voids
+  always_comb begin
+    hold_d = hold_q;
+    if (init_commit) hold_d = '0;
+    else if (sor) hold_d = HOLD_DONE;
+    else if (indexed && hold_q != HOLD_DONE) hold_d = hold_q + HOLD_W'(1);
+  end
+
+  assign event_due   = indexed && !event_empty && event_head.vidx == vidx;
+  assign event_apply = event_due && !sor && hold_d == HOLD_DONE;
+
+  // stage, attempt and epoch
+  vn_acq_stage_e stage_q, stage_d;
+  logic [2:0] attempt_q, attempt_d;
+  logic staged;
+  logic restart;
+  logic epoch_start;
+  vn_foe_epoch_t epoch_q;
+  logic [AGE_W-1:0] age_q, age_d;
+
+  assign staged      = cfg_d.mode == FOE_STAGED;
+  assign restart     = event_apply && staged && event_head.restart;
+  assign epoch_start = reload || (event_apply && staged);
+
+  always_comb begin
+    stage_d   = stage_q;
+    attempt_d = attempt_q;
+    if (sor || init_commit) begin
+      stage_d   = STAGE_CMA;
+      attempt_d = '0;
+    end else if (event_apply) begin
+      stage_d   = event_head.stage;
+      attempt_d = event_head.attempt;
+    end
+    age_d = age_q;
+    if (epoch_start) age_d = '0;
+    else if (indexed && age_q != AGE_MAX) age_d = age_q + AGE_W'(1);
+  end
+
+  // block results waiting for their vector
+  vn_foe_result_t coarse_in, coarse_head;
+  vn_foe_result_t track_in, track_head;
+  logic coarse_push, coarse_empty, coarse_full, coarse_hit, coarse_live, coarse_apply;
+  logic track_push, track_empty, track_full, track_hit, track_live, track_apply;
+  logic [RESULT_COUNT_W-1:0] coarse_count, track_count;
+
+  assign coarse_hit   = indexed && !coarse_empty && coarse_head.vidx == vidx;
+  assign coarse_live  = coarse_head.epoch == epoch_q;
+  assign coarse_apply = coarse_hit && coarse_live && !epoch_start;
+  assign track_hit    = indexed && !track_empty && track_head.vidx == vidx;
+  assign track_live   = track_head.epoch == epoch_q;
+  assign track_apply  = track_hit && track_live && !epoch_start;
+
+  // a result of an earlier epoch can never apply and leaves at once
+  vn_fifo_flop #(
+      .WIDTH($bits(vn_foe_result_t)),
+      .DEPTH(RESULT_DEPTH)
+  ) u_coarse (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .clear_i(clear_i),
-      .push_i (delta_push),
-      .data_i (delta_in),
-      .full_o (delta_full),
-      .pop_i  (delta_pop),
-      .data_o (delta_head),
-      .empty_o(delta_empty),
-      .count_o(delta_count)
+      .push_i (coarse_push),
+      .data_i (coarse_in),
+      .full_o (coarse_full),
+      .pop_i  (coarse_hit || (!coarse_empty && !coarse_live)),
+      .data_o (coarse_head),
+      .empty_o(coarse_empty),
+      .count_o(coarse_count)
   );
 
-  // frequency copy
+  vn_fifo_flop #(
+      .WIDTH($bits(vn_foe_result_t)),
+      .DEPTH(RESULT_DEPTH)
+  ) u_track (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(clear_i),
+      .push_i (track_push),
+      .data_i (track_in),
+      .full_o (track_full),
+      .pop_i  (track_hit || (!track_empty && !track_live)),
+      .data_o (track_head),
+      .empty_o(track_empty),
+      .count_o(track_count)
+  );
+
+  // frequency word, start word and coarse register
   logic [FREQ_W-1:0] freq_q, freq_d;
+  logic [FREQ_W-1:0] start_q, start_d;
+  logic [FREQ_W-1:0] coarse_q, coarse_d;
+  logic [FREQ_W-1:0] plain_word_q, alias_word_q, alias_word_d;
+  logic [FREQ_W-1:0] restart_word;
+
+  assign restart_word = event_head.timeout ? alias_word_q : plain_word_q;
 
   always_comb begin
-    freq_d = freq_q;
-    if (vec_i.side.commit) freq_d = blk_pend_i.foe_freq;
-    else if (vec_i.side.sor) freq_d = blk_act_i.foe_freq;
-    else if (apply) freq_d = freq_q + delta_head;
+    freq_d   = freq_q;
+    start_d  = start_q;
+    coarse_d = coarse_q;
+    if (reload) begin
+      freq_d   = cfg_d.freq;
+      start_d  = cfg_d.freq;
+      coarse_d = cfg_d.freq;
+    end else if (restart) begin
+      freq_d   = restart_word;
+      start_d  = restart_word;
+      coarse_d = restart_word;
+    end else if (coarse_apply) begin
+      freq_d   = coarse_head.value;
+      coarse_d = coarse_head.value;
+    end else if (track_apply) begin
+      freq_d = freq_q + track_head.value;
+    end
   end
 
-  assign foe_est_o = freq_q;
+  // start word of a timeout restart at the next vector, from the state after this one
+  logic signed [WIDE_W-1:0] above, below;
+
+  assign above = WIDE_W'(signed'(coarse_d)) + signed'(WIDE_W'(cfg_d.margin));
+  assign below = signed'(WIDE_W'(cfg_d.margin)) - WIDE_W'(signed'(coarse_d));
+
+  always_comb begin
+    if (above > EIGHTH_TURN) alias_word_d = coarse_d - QUARTER_TURN;
+    else if (below > EIGHTH_TURN) alias_word_d = coarse_d + QUARTER_TURN;
+    else alias_word_d = cfg_d.freq;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) freq_q <= '0;
-    else if (clear_i) freq_q <= '0;
-    else if (vec_i.valid) freq_q <= freq_d;
+    if (!rst_ni) begin
+      cfg_q        <= '0;
+      freq_q       <= '0;
+      start_q      <= '0;
+      coarse_q     <= '0;
+      plain_word_q <= '0;
+      alias_word_q <= '0;
+      stage_q      <= STAGE_CAL;
+      attempt_q    <= '0;
+      epoch_q      <= '0;
+      age_q        <= '0;
+      hold_q       <= HOLD_DONE;
+    end else if (clear_i) begin
+      cfg_q        <= '0;
+      freq_q       <= '0;
+      start_q      <= '0;
+      coarse_q     <= '0;
+      plain_word_q <= '0;
+      alias_word_q <= '0;
+      stage_q      <= STAGE_CAL;
+      attempt_q    <= '0;
+      epoch_q      <= '0;
+      age_q        <= '0;
+      hold_q       <= HOLD_DONE;
+    end else begin
+      cfg_q        <= cfg_d;
+      freq_q       <= freq_d;
+      start_q      <= start_d;
+      coarse_q     <= coarse_d;
+      plain_word_q <= cfg_d.freq;
+      alias_word_q <= alias_word_d;
+      stage_q      <= stage_d;
+      attempt_q    <= attempt_d;
+      age_q        <= age_d;
+      hold_q       <= hold_d;
+      if (epoch_start) epoch_q <= epoch_q + 1'b1;
+    end
   end
+
+  assign foe_est_o    = freq_q;
+  assign foe_coarse_o = coarse_q;
+
+  // block ends, a clock after the vector from the state it left
+  logic indexed1_q;
+  logic start1_q;
+  logic [AGE_W-1:0] block_mask;
+  logic [3:0] block_log2;
+  logic block_end;
+  logic ripe;
+  logic coarse_kind;
+  logic track_kind;
+  vn_foe_coarse_tag_t coarse_tag;
+  vn_foe_block_t block;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      indexed1_q <= 1'b0;
+      start1_q   <= 1'b0;
+    end else if (clear_i) begin
+      indexed1_q <= 1'b0;
+      start1_q   <= 1'b0;
+    end else begin
+      indexed1_q <= indexed;
+      start1_q   <= epoch_start;
+    end
+  end
+
+  assign block_log2 = (cfg_q.block_log2 < 4'(FOE_LOG2_MIN)) ? 4'(FOE_LOG2_MIN) : cfg_q.block_log2;
+  assign block_mask = (AGE_W'(1) << block_log2) - AGE_W'(1);
+  // the vector after a block end starts at a multiple of the block
+  assign block_end = indexed1_q && (next_vidx_q[AGE_W-1:0] & block_mask) == '0;
+  assign ripe = age_q >= block_mask;
+  assign coarse_kind = cfg_q.mode == FOE_COARSE || (cfg_q.mode == FOE_STAGED && stage_q == STAGE_FOE);
+  assign track_kind = cfg_q.mode == FOE_TRACK || (cfg_q.mode == FOE_STAGED && stage_q == STAGE_DD);
+
+  always_comb begin
+    coarse_tag.add        = indexed1_q && coarse_kind;
+    coarse_tag.start      = start1_q;
+    coarse_tag.write      = block_end && ripe && coarse_kind;
+    coarse_tag.epoch      = epoch_q;
+    coarse_tag.target     = next_vidx_q + VIDX_W'(FOE_DELAY - 1);
+    coarse_tag.start_word = start_q;
+    block.vidx            = next_vidx_q - VIDX_W'(1);
+    block.write           = ripe && track_kind;
+    block.shift           = FOE_SHIFT_W'(block_log2) + FOE_SHIFT_W'(cfg_q.track_shift);
+    block.epoch           = epoch_q;
+  end
+
+  // coarse estimate from the butterfly output
+  vn_foe_est u_est (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (clear_i),
+      .modulation_i  (rec_cfg_i.modulation),
+      .vec_i         (vec_i),
+      .tag_i         (coarse_tag),
+      .result_valid_o(coarse_push),
+      .result_o      (coarse_in)
+  );
+
+  // fine tracking from the phase search
+  vn_foe_track u_track_est (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (clear_i),
+      .flush_i       (sor),
+      .block_valid_i (block_end),
+      .block_i       (block),
+      .bps_vec_i     (bps_vec_i),
+      .result_valid_o(track_push),
+      .result_o      (track_in)
+  );
 
   // valid and sideband alignment
   logic     [LATENCY-1:0] valid_q;
@@ -216,24 +477,25 @@ module vn_foe
   assign vec_o.side  = side_q[LATENCY-1];
   assign vec_o.sym   = sym_out;
 
-  // estimator on the derotated output
-  vn_foe_est u_est (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (clear_i),
-      .modulation_i(rec_cfg_i.modulation),
-      .blk_pend_i  (blk_pend_i),
-      .blk_act_i   (blk_act_i),
-      .vec_i       (vec_o),
-      .push_o      (delta_push),
-      .delta_o     (delta_in)
-  );
-
   `VN_ASSERT_KNOWN(foe_valid_known, vec_o.valid)
-  `VN_ASSERT(foe_delta_ready, delta_pop |-> !delta_empty)
-  `VN_COVER(foe_cover_apply, apply && delta_head != '0)
-  `VN_COVER(foe_cover_drop, delta_pop && !apply && !reload)
-  `VN_ASSERT(foe_delta_room, delta_push |-> !delta_full && delta_count < AGE_W'(DELAY))
+  `VN_ASSERT(foe_event_in_time,
+             acq_event_i.valid && in_record_q |-> acq_event_i.vidx >= next_vidx_q)
+  `VN_ASSERT(foe_event_room, acq_event_i.valid && !sor |-> !event_full)
+  `VN_ASSERT(foe_event_not_missed, indexed && !event_empty |-> event_head.vidx >= vidx)
+  `VN_ASSERT(foe_coarse_not_missed,
+             indexed && !coarse_empty && coarse_live |-> coarse_head.vidx >= vidx)
+  `VN_ASSERT(foe_track_not_missed,
+             indexed && !track_empty && track_live |-> track_head.vidx >= vidx)
+  `VN_ASSERT(foe_one_result, !(coarse_apply && track_apply))
+  `VN_ASSERT(foe_coarse_room, coarse_push |-> !coarse_full)
+  `VN_ASSERT(foe_track_room, track_push |-> !track_full)
+  `VN_COVER(foe_cover_coarse, coarse_apply)
+  `VN_COVER(foe_cover_track, track_apply && track_head.value != '0)
+  `VN_COVER(foe_cover_alias, restart && event_head.timeout && restart_word != plain_word_q)
+  `VN_COVER(foe_cover_stale, !coarse_empty && !coarse_live)
+  `VN_COVER(foe_cover_events, event_count > EVENT_COUNT_W'(1))
+  `VN_COVER(foe_cover_coarse_depth, coarse_count > RESULT_COUNT_W'(1))
+  `VN_COVER(foe_cover_track_depth, track_count > RESULT_COUNT_W'(1))
   `VN_ASSERT(foe_latency, vec_i.valid && !clear_i ##1 !clear_i [* LATENCY] |-> vec_o.valid)
   `VN_ASSERT(foe_no_extra, vec_o.valid |-> $past(vec_i.valid, LATENCY))
   `VN_ASSERT(foe_side_delay, vec_o.valid |-> vec_o.side == $past(vec_i.side, LATENCY))
