@@ -45,7 +45,7 @@ test-model:
 	$(PYTHON) -m unittest discover -s dv/model -p 'test_*.py'
 
 # unit testbenches (the stream input and ingest ones join from their own includes)
-test-units: test-resampler test-bps test-adapt test-adapt-grad test-add-tree
+test-units: test-resampler test-bps test-adapt test-adapt-grad test-add-tree test-foe
 
 test-resampler:
 	$(MAKE) -C dv/unit/resampler BUILD=$(abspath $(BUILD))/unit/resampler PYTHON=$(PYTHON)
@@ -62,6 +62,7 @@ include dv/unit/bps/bps.mk
 include dv/unit/adapt/adapt.mk
 include dv/unit/adapt_grad/adapt_grad.mk
 include dv/unit/add_tree/add_tree.mk
+include dv/unit/foe/foe.mk
 include dv/formal/formal.mk
 include tools/synth.mk
 include dv/tb.mk
