@@ -9,9 +9,12 @@ vector per clock. The resampler is the first unit of the vector pipeline. It pla
 error, commit and flush marks that every later unit carries along, and it returns the sample and
 output credits that ingest issues against.
 
-A timing loop tracks the sample clock of the record. Its detector works on the resampler's own
-output, and its correction changes the step of later vectors in vector time (see Closed timing
-loop). With ``timing_closed`` cleared the step is the record's ratio for the whole record.
+A timing loop tracks the sample clock of the record. At the start of a record it measures the
+clock offset over a pull-in window and loads its integrator with the matching step, and from
+then on a second-order loop holds the timing phase against a reference taken from that window.
+Its detector works on the resampler's own output, and its corrections change the step of later
+vectors in vector time (see Closed timing loop). With ``timing_closed`` cleared the step is the
+record's ratio for the whole record.
 
 Ports
 -----
@@ -91,6 +94,14 @@ Ports
      - out
      - 32
      - Integrator of the timing loop after its latest update, two's complement (TIMING_INTEG).
+   * - ``timing_rate_o``
+     - out
+     - 32
+     - Rate estimate of the pull-in, two's complement (TIMING_RATE).
+   * - ``tones_o``
+     - out
+     - ``vn_rs_tones_t``
+     - Timing tones of every data vector, for a calibration stage (see Tones).
 
 Input groups
 ------------
@@ -274,72 +285,287 @@ allowed.
 
 ``clear_i`` and ``rst_ni`` drop every vector in flight, the buffer contents, the pending sample
 credits, any commit request in progress and the state of the timing loop, and set
-``timing_step_o`` and ``timing_integ_o`` to 0. ``s_min_valid_o``, ``ocred_ret_valid_o``,
-``samp_credit_ret_o``, ``commit_launch_o`` and ``vec_o.valid`` are low from the clock after
-``clear_i``.
+``timing_step_o``, ``timing_integ_o`` and ``timing_rate_o`` to 0. ``s_min_valid_o``,
+``ocred_ret_valid_o``, ``samp_credit_ret_o``, ``commit_launch_o``, ``vec_o.valid`` and
+``tones_o.valid`` are low from the clock after ``clear_i``.
 
 Closed timing loop
 ------------------
 
-The loop consists of a Godard-type detector on the resampler output at 2 samples per symbol, a
-second-order loop filter and the NCO. The detector forms a 2x2 matrix of timing tones from both
-polarizations and takes the phase of its determinant. Polarization rotation multiplies the matrix
-by unitary matrices, which only turn the determinant by a common phase, and differential group
-delay shifts the tones of the two principal states in opposite directions, which cancel in the
-product. Neither can null the determinant, whereas the sum of the self-polarization tones
-vanishes at half a symbol of differential group delay.
+The detector works on band-edge tones of each real tributary rather than of each polarization,
+because the skew between the I and Q of a polarization can null a polarization's tone (at half a
+symbol) but never the tone of a single tributary. The products of the tones form a symmetric 4x4
+matrix per vector, of which the ten distinct entries are kept. A timing offset turns every entry by
+the same phase, one turn per symbol, while a constant polarization rotation, differential group
+delay or I-Q skew only fixes the pattern of magnitudes and phases across the entries.
+
+Each record runs the loop in two phases. During the pull-in the entries of the first P data
+vectors are summed in sub-blocks. The rotation between sub-blocks a lag apart gives the clock
+offset as a rate, the sub-block sums turned back by that rate give a reference matrix for vector
+0, and the integrator is loaded with the step that cancels the rate. From the handover vector on,
+a second-order loop steers the phase of the smoothed matrix against the reference toward a target
+that walks from the phase predicted at the handover to ``timing_target``.
 
 All arithmetic is on integers with exact intermediate results. ``floor`` of a division by a power
-of two is an arithmetic right shift.
+of two is an arithmetic right shift, and ``rnd(v) = floor(v + 0.5)``.
 
 Loop settings
 ~~~~~~~~~~~~~
 
-Every data vector takes a copy of the timing fields (``timing_closed``, ``timing_kp_shift``,
-``timing_ki_shift``, ``timing_clamp``): the vector with ``commit`` takes ``blk_pend_i``, the vector
-with ``sor`` and without ``commit`` takes ``blk_act_i``, and every other data vector takes the
-copy of the vector before it. The correction derived from vector n uses the copy of vector n.
+Every data vector takes a copy of the block-class fields: the vector with ``commit`` takes
+``blk_pend_i``, the vector with ``sor`` and without ``commit`` takes ``blk_act_i``, and every
+other data vector takes the copy of the vector before it. The loop fields follow the copy of
+each vector. The other fields are taken from the copy of vector 0 and hold until the end of the
+record, so a commit changes them only for the next record and never restarts the pull-in.
 
-Detector
-~~~~~~~~
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 14 44
+
+   * - Field
+     - Symbol
+     - Taken
+     - Use
+   * - ``timing_closed``
+     - none
+     - each vector
+     - Loop closed.
+   * - ``timing_kp_shift``, ``timing_ki_shift``
+     - kp, ki
+     - each vector
+     - Proportional and integral shifts.
+   * - ``timing_clamp``
+     - C
+     - each vector
+     - Clamp of the integrator and the correction, in units of 2**-28.
+   * - ``timing_pull_enable``
+     - none
+     - vector 0
+     - With the bit cleared the rate is taken as 0, and the loop only tracks.
+   * - ``timing_pull_sub_log2``
+     - u
+     - vector 0
+     - Sub-block length of 2**u vectors.
+   * - ``timing_pull_blocks``
+     - B
+     - vector 0
+     - Sub-blocks in the pull-in, 2 to 12. The pull-in covers ``P = B * 2**u`` vectors.
+   * - ``timing_pull_lag``
+     - g
+     - vector 0
+     - Lag between the sub-blocks of a product, 1 to B - 1.
+   * - ``timing_smooth_shift``
+     - k
+     - vector 0
+     - Smoother of the tracking detector.
+   * - ``timing_diagonal``
+     - none
+     - vector 0
+     - Weights of the off-diagonal entries set to 0.
+   * - ``timing_target``
+     - none
+     - vector 0
+     - Final target phase, a full turn (one symbol) being 2**16.
+   * - ``timing_ramp_shift``
+     - q
+     - vector 0
+     - Walk of the target, 2**-q turn per vector at most. 0 selects the derived value.
+
+A commit is rejected (REJ_TIMING_PULL) when g is 0 or not below B, or B is above 12.
+
+Tones
+~~~~~
 
 The detector uses every data vector of a record except the last one (the vector with ``eor``).
 The last data vector and the flush vectors change no state of the loop, because a correction
 derived from them could only apply after the record has ended.
 
-#. Complex samples. For polarization p (0 X, 1 Y) and output sample j = 8n + s of data vector
-   n, ``x_p(j) = samp[2p][s] + i * samp[2p+1][s]``. Samples with j < 0 are 0, so the three
-   samples before the start of a record are 0.
-#. Band-edge filters. Two fixed 4-tap filters select the spectrum around plus and minus half the
-   symbol rate:
+For tributary k (0 XI, 1 XQ, 2 YI, 3 YQ) and output sample j = 8n + s of data vector n,
+``x_k(j) = samp[k][s]``. Samples with j < 0 are 0, so the three samples before the start of a
+record are 0. A band-edge filter selects the spectrum around plus half the symbol rate:
 
-   * ``U_p(j) = x_p(j) + i * x_p(j-1) - x_p(j-2) - i * x_p(j-3)``
-   * ``L_p(j) = x_p(j) - i * x_p(j-1) - x_p(j-2) + i * x_p(j-3)``
+* ``a_k(j) = x_k(j) - x_k(j-2)``
+* ``U_k(j) = a_k(j) + i * a_k(j-1)``
 
-   Each part of U and L lies within plus or minus 8192.
-#. Timing tones of vector n, for p, q in {X, Y}. The tone lies at the symbol rate, half the
-   output sample rate, so the products are demodulated by the sign ``(-1)**s``:
+The tone entry e of vector n for the tributary pair (k, l) is
 
-   ``T_pq(n) = sum over s = 0 to 7 of (-1)**s * U_p(8n+s) * conj(L_q(8n+s))``
+``T_e(n) = sum over s = 0 to 7 of (-1)**s * U_k(8n+s) * U_l(8n+s)``
 
-   Each part lies within plus or minus 2**30.
-#. Smoothing. Each real and imaginary part of the four tones is averaged in vector time:
+with the pairs in this order:
 
-   ``G_pq(n) = G_pq(n-1) - floor(G_pq(n-1) / 16) + T_pq(n)``
+.. list-table::
+   :header-rows: 1
 
-   with ``G_pq = 0`` before vector 0 of the record. Each part fits 36 bits.
-#. Normalization to 16 bits. ``norm16`` applied to a set of integers shifts all of them by the
-   same amount, so that the largest two's complement width among them becomes 16. With b that
-   largest width (the width of v is ``bitlen(v)`` + 1 for v >= 0 and ``bitlen(-v - 1)`` + 1 for
-   v < 0), each value becomes ``floor(v / 2**(b - 16))`` when b > 16 and ``v * 2**(16 - b)``
-   otherwise. A set of zeros stays zero, and a set of 0 and -1 becomes 0 and -32768. ``Gn`` is
-   ``norm16`` of the eight parts of G.
-#. Determinant: ``Dt(n) = Gn_xx * Gn_yy - Gn_xy * Gn_yx``, each part within plus or minus 2**32.
-#. Phase: ``theta(n) = atan(norm16(Dt(n).re, Dt(n).im))``, with the arctangent below, a full turn
-   being 2**16.
-#. Error: ``E(n) = -theta(n) * 2**11``, minus half the phase of the determinant in units of
-   2**-28 turn. The phase of the determinant in turns is close to the timing offset in output
-   samples, and a positive error means that the samples are taken too early.
+   * - e
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+     - 8
+     - 9
+   * - (k, l)
+     - (0, 0)
+     - (1, 1)
+     - (2, 2)
+     - (3, 3)
+     - (0, 1)
+     - (0, 2)
+     - (0, 3)
+     - (1, 2)
+     - (1, 3)
+     - (2, 3)
+   * - ``w_e``
+     - 1
+     - 1
+     - 1
+     - 1
+     - 2
+     - 2
+     - 2
+     - 2
+     - 2
+     - 2
+
+Note that U_l enters without a conjugate, because the tone of a real tributary at minus half the
+symbol rate is the conjugate of U. Each part of ``T_e`` lies within plus or minus
+``16 * 4095**2``, which fits 29-bit two's complement. The weight ``w_e`` counts the elements of
+the matrix that entry e stands for. With ``timing_diagonal`` set, ``w_e`` is 0 for e = 4 to 9.
+
+The tones are formed for every data vector, the last one included, and leave on ``tones_o`` 4
+clocks after the vector leaves on ``vec_o``, with the vector's ``sor``, ``eor`` and ``commit``
+marks. They serve a later calibration stage and nothing in the block reads them yet.
+
+``norm16`` applied to a set of integers shifts all of them by the same amount, so that the largest
+two's complement width among them becomes 16. With b that largest width (the width of v is
+``bitlen(v)`` + 1 for v >= 0 and ``bitlen(-v - 1)`` + 1 for v < 0), each value becomes
+``floor(v / 2**(b - 16))`` when b > 16 and ``v * 2**(16 - b)`` otherwise. A set of zeros stays
+zero, and a set of 0 and -1 becomes 0 and -32768. Applied to complex entries, ``norm16`` takes
+the real and imaginary parts of all of them as one set.
+
+Pull-in
+~~~~~~~
+
+#. Sub-block sums. For b = 0 to B - 1, ``Z_b,e`` is the sum of ``T_e(n)`` over the vectors
+   n = ``b * 2**u`` to ``(b + 1) * 2**u - 1``, and ``Zn_b`` is ``norm16`` of the ten entries of
+   ``Z_b``. Every sub-block takes its own shift, so the sub-blocks weigh alike in what follows.
+#. Lag sum. ``L = sum over b = g to B - 1 of sum over e of w_e * Zn_b,e * conj(Zn_(b-g),e)``,
+   with the weights of the pull-in fields. Each part fits 41-bit two's complement.
+#. Angle. ``rho = atan(norm16(L.re, L.im))`` with the arctangent below, or 0 when
+   ``timing_pull_enable`` is clear. It is the rotation over ``g * 2**u`` vectors.
+#. Rate. ``r = floor(rho * Qg / 2**u)`` in units of 2**-32 turn per vector, with
+   ``Qg = rnd(65536 / g)`` from this table:
+
+   .. list-table::
+      :header-rows: 1
+
+      * - g
+        - 1
+        - 2
+        - 3
+        - 4
+        - 5
+        - 6
+        - 7
+        - 8
+        - 9
+        - 10
+        - 11
+        - 12
+        - 13
+        - 14
+        - 15
+      * - Qg
+        - 65536
+        - 32768
+        - 21845
+        - 16384
+        - 13107
+        - 10923
+        - 9362
+        - 8192
+        - 7282
+        - 6554
+        - 5958
+        - 5461
+        - 5041
+        - 4681
+        - 4369
+
+#. Reference. The centre of sub-block b lies ``c_b = b * 2**u + (2**u - 1) / 2`` vectors after
+   vector 0. For each b, ``A_b = (r * ((2b + 1) * 2**u - 1)) mod 2**33`` is ``r * c_b`` in units
+   of 2**-33 turn, ``K_b = floor((A_b + 2**22) / 2**23) mod 1024``, ``Q = floor(K_b / 256)`` and
+   ``m = K_b mod 256``. With ``Cm = C(m)`` and ``Sm = S(m)`` from the frequency unit's table
+   (``FOE_COS`` and ``FOE_SIN`` of ``vn_carrier_tab_pkg``), the turn ``W_b``, about
+   ``16384 * exp(-2j * pi * K_b / 1024)``, is exactly:
+
+   .. list-table::
+      :header-rows: 1
+      :widths: 20 40 40
+
+      * - Q
+        - ``W_b.re``
+        - ``W_b.im``
+      * - 0
+        - ``Cm``
+        - ``-Sm``
+      * - 1
+        - ``-Sm``
+        - ``-Cm``
+      * - 2
+        - ``-Cm``
+        - ``Sm``
+      * - 3
+        - ``Sm``
+        - ``Cm``
+
+   ``Y_e = sum over b = 0 to B - 1 of Zn_b,e * W_b`` (each part within plus or minus 2**34), and
+   the reference ``R`` is ``norm16`` of the ten entries of ``Y``.
+
+Handover
+~~~~~~~~
+
+The handover vector is ``h = P + 63``. The reference needs about 35 clocks after the last vector
+of the pull-in, and the 64 vectors in between cover them when vectors arrive every clock. Before
+vector h the loop makes no correction, ``I(n) = 0`` and ``c(n) = 0``.
+
+At vector h:
+
+* ``now(h)`` is the tracking phase below.
+* ``Pr = r * (h - 2**k)`` is the phase predicted for the smoothed matrix, in units of 2**-32
+  turn, and ``p = floor(Pr / 2**16)``.
+* The target takes the whole turns of the prediction and the fraction of the measurement,
+  ``G(h) = (p + wrap16(now(h) - p)) * 2**16``, in units of 2**-32 turn, where
+  ``wrap16(v) = ((v + 2**15) mod 2**16) - 2**15``.
+* With ``timing_closed`` set in the copy of vector h, ``I(h) = lim(floor(-r * step / 2**34))`` and
+  ``c(h) = I(h)``, with ``step`` the record's step and ``lim`` as in the loop filter below. This is
+  minus a quarter of the rate times the step. With ``timing_closed`` clear both are 0.
+
+The target G stays within plus or minus 2**39.
+
+Tracking
+~~~~~~~~
+
+#. Smoothing. Each part of the ten entries is averaged in vector time:
+   ``M_e(n) = M_e(n-1) - floor(M_e(n-1) / 2**k) + T_e(n)``, with ``M = 0`` before vector 0 of the
+   record. The smoother runs from vector 0 on and each part fits 45 bits. ``Mn(n)`` is
+   ``norm16`` of the ten entries of ``M(n)``.
+#. Phase. For n >= h, ``V(n) = sum over e of w_e * Mn_e(n-1) * conj(R_e)`` and
+   ``now(n) = atan(norm16(V(n).re, V(n).im))``. Note that vector n is measured on the smoothed
+   matrix before its own tones enter it.
+#. Target. G holds ``G(h)`` up to vector h + 15. For n >= h + 16,
+   ``G(n) = G(n-1) + min(max(F - G(n-1), -2**(32-q)), 2**(32-q))`` with
+   ``F = timing_target * 2**16``. When ``timing_ramp_shift`` is 0, q is the smallest integer
+   from 1 to 31 with ``C0 * 2**q >= 2 * step``, or 31 when there is none, where C0 is the clamp
+   of the copy of vector 0. This walks the target by an eighth of the drift that the clamp can
+   take out.
+#. Error. ``E(n) = wrap16(floor(G(n) / 2**16) - now(n)) * 2**12`` for n >= h + 16, in units of
+   2**-28, and ``E(n) = 0`` for h < n < h + 16. A positive error means that the samples are taken
+   too early. The 15 vectors without an error leave the clocks that the target of the handover
+   needs, because it is formed from the phase of vector h.
 
 Arctangent
 ~~~~~~~~~~
@@ -391,17 +617,19 @@ where a full turn is 2**16. It is a CORDIC in vectoring mode with a 20-bit angle
 
 x and y stay within 18-bit two's complement throughout.
 
+
 Loop filter
 ~~~~~~~~~~~
 
 With ``lim(v) = min(max(v, -C), C)``, where C is ``timing_clamp`` of the vector's copy, the
-integrator I and the correction c of data vector n are:
+integrator I and the correction c of data vector n > h are:
 
 * ``timing_closed`` set: ``I(n) = lim(I(n-1) + floor(E(n) / 2**ki))`` and ``c(n) = lim(floor(E(n)
-  / 2**kp) + I(n))``, with kp = ``timing_kp_shift`` and ki = ``timing_ki_shift``.
+  / 2**kp) + I(n))``.
 * ``timing_closed`` clear: ``I(n) = 0`` and ``c(n) = 0``.
 
-``I(-1) = 0`` at record start.
+A commit that closes the loop after the handover starts from ``I = 0`` and tracks the target
+where its walk stands.
 
 Step and NCO
 ~~~~~~~~~~~~
@@ -411,27 +639,90 @@ A correction derived from data vector n applies from the issue of vector n + 32 
 * ``s_n = step`` for n = 0 to 31,
 * ``s_{n+32} = min(max(step + c(n), S_min * 2**25), 0x4000_0000)``.
 
-While the loop is open ``s_n = step``, and the resampler behaves exactly as without a loop. The
-lower limit keeps every retired count at or above ``S_min``. It is reached only after a commit
-that raises the clamp above the value ``S_min`` was taken from, or closes a loop that was open at
-record start (then ``S_min = floor(8 * step)`` and the step cannot fall below
-``S_min * 2**25``). ``S_min`` itself never changes within a record.
-
-The loop can follow a relative sample-clock offset of up to ``timing_clamp * 2**-28 / step``
-(244 ppm at 2 samples per symbol with the largest clamp). Because a correction takes 32 vectors
-to act, the proportional gain must stay well below 1/32 per vector, which at 2 samples per symbol
-means ``timing_kp_shift`` of 10 or more.
+While the loop is open, and in a record too short to reach the handover, ``s_n = step`` and the
+resampler behaves exactly as without a loop. The lower limit keeps every retired count at or
+above ``S_min``. It is reached only after a commit that raises the clamp above the value
+``S_min`` was taken from, or closes a loop that was open at record start (then ``S_min =
+floor(8 * step)`` and the step cannot fall below ``S_min * 2**25``). ``S_min`` itself never
+changes within a record.
 
 A vector issued in clock t has its correction ready for the NCO in clock t + 31. That is the
 first clock in which vector n + 31 can be issued and the NCO prepares the positions of vector
 n + 32. The loop state therefore changes only in vector time, and the output remains a function
 of the record and the settings alone.
 
+Range
+~~~~~
+
+The loop follows a relative sample-clock offset of up to ``C * 2**-28 / step`` (244 ppm at 2
+samples per symbol with the largest clamp). Because a correction takes 32 vectors to act, the
+proportional gain must stay well below 1/32 per vector, which at 2 samples per symbol means
+``timing_kp_shift`` of 10 or more. The smoother adds about 2**k vectors to that delay. With k = 6
+and ``timing_kp_shift`` = 10, a ``timing_ki_shift`` of 16 leaves the loop poorly damped, and the
+step swings by 150 to 190 ppm rms around offsets of 50 and -120 ppm. On the same QPSK records at
+2 samples per symbol the step stays within 21 to 45 ppm rms with 18, and within 15 to 23 ppm rms
+with 20. While the target walks, the step also carries the walk, up to ``2**-q * step / 4``.
+
+A vector spans four symbols, so a relative offset d turns the entries by ``4 * d`` turn per
+vector. The pull-in reads the rate without ambiguity while ``|rho|`` stays below half a turn,
+which holds for offsets up to ``1 / (8 * g * 2**u)`` (488 ppm with the reset values), twice the
+tracking range. A tone of any strength keeps its resolution through the arithmetic, because every
+sum is normalized before it is multiplied, so the weakest usable tone is set by noise. The
+pull-in is guaranteed while the rate error stays below ``1 / (4 * (h - 2**k))`` turn per vector
+(4.9e-4 turn, or 122 ppm of clock offset, with the reset values), so that the predicted phase at
+the handover lies within a quarter turn of the true one and the loop takes out the remaining
+integrator error without a slip. The tone grows with the excess bandwidth of the pulse. In a
+sweep of the fixed-point pull-in with 20 records per point (16-QAM at 2 samples per symbol, +200
+and -200 ppm, polarization rotation and 0.3 symbol of differential group delay, a third of the
+records with half a symbol of skew between XI and XQ), the worst rate error was:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Raised-cosine roll-off
+     - 10 dB SNR
+     - 14 dB SNR
+     - 20 dB SNR
+   * - 0.05
+     - 339 ppm
+     - 102 ppm
+     - 80 ppm
+   * - 0.1
+     - 99 ppm
+     - 69 ppm
+     - 46 ppm
+   * - 0.2
+     - 64 ppm
+     - 40 ppm
+     - 23 ppm
+   * - 0.3
+     - 30 ppm
+     - 24 ppm
+     - 14 ppm
+
+The weakest tone for which the pull-in is guaranteed is taken as that of a roll-off of 0.1 at 10 dB
+SNR, where the worst error used 81 % of the bound. The double-precision twin of the pull-in keeps
+the count within one symbol on all 200 acquisition draws, with offsets up to 200 ppm and
+per-tributary skews up to 0.4 symbol, so I-Q skews up to 0.8 symbol.
+
+The loop makes no correction before vector h + 32, so at a relative offset d the timing first
+drifts by ``-4 * d * (h + 32)`` symbols against vector 0. The count invariant (symbols out equal
+the samples in divided by the record's true ratio, within one) holds whenever the timing lies
+between 0 and 1 symbol at the end of the record. At negative offsets the drift is positive and
+below one symbol while ``4 * |d| * (h + 32) < 1`` (412 ppm with the reset values), so the invariant
+holds on every record. At positive offsets the target walks the timing back at ``2**-q`` turn per
+vector, and the invariant holds, with margin for the lag of the loop behind the walk, on records of
+at least ``(h + 32) * (1 + 4 * d * 2**q)`` data vectors. With the reset values at 2 samples per
+symbol and the largest clamp (q = 14) that is 9,360 vectors, or 37,400 symbols, at +220 ppm.
+Shorter records at positive offsets can end with a count that is off by more than one.
+
 Registers
 ~~~~~~~~~
 
-``timing_step_o`` (TIMING_STEP) shows ``s_n`` of the data vector issued last, and ``step`` from
-the clock after ``rec_start_i`` until the first issue. ``timing_integ_o`` (TIMING_INTEG) shows
-``I(n)`` of the latest update, sign-extended to 32 bits. An update appears within 32 clocks of
-the issue of its vector. Both are 0 after reset or ``clear_i``, and ``timing_integ_o`` is 0 from the
-clock after ``rec_start_i``.
+``timing_step_o`` (TIMING_STEP) shows ``s_n`` of the data vector issued last, and ``step`` from the
+clock after ``rec_start_i`` until the first issue. ``timing_integ_o`` (TIMING_INTEG) shows ``I(n)``
+of the latest update, sign-extended to 32 bits. An update appears within 32 clocks of the issue of
+its vector. ``timing_rate_o`` (TIMING_RATE) shows r, two's complement, from no later than 40 clocks
+after the issue of vector P - 1 until the next record start. The pull-in runs and forms r whether
+the loop is closed or open. All three are 0 after reset or ``clear_i``, and ``timing_integ_o`` and
+``timing_rate_o`` are 0 from the clock after ``rec_start_i``.

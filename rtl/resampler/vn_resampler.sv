@@ -34,7 +34,10 @@ module vn_resampler
     output vn_vec_rs_t vec_o,
 
     output logic [RATIO_W-1:0] timing_step_o,
-    output logic [RATIO_W-1:0] timing_integ_o
+    output logic [RATIO_W-1:0] timing_integ_o,
+    output logic [RATIO_W-1:0] timing_rate_o,
+
+    output vn_rs_tones_t tones_o
 );
 
   localparam int unsigned FLUSH_VECTORS = 11;
@@ -482,40 +485,67 @@ module vn_resampler
   assign vec_o.side  = side_q[FARROW_STAGES-1];
   assign vec_o.samp  = farrow_samp;
 
-  // timing loop
-  logic                      ted_valid;
-  logic                      ted_sor;
-  logic                      ted_commit;
-  logic signed [RATIO_W-1:0] ted_error;
+  // timing loop: tones, pull-in and tracking detector, loop filter
+  logic                                 tones_used;
+  logic                                 pull_valid;
+  logic                                 pull_sor;
+  logic                                 pull_commit;
+  vn_rs_pkg::vn_rs_loop_e               pull_mode;
+  logic signed            [       15:0] pull_phase;
+  logic signed            [       15:0] pull_target;
+  logic signed            [RATIO_W-1:0] pull_load;
+  logic signed            [RATIO_W-1:0] pull_rate;
 
   vn_ted u_ted (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .clear_i (restart),
-      .vec_i   (vec_o),
-      .valid_o (ted_valid),
-      .sor_o   (ted_sor),
-      .commit_o(ted_commit),
-      .error_o (ted_error)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(restart),
+      .vec_i  (vec_o),
+      .tones_o(tones_o),
+      .used_o (tones_used)
   );
 
-  vn_rs_loop u_loop (
+  vn_ted_pull u_pull (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .clear_i   (restart),
       .blk_pend_i(blk_pend_i),
       .blk_act_i (blk_act_i),
       .step_rec_i(step_rec),
+      .tones_i   (tones_o),
+      .used_i    (tones_used),
+      .valid_o   (pull_valid),
+      .sor_o     (pull_sor),
+      .commit_o  (pull_commit),
+      .mode_o    (pull_mode),
+      .phase_o   (pull_phase),
+      .target_o  (pull_target),
+      .load_o    (pull_load),
+      .rate_o    (pull_rate)
+  );
+
+  assign timing_rate_o = pull_rate;
+
+  vn_rs_loop u_loop (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (restart),
+      .blk_pend_i (blk_pend_i),
+      .blk_act_i  (blk_act_i),
+      .step_rec_i (step_rec),
       .step7_rec_i(step7_rec),
-      .step_low_i(step_low),
-      .valid_i   (ted_valid),
-      .sor_i     (ted_sor),
-      .commit_i  (ted_commit),
-      .error_i   (ted_error),
-      .push_o    (loop_push),
-      .step_o    (loop_step),
-      .step7_o   (loop_step7),
-      .integ_o   (timing_integ_o)
+      .step_low_i (step_low),
+      .valid_i    (pull_valid),
+      .sor_i      (pull_sor),
+      .commit_i   (pull_commit),
+      .mode_i     (pull_mode),
+      .phase_i    (pull_phase),
+      .target_i   (pull_target),
+      .load_i     (pull_load),
+      .push_o     (loop_push),
+      .step_o     (loop_step),
+      .step7_o    (loop_step7),
+      .integ_o    (timing_integ_o)
   );
 
   // step of the vector issued last

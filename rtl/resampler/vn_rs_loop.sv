@@ -2,6 +2,7 @@
 
 module vn_rs_loop
   import vn_eq_pkg::*;
+  import vn_rs_pkg::*;
 (
     input logic clk_i,
     // verilator lint_off SYNCASYNCNET
@@ -22,12 +23,15 @@ module vn_rs_loop
     input logic                      valid_i,
     input logic                      sor_i,
     input logic                      commit_i,
-    input logic signed [RATIO_W-1:0] error_i,
+    input vn_rs_loop_e               mode_i,
+    input logic signed [       15:0] phase_i,
+    input logic signed [       15:0] target_i,
+    input logic signed [RATIO_W-1:0] load_i,
 
-    output logic                 push_o,
-    output logic [  RATIO_W-1:0] step_o,
-    output logic [RATIO_W+1:0]   step7_o,
-    output logic [  RATIO_W-1:0] integ_o
+    output logic               push_o,
+    output logic [RATIO_W-1:0] step_o,
+    output logic [RATIO_W+1:0] step7_o,
+    output logic [RATIO_W-1:0] integ_o
 );
 
   localparam logic [RATIO_W-1:0] RATIO_MAX = RATIO_W'(32'h4000_0000);
@@ -56,11 +60,19 @@ module vn_rs_loop
   always_comb begin
     cfg_d = cfg_q;
     if (commit_i) begin
-      cfg_d = '{blk_pend_i.timing_closed, blk_pend_i.timing_kp_shift, blk_pend_i.timing_ki_shift,
-                blk_pend_i.timing_clamp};
+      cfg_d = '{
+          blk_pend_i.timing_closed,
+          blk_pend_i.timing_kp_shift,
+          blk_pend_i.timing_ki_shift,
+          blk_pend_i.timing_clamp
+      };
     end else if (sor_i) begin
-      cfg_d = '{blk_act_i.timing_closed, blk_act_i.timing_kp_shift, blk_act_i.timing_ki_shift,
-                blk_act_i.timing_clamp};
+      cfg_d = '{
+          blk_act_i.timing_closed,
+          blk_act_i.timing_kp_shift,
+          blk_act_i.timing_ki_shift,
+          blk_act_i.timing_clamp
+      };
     end
   end
 
@@ -74,33 +86,46 @@ module vn_rs_loop
     end
   end
 
-  // error scaling
-  word_t integ_step, prop_d;
-  word_t inc_q, prop0_q;
+  // error against the target and its scaling
+  localparam int unsigned ERROR_SHIFT = 12;
+
+  logic signed [15:0] error;
+  word_t error_word, integ_step, prop_d;
+  word_t inc_q, prop0_q, load0_q;
+  vn_rs_loop_e mode0_q;
   logic closed0_q;
   logic [15:0] clamp0_q;
-  logic sor0_q;
   logic valid0_q;
 
-  assign integ_step = error_i >>> cfg_d.ki_shift;
-  assign prop_d     = error_i >>> cfg_d.kp_shift;
+  assign error      = (mode_i == LOOP_TRACK) ? target_i - phase_i : '0;
+  assign error_word = word_t'(error) <<< ERROR_SHIFT;
+  assign integ_step = error_word >>> cfg_d.ki_shift;
+  assign prop_d     = error_word >>> cfg_d.kp_shift;
 
   always_ff @(posedge clk_i) begin
     inc_q     <= integ_step;
     prop0_q   <= prop_d;
+    load0_q   <= load_i;
+    mode0_q   <= mode_i;
     closed0_q <= cfg_d.closed;
     clamp0_q  <= cfg_d.clamp;
-    sor0_q    <= sor_i;
   end
 
-  // integrator
-  word_t integ_q, integ_d, integ_base;
+  // integrator: zero before the handover, loaded at it, then tracking
+  word_t integ_q, integ_d;
   word_t prop1_q;
   logic [15:0] clamp1_q;
   logic valid1_q;
 
-  assign integ_base = sor0_q ? '0 : integ_q;
-  assign integ_d    = closed0_q ? limit(integ_base + inc_q, clamp0_q) : '0;
+  always_comb begin
+    if (!closed0_q || mode0_q == LOOP_NONE) begin
+      integ_d = '0;
+    end else if (mode0_q == LOOP_LOAD) begin
+      integ_d = limit(load0_q, clamp0_q);
+    end else begin
+      integ_d = limit(integ_q + inc_q, clamp0_q);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -125,9 +150,9 @@ module vn_rs_loop
   wide_t high;
   word_t correction_q;
   wide_t correction7_q;
-  logic valid2_q;
+  logic  valid2_q;
 
-  assign sum  = prop1_q + integ_q;
+  assign sum = prop1_q + integ_q;
   assign sum7 = (wide_t'(prop1_q) <<< 3) + (wide_t'(integ_q) <<< 3) - wide_t'(prop1_q) -
                 wide_t'(integ_q);
   assign high = wide_t'({1'b0, clamp1_q});
@@ -190,7 +215,7 @@ module vn_rs_loop
     end
   end
 
-  assign push_o = valid2_q;
+  assign push_o  = valid2_q;
 
   assign integ_o = integ_q;
 
