@@ -225,7 +225,8 @@ def dispersion(result, part):
 
 ACQUIRE = {"modulation": "qpsk", "symbols": 16000, "snr_db": 20, "pol_theta": 0.6, "pol_phi": 0.9,
            "dgd": 0.3, "prbs_x": "prbs15", "prbs_y": "prbs31"}
-CMA = {"adapt_mode": 1, "adapt_mu_cma_shift": 3, "adapt_mu_mimo_shift": 9, "adapt_interval": 88}
+CMA = {"adapt_mode": 1, "adapt_mu_cma_shift": 3, "adapt_mu_mimo_shift": 9, "adapt_interval": 88,
+       "adapt_guard_updates": 0}
 
 
 class AcquisitionTest(unittest.TestCase):
@@ -281,15 +282,23 @@ def aligned_snr(received, sent, start):
 
 
 class TwinTest(unittest.TestCase):
-    def compare(self, channel, blk, label, final_mode):
+    def compare(self, channel, blk, label, final_mode, before=None):
+        # before, when given, is the block-class set of a record run first, whose coefficients the
+        # compared record keeps
         channel = vn_channel.settings(channel)
         generated = vn_channel.generate(channel)
         data = vn_channel.pack_record(generated["codes"], generated["adc_bits"], 8)
         rec = vn_config.rec_settings({"modulation": "qpsk", "prbs_x": "prbs15", "prbs_y": "prbs31"})
-        record = vn_model.Record(data, rec, 1, [vn_config.blk_settings(None, blk)], [None])
-        result = vn_model.Model().run(record)
+        record = vn_model.Record(data, rec, 1 if before is None else 0, [vn_config.blk_settings(None, blk)], [None])
+        model_unit = vn_model.Model()
+        twin_unit = vn_twin.Twin()
+        if before is not None:
+            first = vn_model.Record(data, rec, 1, [vn_config.blk_settings(None, before)], [None])
+            model_unit.run(first)
+            twin_unit.run(first)
+        result = model_unit.run(record)
         model = vn_twin.model_symbols(result)
-        twin = vn_twin.Twin().run(record)
+        twin = twin_unit.run(record)
         count = min(model.shape[1], twin.shape[1])
         sent = generated["sent"]
         start = count // 2
@@ -305,10 +314,14 @@ class TwinTest(unittest.TestCase):
         self.compare(dict(ACQUIRE, seed=5), CMA, "CMA on QPSK at 20 dB", 1)
 
     def test_decision_directed(self):
+        # the automatic mode is the staged controller, which the twin of vn_twin_acq covers, so
+        # decision-directed adaptation continues here from the coefficients of a CMA record
         offset = 0.0005
-        blk = dict(CMA, adapt_mode=4, adapt_cma_updates=15, adapt_mu_dd_shift=4, foe_freq=int(offset * 2**32))
+        word = int(offset * 2**32)
+        blk = dict(CMA, adapt_mode=3, adapt_mu_dd_shift=4, foe_freq=word)
         self.compare(dict(ACQUIRE, seed=9, linewidth=1e-5, freq_offset=offset), blk,
-                     "CMA then DD on QPSK at 20 dB with phase noise and a frequency offset", 3)
+                     "DD after CMA on QPSK at 20 dB with phase noise and a frequency offset", 3,
+                     before=dict(CMA, foe_freq=word))
 
 
 def log_hex(values, pairs):

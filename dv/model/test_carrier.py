@@ -51,7 +51,7 @@ class CarrierTest(unittest.TestCase):
     def check(self, modulation, phases, window, seed):
         rng = np.random.default_rng(seed)
         vout = butterfly_output(rng, modulation)
-        first = vn_config.blk_settings(overrides={"foe_closed": 1, "foe_gain_shift": 8, "foe_freq": 0x00C00000,
+        first = vn_config.blk_settings(overrides={"foe_mode": 2, "foe_block_log2": 4, "foe_freq": 0x00C00000,
                                                   "phases": phases[0], "bps_window": window[0]})
         second = vn_config.blk_settings(first, {"phases": phases[1], "bps_window": window[1]})
         ctx = {"rec_cfg": vn_config.rec_settings({"modulation": modulation}), "coef_init": 1,
@@ -60,6 +60,7 @@ class CarrierTest(unittest.TestCase):
         # a frequency unit with state from an earlier record
         foe = Foe()
         foe.process(butterfly_output(rng, modulation), ctx)
+        before = copy.deepcopy(foe)
         carrier = vn_model.Carrier(foe, vout, ctx)
 
         count = 0
@@ -68,7 +69,7 @@ class CarrierTest(unittest.TestCase):
             count = min(len(vout), count + int(rng.integers(1, 120)))
             carrier.extend(vout, count, ctx)
             head = prefix(vout, count)
-            foe_out = copy.deepcopy(foe).process(head, ctx)
+            foe_out = copy.deepcopy(before).process(head, ctx)
             bps_out = Bps().process(foe_out, ctx)
             np.testing.assert_array_equal(carrier.foe_phase[:count], foe_out.data["phase"])
             start = int(np.argmax(bps_out.side["sor"]))

@@ -1,5 +1,6 @@
 import numpy as np
 
+import vn_decide
 import vn_fixed
 from vn_foe import COS_TABLE, SIN_TABLE
 
@@ -59,17 +60,49 @@ class Fixed:
         return np.zeros(shape, dtype=np.int64)
 
 
-def mode_in_use(settings, updates, modulation):
-    mode = int(settings["adapt_mode"])
-    if mode != AUTO:
-        return mode if mode < AUTO else FROZEN
-    cma = int(settings["adapt_cma_updates"])
-    rde = int(settings["adapt_rde_updates"])
-    if updates < cma:
-        return CMA
-    if modulation != 0 and updates < cma + rde:
+def stage_mode(stage, settings):
+    if stage == 4:
+        return DD
+    if stage == 2 or (stage == 3 and int(settings["adapt_rde_updates"]) != 0):
         return RDE
-    return DD
+    return CMA
+
+
+def mode_in_use(settings, stage):
+    mode = int(settings["adapt_mode"])
+    if mode == AUTO:
+        return stage_mode(stage, settings)
+    return mode if mode < AUTO else FROZEN
+
+
+def cma_shift(settings, blind_updates):
+    # the CMA step of the automatic mode after the attempt's blind updates
+    for count, shift in (("adapt_cma_step2_updates", "adapt_mu_cma_step2_shift"),
+                         ("adapt_cma_step1_updates", "adapt_mu_cma_step1_shift")):
+        if int(settings[count]) != 0 and blind_updates >= int(settings[count]):
+            return int(settings[shift])
+    return int(settings["adapt_mu_cma_shift"])
+
+
+def increment_masks(settings, stage):
+    # butterfly (31 taps) and MIMO (16 filters by 15 taps) masks of the automatic mode
+    block = (np.arange(16)[:, None] // 4 // 2) == (np.arange(16)[:, None] % 4 // 2)
+    if stage == 4:
+        bfly = np.ones(31, dtype=np.int64)
+        taps = np.ones(15, dtype=bool)
+        cross = int(settings["adapt_mimo_dd_cross"])
+    else:
+        bfly = (np.abs(np.arange(31) - 15) <= int(settings["acq_bfly_taps"]) // 2).astype(np.int64)
+        taps = np.abs(np.arange(15) - 7) <= int(settings["acq_mimo_taps"]) // 2
+        cross = int(settings["acq_mimo_cross"])
+    mimo = (block | bool(cross)) & taps[None, :]
+    return bfly[None, :, None], mimo.astype(np.int64)
+
+
+def reference_symbol(levels, modulation):
+    top = LEVELS[modulation] - 1
+    unit = LEVEL_UNIT[modulation]
+    return ((2 * levels[0] - top) * unit, (2 * levels[1] - top) * unit)
 
 
 def constant_modulus_error(arith, y, target):
@@ -90,8 +123,13 @@ def slice_level(value, modulation):
     return unit * min(max(2 * (value // (2 * unit)) + 1, -top), top)
 
 
-def decision_error(z, phase, modulation):
-    w = (slice_level(z[0], modulation) - z[0], slice_level(z[1], modulation) - z[1])
+def slicer(z, modulation):
+    return (slice_level(z[0], modulation), slice_level(z[1], modulation))
+
+
+def decision_error(z, phase, modulation, reference=None):
+    d = slicer(z, modulation) if reference is None else reference
+    w = (d[0] - z[0], d[1] - z[1])
     k = ((phase + 32) >> 6) & 1023
     quadrant, fine = k >> 8, k & 255
     u = [w, (-w[1], w[0]), (-w[0], -w[1]), (w[1], -w[0])][quadrant]
@@ -113,7 +151,8 @@ def mirror(regs, arith):
 
 
 class Engine:
-    # one record: errors of the data vectors in order, interval sums and the updates they make
+    # one record: errors of the data vectors in order, interval sums, the updates they make and
+    # the acquisition controller that acts at the updates
 
     def __init__(self, owner, ctx, mimo_run, bfly_run, carrier_prefix, arith=Fixed):
         self.owner = owner
@@ -129,8 +168,11 @@ class Engine:
         self.which = bfly_run.which
         self.flush = side["flush"][front:]
         self.nvalid = side["nvalid"][front:]
+        self.commit = side["commit"][front:]
         self.data_vectors = int(np.sum(self.flush == 0))
         self.active = any(int(blk["adapt_mode"]) != FROZEN for blk in self.sets)
+        self.initializing = [int(c) for c in np.flatnonzero(self.commit)
+                             if self.sets[int(self.which[c])]["coef_load"]]
         self.next = 0
         self.carrier = None
         self.carrier_valid = 0
@@ -138,6 +180,7 @@ class Engine:
         self.capture = None
         self.count = 0
         self.pending = []
+        self.foe = None
 
     def horizon(self):
         if not self.active or self.next >= self.data_vectors:
@@ -148,7 +191,10 @@ class Engine:
         return self.sets[int(self.which[v])]
 
     def needs_carrier(self, v):
-        return mode_in_use(self.settings(v), self.owner.updates, self.modulation) == DD
+        settings = self.settings(v)
+        stage = self.owner.stage_at(v)[0]
+        return (mode_in_use(settings, stage) == DD or stage >= 3
+                or (int(settings["adapt_mode"]) == AUTO and self.owner.stage == 4))
 
     def refresh_carrier(self, bfly_done):
         complete = bfly_done >= len(self.bfly_run)
@@ -177,19 +223,48 @@ class Engine:
             self.capture_block = block
         return self.capture
 
-    def error(self, v, slot, mode):
-        arith = self.arith
-        out = []
-        for pol in range(2):
-            y = [int(part) if arith is Fixed else float(part)
-                 for part in self.bfly_run.out.data["sym"][self.bfly_run.front + v, pol, slot]]
-            if mode == CMA:
-                out.append(constant_modulus_error(arith, y, CMA_R2[self.modulation]))
-            elif mode == RDE:
-                out.append(constant_modulus_error(arith, y, ring_energy(y, self.modulation)))
-            else:
-                out.append(self.owner.dd_error(self, v, slot, pol))
+    def references(self, v, slot):
+        # data-aided reference levels per output polarization, the Y checker winning a tie
+        out = [None, None]
+        bits = 2 * vn_decide.BITS[self.modulation]
+        for pol, checker in enumerate(self.carrier.checkers):
+            if not checker.locked[v]:
+                continue
+            h = checker.hypotheses[v]
+            first = checker.edges[v] + bits * slot
+            out[pol ^ (h >> 3)] = vn_decide.reference_levels(checker.reference[first:first + bits], h, self.modulation)
         return out
+
+    def error(self, v, slot, mode, aiding):
+        # errors, dispersions, decision error powers and aided flags of both polarizations
+        errors, dispersion, power, aided = [], [], [], [0, 0]
+        carrier = self.carrier if v < self.carrier_valid else None
+        references = self.references(v, slot) if aiding and carrier is not None else [None, None]
+        
+        for pol in range(2):
+            y = [int(part) if self.arith is Fixed else float(part)
+                 for part in self.bfly_run.out.data["sym"][self.bfly_run.front + v, pol, slot]]
+            q = y[0] * y[0] + y[1] * y[1]
+            target = ring_energy(y, self.modulation) if mode == RDE else CMA_R2[self.modulation]
+            dispersion.append(abs(target - q))
+            e_power = 0
+            if carrier is not None and aiding is not None:
+                z = [int(part) for part in carrier.bps_sym[carrier.start + v, pol, slot]]
+                d = slicer(z, self.modulation)
+                e_power = (d[0] - z[0]) ** 2 + (d[1] - z[1]) ** 2
+            power.append(e_power)
+            if mode == FROZEN:
+                errors.append((0, 0))
+            elif mode in (CMA, RDE):
+                errors.append(constant_modulus_error(self.arith, y, target))
+            else:
+                if references[pol] is None:
+                    errors.append(self.owner.dd_error(self, v, slot, pol))
+                else:
+                    reference = reference_symbol(references[pol], self.modulation)
+                    aided[pol] = 1
+                    errors.append(self.owner.dd_error(self, v, slot, pol, reference))
+        return errors, dispersion, power, aided
 
     def step(self, v):
         owner = self.owner
@@ -198,18 +273,28 @@ class Engine:
             owner.start_record(settings)
             self.count = 0
             self.pending = []
-        mode = mode_in_use(settings, owner.updates, self.modulation)
+        if self.commit[v] and settings["coef_load"]:
+            owner.initializing_commit(v, settings)
+            if int(settings["adapt_mode"]) == AUTO:
+                self.pending = []
+        stage, attempt, _ = owner.stage_at(v)
+        mode = mode_in_use(settings, stage)
         slot = v % 4
+        owner.mode = mode
+        owner.shown = owner.stage_at(v)
         if self.flush[v] == 0 and 2 * slot < self.nvalid[v]:
-            owner.mode = mode
-            if mode != FROZEN:
-                errors = self.error(v, slot, mode)
-                self.pending.append((v, slot, errors, self.centers(v)))
+            # the decision error power is formed in the automatic mode only, where the
+            # controller reads it, so that other error models need no phase search
+            aiding = (stage == 4) if int(settings["adapt_mode"]) == AUTO else None
+            errors, dispersion, power, aided = self.error(v, slot, mode, aiding)
+            owner.set_aided(v, aided)
+            if mode != FROZEN and v > owner.restart_point:
+                self.pending.append((v, slot, errors, self.centers(v), dispersion, power, aided))
         self.count += 1
         if self.count >= max(int(settings["adapt_interval"]), MIN_INTERVAL):
             self.count = 0
             if mode != FROZEN:
-                self.update(v, settings, mode)
+                self.update(v, settings, mode, stage)
             self.pending = []
 
     @staticmethod
@@ -220,7 +305,7 @@ class Engine:
         return np.concatenate([np.zeros((lanes, 32), dtype=flat.dtype), flat,
                                np.zeros((lanes, 32), dtype=flat.dtype)], axis=1)
 
-    def gradients(self):
+    def gradients(self, used):
         arith = self.arith
         mimo_in = self.samples(self.mimo_run, 4)
         bfly_in = self.samples(self.bfly_run, 4)
@@ -228,7 +313,7 @@ class Engine:
         mimo = arith.zeros((16, 15))
         taps_b = np.arange(31)
         taps_m = np.arange(15)
-        for v, slot, errors, centers in self.pending:
+        for v, slot, errors, centers, _, _, _ in used:
             n = 8 * v + 2 * slot
             spot = n - taps_b + 15 + 32
             regressor = [(bfly_in[0, spot], bfly_in[1, spot]), (bfly_in[2, spot], bfly_in[3, spot])]
@@ -252,20 +337,49 @@ class Engine:
                     mimo[4 * o + i] += r[o] * mimo_in[i, spot]
         return bfly, mimo
 
-    def update(self, m, settings, mode):
+    def voided(self, m):
+        # an initializing commit that overtakes the update's vector w
+        for c in self.initializing:
+            if m < c <= m + DELAY:
+                return c
+        return None
+
+    def update(self, m, settings, mode, stage):
         owner = self.owner
         arith = self.arith
-        grad_bfly, grad_mimo = self.gradients()
-        inc_bfly = arith.sat(arith.rnd(grad_bfly, int(settings[BFLY_SHIFT[mode]])), 32)
-        inc_mimo = arith.sat(arith.rnd(grad_mimo, int(settings["adapt_mu_mimo_shift"])), 32)
-        owner.updates += 1
+        auto = int(settings["adapt_mode"]) == AUTO
+        used = [entry for entry in self.pending if entry[0] > owner.restart_point]
+        grad_bfly, grad_mimo = self.gradients(used)
+        aided_all = all(any(entry[6][pol] for entry in used) for pol in range(2))
 
+        # step shifts and masks
+        if mode == CMA:
+            shift = cma_shift(settings, owner.blind_updates) if auto else int(settings["adapt_mu_cma_shift"])
+        elif mode == RDE:
+            shift = int(settings["adapt_mu_rde_shift"])
+        elif auto and stage == 4 and aided_all:
+            shift = int(settings["adapt_mu_da_shift"])
+        else:
+            shift = int(settings["adapt_mu_dd_shift"])
+        mimo_shift = int(settings["adapt_mu_mimo_dd_shift" if auto and stage == 4 else "adapt_mu_mimo_shift"])
+        inc_bfly = arith.sat(arith.rnd(grad_bfly, shift), 32)
+        inc_mimo = arith.sat(arith.rnd(grad_mimo, mimo_shift), 32)
+        if auto:
+            mask_bfly, mask_mimo = increment_masks(settings, stage)
+            inc_bfly = inc_bfly * mask_bfly
+            inc_mimo = inc_mimo * mask_mimo
+        owner.updates += 1
+        owner.trace.append((m, len(used)))
+
+        # guard and monitor
         guarded = owner.guard != 0
         if guarded:
             owner.guard -= 1
         owner.det = owner.monitor(self.centers(m))
+        fired = False
         if not guarded:
             if owner.det < int(settings["adapt_det_thresh"]):
+                fired = True
                 owner.singular = 1
                 owner.guard_events += 1
                 if settings["adapt_guard_rearm"]:
@@ -274,16 +388,41 @@ class Engine:
                 owner.singular = 0
 
         w = m + DELAY
+        decision = None
+        restart = False
+        if auto:
+            measure = (sum(entry[4][0] + entry[4][1] for entry in used) if stage in (1, 2)
+                       else sum(entry[5][0] + entry[5][1] for entry in used))
+            locked = all(self.carrier.locked(m)) if owner.stage == 4 else False
+            decision = owner.decide(m, w, settings, self.modulation, fired, locked, measure, len(used))
+
+        # a commit that initializes the coefficients between m and w drops the decision, and in
+        # the automatic mode the increments and guard write too
+        commit = self.voided(m)
+        if decision is not None:
+            owner.accept(decision)
+        if commit is not None:
+            decision = None
+            if int(self.settings(commit)["adapt_mode"]) == AUTO:
+                return
+        if decision is not None:
+            restart = bool(decision["restart"])
+            for run in (self.mimo_run, self.bfly_run):
+                run.add_event(w, "acq", decision)
+            if self.foe is not None:
+                self.foe.add_event(w, decision)
+        if restart:
+            return
         if not settings["adapt_mimo_frozen"]:
             self.mimo_run.add_event(w, "inc", inc_mimo)
         self.bfly_run.add_event(w, "inc", inc_bfly)
-        if guarded:
+        if guarded and used:
             lead = w - GUARD_LEAD
             self.bfly_run.add_event(w, "wr", lambda run: mirror(run.registers_at(lead)[1], arith))
 
 
 class Adapt:
-    # engine state that the host reads, carried from record to record
+    # engine and controller state that the host reads, carried from record to record
 
     def __init__(self):
         self.snap_valid = 0
@@ -297,18 +436,138 @@ class Adapt:
         self.updates = 0
         self.det = 0
         self.guard_events = 0
+        self.controller_reset()
+        self.shown = (1, 0, 0)
+        self.aided = [0, 0]
+        self.measure = 0
+        self.effect = [(0, 1, 0)]
+        self.decisions = []
+        self.trace = []
+        self.acq_fail_events = 0
+        self.aided_history = [[(0, 0)], [(0, 0)]]
         if hardware:
             self.snap_valid = 0
             self.snap_vidx = 0
+
+    def controller_reset(self):
+        self.stage = 1
+        self.attempt = 0
+        self.stage_updates = 0
+        self.blind_updates = 0
+        self.foe_start = 0
+        self.acquired = 0
+        self.acq_failed = 0
+        self.history = []
+        self.restart_point = -1
 
     def start_record(self, settings):
         self.updates = 0
         self.singular = 0
         self.det = 0
         self.guard = int(settings["adapt_guard_updates"])
+        self.controller_reset()
+        self.measure = 0
+        self.aided = [0, 0]
+        self.effect = [(0, 1, 0)]
+        self.decisions = []
+        self.trace = []
+        self.shown = (1, 0, 0)
+        self.acq_fail_events = 0
+        self.aided_history = [[(0, 0)], [(0, 0)]]
+
+    def initializing_commit(self, c, settings):
+        # stage 1, attempt 0 from the commit vector, and the decisions that it overtakes are void
+        self.controller_reset()
+        self.effect = [entry for entry in self.effect if entry[0] < c] + [(c, 1, 0)]
+        self.decisions = [entry for entry in self.decisions if entry[0] < c]
+        if int(settings["adapt_mode"]) == AUTO:
+            self.restart_point = c
+            self.guard = int(settings["adapt_guard_updates"])
+        else:
+            self.restart_point = max([w - 1 for w, _ in self.decisions] + [-1])
+
+    def stage_at(self, v):
+        # stage, attempt and first vector of what is in effect at vector v
+        found = self.effect[0]
+        for entry in self.effect:
+            if entry[0] > v:
+                break
+            found = entry
+        return found[1], found[2], found[0]
+
+    def set_aided(self, v, aided):
+        for pol in range(2):
+            if aided[pol] != self.aided[pol]:
+                self.aided_history[pol].append((v, aided[pol]))
+        self.aided = list(aided)
+
+    def decide(self, m, w, settings, modulation, fired, locked, measure, count):
+        # the controller's steps at an update of the automatic mode
+        self.stage_updates += 1
+        if self.stage <= 3:
+            self.blind_updates += 1
+        if count:
+            self.history.append((measure, count))
+        span = int(settings["acq_measure_updates"])
+        below = {}
+        if len(self.history) >= span:
+            total = sum(entry[0] for entry in self.history[-span:])
+            vectors = sum(entry[1] for entry in self.history[-span:])
+            self.measure = vectors | (min(total >> 16, (1 << 20) - 1) << 12)
+            for name in ("acq_cma_thresh", "acq_rde_thresh", "acq_eye_thresh"):
+                below[name] = total < int(settings[name]) * vectors * (1 << 9)
+        if self.stage == 4 and locked:
+            self.acquired = 1
+
+        timeout = self.stage == 4 and self.stage_updates >= int(settings["adapt_lock_updates"])
+        if not self.acquired and (fired or timeout):
+            if self.attempt + 1 < int(settings["acq_attempts"]):
+                attempt = self.attempt + 1
+                return {"w": w, "stage": 1, "attempt": attempt, "restart": 1, "timeout": int(not fired),
+                        "initial": int(settings["acq_initial"][attempt]),
+                        "guard": int(settings["adapt_guard_updates"])}
+            if not self.acq_failed:
+                self.acq_fail_events += 1
+            self.acq_failed = 1
+
+        n = self.stage_updates
+        following = None
+        if self.stage == 1:
+            if below.get("acq_cma_thresh") or n >= int(settings["adapt_cma_updates"]):
+                rde = int(settings["adapt_rde_updates"]) != 0 and modulation != 0
+                following = 2 if rde else 3
+        elif self.stage == 2:
+            if below.get("acq_rde_thresh") or n >= int(settings["adapt_rde_updates"]):
+                following = 3
+        elif self.stage == 3:
+            size = 1 << max(int(settings["foe_block_log2"]), 4)
+            blocks = max((m + 1) // size - -(-self.foe_start // size), 0)
+            if below.get("acq_eye_thresh") or blocks >= int(settings["acq_foe_blocks"]):
+                following = 4
+        if following is None:
+            return None
+        return {"w": w, "stage": following, "attempt": self.attempt, "restart": 0, "timeout": 0,
+                "initial": int(settings["acq_initial"][self.attempt])}
+
+    def accept(self, decision):
+        w = decision["w"]
+        self.stage = decision["stage"]
+        self.attempt = decision["attempt"]
+        self.stage_updates = 0
+        self.history = []
+        self.restart_point = w - 1
+        if decision["restart"]:
+            self.blind_updates = 0
+            self.acquired = 0
+            self.guard = decision["guard"]
+        if self.stage == 3:
+            self.foe_start = w
+        self.effect.append((w, self.stage, self.attempt))
+        self.decisions.append((w, decision))
 
     def start(self, ctx, mimo_run, bfly_run, carrier_prefix):
         self.guard_events = 0
+        self.effect = [(0, 1, 0)]
         return Engine(self, ctx, mimo_run, bfly_run, carrier_prefix)
 
     @staticmethod
@@ -321,18 +580,24 @@ class Adapt:
         return min(abs(t_re) + abs(t_im), 65535)
 
     @staticmethod
-    def dd_error(engine, v, slot, pol):
+    def dd_error(engine, v, slot, pol, reference=None):
         carrier = engine.carrier
         position = engine.bfly_run.front + v
         z = [int(part) for part in carrier.bps_sym[carrier.start + v, pol, slot]]
         phase_b = int(carrier.bps_phase[carrier.start + v, pol, slot])
         phase_f = int(carrier.foe_phase[position, slot]) >> 16
-        return decision_error(z, (phase_f + phase_b) & 0xFFFF, engine.modulation)
+        return decision_error(z, (phase_f + phase_b) & 0xFFFF, engine.modulation, reference)
 
     def status(self):
+        stage, attempt, stage_vidx = self.shown
         return {"mode": self.mode, "guard": int(self.guard != 0), "singular": self.singular,
                 "snap_valid": self.snap_valid, "updates": self.updates, "det": self.det,
-                "snap_vidx": self.snap_vidx, "guard_events": self.guard_events}
+                "snap_vidx": self.snap_vidx, "guard_events": self.guard_events,
+                "stage": stage, "attempt": attempt, "stage_vidx": stage_vidx, "aided": list(self.aided),
+                "acq_failed": self.acq_failed, "acquired": self.acquired, "measure": self.measure,
+                "acq_fail_events": self.acq_fail_events, "history": list(self.effect),
+                "aided_history": [list(changes) for changes in self.aided_history],
+                "trace": list(self.trace)}
 
 
 def snapshot(coef_log, vidx):

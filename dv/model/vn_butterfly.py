@@ -18,6 +18,24 @@ def center_registers():
     return regs
 
 
+# tap 15 of h_xx, h_xy, h_yx and h_yy for the initial states of the acquisition attempts
+HALF = 759250125
+INITIAL = {
+    0: ((ONE, 0), (0, 0), (0, 0), (ONE, 0)),
+    1: ((HALF, 0), (HALF, 0), (-HALF, 0), (HALF, 0)),
+    2: ((HALF, 0), (0, HALF), (0, HALF), (HALF, 0)),
+    3: ((HALF, 0), (-HALF, 0), (HALF, 0), (HALF, 0)),
+    4: ((HALF, 0), (0, -HALF), (0, -HALF), (HALF, 0)),
+}
+AUTO = 4
+
+
+def initial_registers(code):
+    regs = np.zeros((FILTERS, TAPS, 2), dtype=np.int64)
+    regs[:, CENTER] = INITIAL.get(int(code), INITIAL[0])
+    return regs
+
+
 def host_registers(host):
     return np.asarray(host, dtype=np.int64).reshape(FILTERS, TAPS, 2) << 16
 
@@ -43,6 +61,22 @@ class Butterfly:
     @staticmethod
     def center():
         return center_registers()
+
+    def start_registers(self, settings):
+        # the automatic mode starts a record from the initial state of attempt 0
+        if int(settings["adapt_mode"]) == AUTO:
+            return initial_registers(settings["acq_initial"][0])
+        return self.center()
+
+    @staticmethod
+    def initial(code):
+        return initial_registers(code)
+
+    @staticmethod
+    def tap_count(settings, stage):
+        if int(settings["adapt_mode"]) == AUTO and 1 <= stage <= 3:
+            return int(settings["acq_bfly_taps"])
+        return int(settings["bfly_taps"])
 
     @staticmethod
     def host(value):

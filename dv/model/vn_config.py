@@ -33,23 +33,51 @@ BLK_DEFAULTS = {
     "mimo_taps": 15,
     "bfly_taps": 31,
     "coef_load": 0,
-    "foe_closed": 0,
+    "foe_mode": 1,
     "foe_freq": 0,
-    "foe_gain_shift": 0,
+    "foe_track_shift": 1,
+    "foe_block_log2": 8,
+    "foe_alias_margin": 42949673,
     "bps_phases": 2,
     "bps_window": 33,
     "adapt_mode": 0,
-    "adapt_mu_cma_shift": 0,
-    "adapt_mu_dd_shift": 0,
-    "adapt_mu_mimo_shift": 0,
-    "adapt_mu_rde_shift": 0,
+    "adapt_mu_cma_shift": 2,
+    "adapt_mu_dd_shift": 7,
+    "adapt_mu_mimo_shift": 2,
+    "adapt_mu_rde_shift": 4,
     "adapt_interval": 1,
-    "adapt_guard_updates": 0,
-    "adapt_cma_updates": 0,
+    "adapt_guard_updates": 60,
+    "adapt_cma_updates": 160,
     "adapt_rde_updates": 0,
     "adapt_mimo_frozen": 0,
     "adapt_guard_rearm": 0,
     "adapt_det_thresh": 0,
+    "adapt_lock_updates": 200,
+    "acq_bfly_taps": 7,
+    "acq_mimo_taps": 5,
+    "acq_mimo_cross": 0,
+    "adapt_mimo_dd_cross": 1,
+    "acq_attempts": 5,
+    "acq_measure_updates": 8,
+    "acq_cma_thresh": 0,
+    "acq_rde_thresh": 0,
+    "acq_eye_thresh": 0,
+    "acq_foe_blocks": 12,
+    "adapt_mu_da_shift": 7,
+    "adapt_mu_mimo_dd_shift": 7,
+    "adapt_mu_cma_step1_shift": 3,
+    "adapt_mu_cma_step2_shift": 4,
+    "adapt_cma_step1_updates": 0,
+    "adapt_cma_step2_updates": 0,
+    "acq_initial": [0, 1, 2, 3, 4, 0, 1, 2],
+    "timing_pull_sub_log2": 6,
+    "timing_pull_lag": 4,
+    "timing_pull_blocks": 8,
+    "timing_smooth_shift": 6,
+    "timing_diagonal": 0,
+    "timing_pull_enable": 1,
+    "timing_target": 32768,
+    "timing_ramp_shift": 0,
     "stats_hist_run": 0,
     "stats_snap_arm": 0,
     "stats_snap_trig": 0,
@@ -64,6 +92,7 @@ DESC_BASE = 0x00100
 DESC_PUSH = 0x00120
 REC_BASE = 0x00200
 BLK_SHADOW = 0x00300
+BLK2_SHADOW = 0x00700
 MIMO_COEF = 0x01000
 BFLY_COEF = 0x02000
 
@@ -95,8 +124,11 @@ def blk_settings(base=None, overrides=None):
     for key, value in (overrides or {}).items():
         if key == "phases":
             cfg["bps_phases"] = PHASES[int(value)]
-        elif key == "foe_freq":
+        elif key in ("foe_freq", "foe_alias_margin"):
             cfg[key] = int(value) & 0xFFFFFFFF
+        elif key == "acq_initial":
+            codes = [int(code) for code in value]
+            cfg[key] = (codes + cfg[key][len(codes):])[:8]
         elif key in BLK_DEFAULTS:
             cfg[key] = int(value)
         else:
@@ -139,7 +171,8 @@ def blk_words(cfg):
         (0x04, cfg["timing_clamp"] & 0xFFFF),
         (0x08, (cfg["mimo_taps"] & 0xF) | ((cfg["bfly_taps"] & 0x1F) << 8)
          | ((cfg["coef_load"] & 1) << 16)),
-        (0x0C, (cfg["foe_closed"] & 1) | ((cfg["foe_gain_shift"] & 0x1F) << 8)),
+        (0x0C, (cfg["foe_mode"] & 3) | ((cfg["foe_track_shift"] & 0x1F) << 8)
+         | ((cfg["foe_block_log2"] & 0xF) << 16)),
         (0x10, cfg["foe_freq"] & 0xFFFFFFFF),
         (0x14, (cfg["bps_phases"] & 3) | ((cfg["bps_window"] & 0x7F) << 8)),
         (0x18, (cfg["adapt_mode"] & 7) | ((cfg["adapt_mimo_frozen"] & 1) << 4)
@@ -151,6 +184,29 @@ def blk_words(cfg):
         (0x28, (cfg["stats_hist_run"] & 1) | ((cfg["stats_snap_arm"] & 1) << 1)
          | ((cfg["stats_snap_trig"] & 3) << 4)),
         (0x2C, cfg["adapt_det_thresh"] & 0xFFFF),
+        (0x30, (cfg["acq_bfly_taps"] & 0x1F) | ((cfg["acq_mimo_taps"] & 0xF) << 8)
+         | ((cfg["acq_mimo_cross"] & 1) << 12) | ((cfg["adapt_mimo_dd_cross"] & 1) << 13)
+         | ((cfg["acq_attempts"] & 0xF) << 16) | ((cfg["acq_measure_updates"] & 0xF) << 24)),
+        (0x34, (cfg["acq_cma_thresh"] & 0xFFFF) | ((cfg["acq_rde_thresh"] & 0xFFFF) << 16)),
+        (0x38, (cfg["acq_eye_thresh"] & 0xFFFF) | ((cfg["acq_foe_blocks"] & 0xFF) << 16)),
+        (0x3C, (cfg["adapt_mu_da_shift"] & 0x1F) | ((cfg["adapt_mu_mimo_dd_shift"] & 0x1F) << 8)
+         | ((cfg["adapt_mu_cma_step1_shift"] & 0x1F) << 16) | ((cfg["adapt_mu_cma_step2_shift"] & 0x1F) << 24)),
+    ] + [(BLK2_SHADOW - BLK_SHADOW + offset, value) for offset, value in blk2_words(cfg)]
+
+
+def blk2_words(cfg):
+    initial = 0
+    for attempt, code in enumerate(cfg["acq_initial"]):
+        initial |= (int(code) & 7) << (3 * attempt)
+    return [
+        (0x00, (cfg["adapt_cma_step1_updates"] & 0xFFFF) | ((cfg["adapt_cma_step2_updates"] & 0xFFFF) << 16)),
+        (0x04, initial),
+        (0x08, cfg["foe_alias_margin"] & 0xFFFFFFFF),
+        (0x0C, cfg["adapt_lock_updates"] & 0xFFFF),
+        (0x10, (cfg["timing_pull_sub_log2"] & 0xF) | ((cfg["timing_pull_lag"] & 0xF) << 8)
+         | ((cfg["timing_pull_blocks"] & 0xF) << 16) | ((cfg["timing_smooth_shift"] & 0xF) << 24)
+         | ((cfg["timing_diagonal"] & 1) << 28) | ((cfg["timing_pull_enable"] & 1) << 29)),
+        (0x14, (cfg["timing_target"] & 0xFFFF) | ((cfg["timing_ramp_shift"] & 0x1F) << 16)),
     ]
 
 
@@ -158,7 +214,11 @@ def blk_valid(cfg):
     return (cfg["mimo_taps"] % 2 == 1 and 1 <= cfg["mimo_taps"] <= 15
             and cfg["bfly_taps"] % 2 == 1 and 3 <= cfg["bfly_taps"] <= 31
             and cfg["bps_window"] % 2 == 1 and 9 <= cfg["bps_window"] <= 65
-            and cfg["adapt_mode"] <= 4 and cfg["adapt_interval"] != 0)
+            and cfg["adapt_mode"] <= 4 and cfg["adapt_interval"] != 0
+            and cfg["acq_bfly_taps"] % 2 == 1 and 3 <= cfg["acq_bfly_taps"] <= 31
+            and cfg["acq_mimo_taps"] % 2 == 1
+            and 1 <= cfg["acq_attempts"] <= 8 and cfg["acq_measure_updates"] >= 1
+            and 0 < cfg["timing_pull_lag"] < cfg["timing_pull_blocks"] <= 12)
 
 
 def rec_valid(cfg):

@@ -49,6 +49,19 @@ def hypothesis_levels(j_i, j_q, levels, hypothesis):
     return j_q, top - j_i
 
 
+def reference_levels(bits, hypothesis, modulation):
+    # level indices in the received frame of the reference symbol carried by 2b reference bits
+    b = BITS[modulation_code(modulation)]
+    top = (1 << b) - 1
+    codes = [int("".join(str(int(bit)) for bit in part), 2) for part in (bits[:b], bits[b:2 * b])]
+    a_i, a_q = (g ^ (g >> 1) ^ (g >> 2) for g in codes)
+    rotation = hypothesis & 3
+    j_i, j_q = [(a_i, a_q), (a_q, top - a_i), (top - a_i, top - a_q), (top - a_q, a_i)][rotation]
+    if (hypothesis >> 2) & 1:
+        j_q = top - j_q
+    return j_i, j_q
+
+
 def serialize(code_i, code_q, b):
     shifts = np.arange(b - 1, -1, -1)
     bits_i = (code_i[:, None] >> shifts[None, :]) & 1
@@ -64,10 +77,31 @@ def segment_sums(values, edges):
     return out
 
 
+def hypothesis_streams(sym, nvalid, pol, modulation):
+    # the 16 bit streams of checker pol over data vectors, valid slots only, and bits per vector
+    mod = modulation_code(modulation)
+    b = BITS[mod]
+    levels = 1 << b
+    valid_symbols = (np.asarray(nvalid) + 1) // 2
+    slot_mask = np.arange(4)[None, :] < valid_symbols[:, None]
+    j_i = level_index(sym[:, :, :, 0], mod)
+    j_q = level_index(sym[:, :, :, 1], mod)
+    streams = []
+    for h in range(16):
+        source = pol ^ (h >> 3)
+        hi, hq = hypothesis_levels(j_i[:, source][slot_mask], j_q[:, source][slot_mask], levels, h)
+        streams.append(serialize(gray(hi), gray(hq), b))
+    return np.array(streams, dtype=np.uint8).reshape(16, -1), 2 * b * valid_symbols
+
+
 class Checker:
+    # the checker of one polarization. start() opens a record and feed() runs whole data vectors
+    # as they arrive, so lock, hypothesis and reference bits are known per vector while the record
+    # is still being equalized.
 
     def __init__(self):
         self.reset()
+        self.start("prbs7", 0)
 
     def reset(self):
         self.lock = 0
@@ -83,85 +117,123 @@ class Checker:
                 "errors": self.errors, "sync_attempts": self.sync_attempts,
                 "lock_losses": self.lock_losses, "slips": self.slips}
 
-    def run(self, streams, per_vector, poly):
-        degree, tap = vn_prbs.POLYNOMIALS[vn_prbs.poly_name(poly)]
-        total = streams.shape[1]
-        vectors = len(per_vector)
-        edges = np.concatenate([[0], np.cumsum(per_vector)])
-        mismatch = np.zeros_like(streams)
-        if total > degree:
-            mismatch[:, degree:] = streams[:, degree:] ^ streams[:, :-degree] ^ streams[:, degree - tap:total - tap]
-        mismatch_prefix = np.zeros((16, vectors + 1), dtype=np.int64)
-        np.cumsum(segment_sums(mismatch, edges), axis=1, out=mismatch_prefix[:, 1:])
-        ones = np.zeros_like(streams)
-        ones[:, degree:] = streams[:, degree:]
-        ones_prefix = np.zeros((16, vectors + 1), dtype=np.int64)
-        np.cumsum(segment_sums(ones, edges), axis=1, out=ones_prefix[:, 1:])
-        checked = np.maximum(np.minimum(edges[1:], total) - np.maximum(edges[:-1], degree), 0)
-
+    def start(self, poly, capacity):
+        # capacity is the number of stream bits of the record, or more
+        self.poly = poly
+        self.degree, self.tap = vn_prbs.POLYNOMIALS[vn_prbs.poly_name(poly)]
         self.lock = 0
         self.hypothesis = 0
-        locked = np.zeros(vectors, dtype=np.int64)
-        hunting = True
-        window_bits = 0
-        window_start = 0
-        block_bits = 0
-        block_errors = 0
-        pending = None
-        reference = None
-        error_prefix = None
+        self.streams = np.zeros((16, capacity), dtype=np.uint8)
+        self.reference = np.zeros(capacity, dtype=np.uint8)
+        self.edges = [0]
+        self.locked = []
+        self.hypotheses = []
+        self.hunting = True
+        self.window_bits = 0
+        self.window_offset = np.zeros((2, 16), dtype=np.int64)
+        self.block_bits = 0
+        self.block_errors = 0
+        self.pending = None
+        self.reference_end = 0
+        self.reference_state = None
 
-        for n in range(vectors):
-            if pending is not None and pending[0] == n:
-                action = pending
-                pending = None
-                start = edges[n]
+    def run(self, streams, per_vector, poly):
+        self.start(poly, streams.shape[1])
+        self.feed(streams, per_vector)
+        return np.array(self.locked, dtype=np.int64)
+
+    def generate(self, stop):
+        # reference bits from the end of the generated part up to bit stop
+        first = self.reference_end
+        if stop <= first:
+            return
+        bits = vn_prbs.prbs_bits(self.poly, stop - first + self.degree, self.reference_state)[self.degree:]
+        self.reference[first:stop] = bits
+        self.reference_state = np.concatenate([self.reference_state, bits])[-self.degree:]
+        self.reference_end = stop
+
+    def feed(self, streams, per_vector):
+        degree, tap = self.degree, self.tap
+        first = len(self.locked)
+        count = len(per_vector)
+        lo = self.edges[-1]
+        hi = lo + streams.shape[1]
+        if hi != lo + int(np.sum(per_vector)):
+            raise ValueError("stream bits and vector sizes disagree")
+        self.streams[:, lo:hi] = streams
+        edges = lo + np.concatenate([[0], np.cumsum(per_vector)]).astype(np.int64)
+        self.edges.extend(int(edge) for edge in edges[1:])
+        local = edges - lo
+
+        # mismatches and one bits per vector among the checked bits (index degree and up)
+        begin = max(lo, degree)
+        mismatch = np.zeros((16, hi - lo), dtype=np.uint8)
+        ones = np.zeros((16, hi - lo), dtype=np.uint8)
+        if hi > begin:
+            s = self.streams
+            mismatch[:, begin - lo:] = s[:, begin:hi] ^ s[:, begin - degree:hi - degree] ^ s[:, begin - tap:hi - tap]
+            ones[:, begin - lo:] = s[:, begin:hi]
+        sums = np.zeros((2, 16, count + 1), dtype=np.int64)
+        np.cumsum(segment_sums(mismatch, local), axis=1, out=sums[0, :, 1:])
+        np.cumsum(segment_sums(ones, local), axis=1, out=sums[1, :, 1:])
+        checked = np.maximum(edges[1:] - np.maximum(edges[:-1], degree), 0)
+        vector_errors = None
+
+        for k in range(count):
+            n = first + k
+            start, stop = int(edges[k]), int(edges[k + 1])
+            if self.pending is not None and self.pending[0] == n:
+                action = self.pending
+                self.pending = None
                 if action[1] == "lock":
                     # an all-zero seed refuses the lock, and the window opened after the pass goes on
-                    seed_bits = streams[action[2], max(start - SEED_BITS, 0):start]
-                    if seed_bits.any():
-                        hunting = False
+                    if self.streams[action[2], max(start - SEED_BITS, 0):start].any():
+                        self.hunting = False
                         self.lock = 1
                         self.hypothesis = action[2]
-                        seed = streams[action[2], start - degree:start]
-                        reference = vn_prbs.prbs_bits(poly, total - start + degree, seed)[degree:]
-                        errors = np.zeros(total, dtype=np.uint8)
-                        errors[start:] = streams[action[2], start:] ^ reference
-                        error_prefix = np.zeros(vectors + 1, dtype=np.int64)
-                        np.cumsum(segment_sums(errors[None, :], edges)[0], out=error_prefix[1:])
-                        block_bits = 0
-                        block_errors = 0
+                        self.reference_state = self.streams[action[2], start - degree:start].copy()
+                        self.reference_end = start
+                        self.generate(hi)
+                        errors = self.reference[start:hi] ^ self.streams[action[2], start:hi]
+                        vector_errors = np.zeros(count, dtype=np.int64)
+                        vector_errors[k:] = segment_sums(errors, local[k:] - local[k])
+                        self.block_bits = 0
+                        self.block_errors = 0
                 else:
-                    hunting = True
+                    self.hunting = True
                     self.lock = 0
                     self.lock_losses = min(self.lock_losses + 1, CNT_MAX)
-                    window_bits = 0
-                    window_start = n
-            lo, hi = edges[n], edges[n + 1]
-            if hunting:
-                window_bits += int(checked[n])
-                if window_bits >= WINDOW_BITS:
+                    self.window_bits = 0
+                    self.window_offset = -sums[:, :, k]
+            if self.hunting:
+                self.locked.append(0)
+                self.window_bits += int(checked[k])
+                if self.window_bits >= WINDOW_BITS:
                     self.sync_attempts = min(self.sync_attempts + 1, CNT_MAX)
-                    counts = mismatch_prefix[:, n + 1] - mismatch_prefix[:, window_start]
-                    ones_count = ones_prefix[:, n + 1] - ones_prefix[:, window_start]
-                    passing = np.nonzero((counts <= PASS_LIMIT) & (ones_count >= ONES_MIN))[0]
-                    if len(passing) and pending is None:
-                        pending = (n + DELAY, "lock", int(passing[0]))
-                    window_bits = 0
-                    window_start = n + 1
+                    counts = self.window_offset + sums[:, :, k + 1]
+                    passing = np.nonzero((counts[0] <= PASS_LIMIT) & (counts[1] >= ONES_MIN))[0]
+                    if len(passing) and self.pending is None:
+                        self.pending = (n + DELAY, "lock", int(passing[0]))
+                    self.window_bits = 0
+                    self.window_offset = -sums[:, :, k + 1]
             else:
-                locked[n] = 1
-                errors = int(error_prefix[n + 1] - error_prefix[n])
-                self.bits = min(self.bits + (hi - lo), CNT_MAX)
+                if vector_errors is None:
+                    self.generate(hi)
+                    errors = self.reference[lo:hi] ^ self.streams[self.hypothesis, lo:hi]
+                    vector_errors = segment_sums(errors, local)
+                self.locked.append(1)
+                errors = int(vector_errors[k])
+                self.bits = min(self.bits + (stop - start), CNT_MAX)
                 self.errors = min(self.errors + errors, CNT_MAX)
-                block_bits += hi - lo
-                block_errors += errors
-                if block_bits >= WINDOW_BITS:
-                    if block_errors > PASS_LIMIT and pending is None:
-                        pending = (n + DELAY, "loss")
-                    block_bits = 0
-                    block_errors = 0
-        return locked
+                self.block_bits += stop - start
+                self.block_errors += errors
+                if self.block_bits >= WINDOW_BITS:
+                    if self.block_errors > PASS_LIMIT and self.pending is None:
+                        self.pending = (n + DELAY, "loss")
+                    self.block_bits = 0
+                    self.block_errors = 0
+            self.hypotheses.append(self.hypothesis)
+        self.window_offset = self.window_offset + sums[:, :, count]
 
 
 class Decide:
@@ -177,8 +249,6 @@ class Decide:
     def process(self, vin, ctx):
         cfg = ctx["rec_cfg"]
         mod = modulation_code(cfg["modulation"])
-        b = BITS[mod]
-        levels = 1 << b
         side = vin.side
         count = len(vin)
         sym = vin.data["sym"]
@@ -186,20 +256,10 @@ class Decide:
         lock = np.zeros((count, 2), dtype=np.int64)
 
         data = np.nonzero((side["leadin"] == 0) & (side["flush"] == 0))[0]
-        valid_symbols = (side["nvalid"][data] + 1) // 2
-        slot_mask = np.arange(4)[None, :] < valid_symbols[:, None]
-        j_i = level_index(sym[data, :, :, 0], mod)
-        j_q = level_index(sym[data, :, :, 1], mod)
-        per_vector = 2 * b * valid_symbols
-
+        slot_mask = np.arange(4)[None, :] < ((side["nvalid"][data] + 1) // 2)[:, None]
         for pol, checker in enumerate(self.checkers):
             poly = cfg["prbs_x"] if pol == 0 else cfg["prbs_y"]
-            streams = []
-            for h in range(16):
-                source = pol ^ (h >> 3)
-                hi, hq = hypothesis_levels(j_i[:, source][slot_mask], j_q[:, source][slot_mask], levels, h)
-                streams.append(serialize(gray(hi), gray(hq), b))
-            streams = np.array(streams, dtype=np.uint8).reshape(16, -1)
+            streams, per_vector = hypothesis_streams(sym[data], side["nvalid"][data], pol, mod)
             slips = vin.data["slip"][data, pol][slot_mask]
             checker.slips = min(checker.slips + int(np.sum(slips)), CNT_MAX)
 

@@ -53,8 +53,10 @@ def sample_window(vin, incoming, start, stop):
 class FilterRun:
     # one record through a filter unit, computed vector by vector on request. The coefficient
     # registers follow the loads at sor and commit and the events added before a vector is
-    # computed: ("inc", increments) adds with 32-bit saturation, ("wr", values) is the direct write
-    # of the unit. Every change is kept in log as (vector index, registers, tap count).
+    # computed: ("acq", decision) sets the stage and loads the initial state of a restart,
+    # ("wr", values) is the direct write of the unit and ("inc", increments) adds with 32-bit
+    # saturation, applied in that order. Every change is kept in log as (vector index, registers,
+    # tap count), increments and writes in history, and decisions in decisions.
 
     def __init__(self, unit, vin, ctx):
         self.unit = unit
@@ -67,8 +69,11 @@ class FilterRun:
         self.commit = side["commit"][self.front:]
         self.regs = unit.regs.copy()
         self.taps = None
+        self.stage = 1
+        self.attempt = 0
         self.events = {}
         self.history = []
+        self.decisions = []
         self.done = 0
         self.log = []
 
@@ -80,7 +85,7 @@ class FilterRun:
         if vidx < self.done:
             raise ValueError(f"{self.unit.NAME}: event at vector {vidx} after vector {self.done} was computed")
         if vidx < self.leaving:
-            if not callable(value):
+            if not callable(value) and kind != "acq":
                 value = np.asarray(value)
             self.events.setdefault(int(vidx), []).append((kind, value))
 
@@ -93,21 +98,32 @@ class FilterRun:
             found = entry
         return found
 
+    def settings(self, n):
+        return self.ctx["blk_sets"][int(self.which[n])]
+
     def load(self, n):
-        sets = self.ctx["blk_sets"]
         init = int(self.ctx["coef_init"])
         key = self.unit.HOST_KEY
+        number = int(self.which[n])
+        settings = self.settings(n)
         if n == 0:
             if init == 1:
-                self.regs = self.unit.center()
+                self.regs = self.unit.start_registers(settings)
             elif init == 2:
                 self.regs = self.unit.host(self.ctx["host_coef"][0][key])
-        number = int(self.which[n])
-        if self.commit[n] and sets[number]["coef_load"]:
+        if self.commit[n] and settings["coef_load"]:
             self.regs = self.unit.host(self.ctx["host_coef"][number][key])
-        self.taps = int(sets[number][self.unit.TAPS_KEY])
+        if n == 0 or (self.commit[n] and settings["coef_load"]):
+            self.stage, self.attempt = 1, 0
 
     def apply(self, n, kind, value):
+        if kind == "acq":
+            self.decisions.append((n, value))
+            self.stage, self.attempt = value["stage"], value["attempt"]
+            if value["restart"]:
+                self.regs = self.unit.initial(value["initial"])
+            self.taps = self.unit.tap_count(self.settings(n), self.stage)
+            return
         if callable(value):
             value = np.asarray(value(self))
         self.history.append((n, kind, value))
@@ -134,7 +150,9 @@ class FilterRun:
                 segments.append((start, n, self.unit.multipliers(self.regs, self.taps)))
             if n == 0 or self.commit[n]:
                 self.load(n)
-            for kind, value in self.events.pop(n, []):
+            self.taps = self.unit.tap_count(self.settings(n), self.stage)
+            events = self.events.pop(n, [])
+            for kind, value in sorted(events, key=lambda event: event[0] != "acq"):
                 self.apply(n, kind, value)
             self.log.append((n, self.regs.copy(), self.taps))
             start = n
@@ -195,6 +213,16 @@ class Mimo:
     @staticmethod
     def center():
         return center_registers()
+
+    def start_registers(self, settings):
+        return self.center()
+
+    def initial(self, code):
+        return self.center()
+
+    @staticmethod
+    def tap_count(settings, stage):
+        return int(settings["mimo_taps"])
 
     @staticmethod
     def host(value):

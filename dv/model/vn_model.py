@@ -1,8 +1,7 @@
-import copy
-
 import numpy as np
 
 import vn_bps
+import vn_decide
 import vn_ingest
 import vn_resampler
 from vn_adapt import Adapt
@@ -63,30 +62,39 @@ class Model:
         mimo_run = self.mimo.start(streams["rs"], ctx)
         bfly_run = self.bfly.start(mimo_run.out, ctx)
         carrier = Carrier(self.foe, bfly_run.out, ctx)
-        equalize(self.adapt, ctx, mimo_run, bfly_run, carrier.extend)
+        equalize(self.adapt, ctx, mimo_run, bfly_run, carrier.extend, carrier.foe)
         streams["mimo"] = mimo_run.finish()
         streams["bfly"] = bfly_run.finish()
-        streams["foe"] = self.foe.process(streams["bfly"], ctx)
+        streams["foe"] = carrier.extend(streams["bfly"], len(streams["bfly"]), ctx, search=False).foe_out
         streams["bps"] = self.bps.process(streams["foe"], ctx)
         streams["dec"] = self.decide.process(streams["bps"], ctx)
+        carrier.agree(streams["dec"])
         result = RecordResult(ingest, streams, self.decide.stats())
         result.events = {"mimo": mimo_run.history, "bfly": bfly_run.history}
         result.coef_log = {"mimo": mimo_run.log, "bfly": bfly_run.log}
+        result.decisions = {"mimo": mimo_run.decisions, "bfly": bfly_run.decisions}
         result.adapt = self.adapt.status()
+        result.adapt["foe_coarse"] = self.foe.coarse
         result.stats = self.stats.process(streams["dec"], ctx)
         return result
 
 
 class Carrier:
-    # frequency unit and phase search over the butterfly output computed so far, for the decision
-    # errors. Neither output depends on a later vector, so every call runs only the vectors added
-    # since the last one, on a copy of the frequency unit taken at the record start.
+    # frequency unit, phase search and PRBS checkers over the butterfly output computed so far, in
+    # vector time. None of them depends on a later vector, so every call runs only the vectors
+    # added since the last one. The frequency unit is the model's own, so its output here is the
+    # record's frequency stream.
 
     def __init__(self, foe, bfly_out, ctx):
-        self.foe = copy.deepcopy(foe)
+        self.foe = foe
+        self.foe.start(ctx)
         self.foe_done = 0
-        self.foe_sym = np.zeros_like(bfly_out.data["sym"])
-        self.foe_phase = np.zeros((len(bfly_out), 4), dtype=np.int64)
+        count = len(bfly_out)
+        self.foe_out = Vectors(count, sym=np.zeros_like(bfly_out.data["sym"]),
+                               phase=np.zeros((count, 4), dtype=np.int64), freq=np.zeros(count, dtype=np.int64))
+        self.foe_out.side = bfly_out.copy_side()
+        self.foe_sym = self.foe_out.data["sym"]
+        self.foe_phase = self.foe_out.data["phase"]
 
         # settings of the phase search per record symbol
         side = bfly_out.side
@@ -103,30 +111,70 @@ class Carrier:
         self.bps_done = 0
         self.previous = [0, 0]
         self.accumulated = [0, 0]
-        self.bps_sym = np.zeros((len(bfly_out), 2, 4, 2), dtype=np.int64)
-        self.bps_phase = np.zeros((len(bfly_out), 2, 4), dtype=np.int64)
+        self.bps_sym = np.zeros((count, 2, 4, 2), dtype=np.int64)
+        self.bps_phase = np.zeros((count, 2, 4), dtype=np.int64)
         self.start = 0
 
-    def extend(self, bfly_out, vectors, ctx):
-        count = min(len(bfly_out), vectors)
-        if count > self.foe_done:
-            part = Vectors(0)
-            part.side = {name: value[self.foe_done:count] for name, value in bfly_out.side.items()}
-            part.data = {"sym": bfly_out.data["sym"][self.foe_done:count]}
-            out = self.foe.process(part, ctx)
-            self.foe_sym[self.foe_done:count] = out.data["sym"]
-            self.foe_phase[self.foe_done:count] = out.data["phase"]
-            self.foe_done = count
+        # checkers of the record's data vectors
+        self.data_nvalid = record["nvalid"][record["flush"] == 0]
+        self.data_vectors = len(self.data_nvalid)
+        bits = 2 * vn_decide.BITS[vn_decide.modulation_code(self.modulation)]
+        self.checkers = [vn_decide.Checker(), vn_decide.Checker()]
+        for pol, checker in enumerate(self.checkers):
+            checker.start(ctx["rec_cfg"]["prbs_x" if pol == 0 else "prbs_y"], 4 * bits * self.data_vectors)
+        self.checked = 0
 
+    def extend(self, bfly_out, vectors, ctx, search=True):
+        count = min(len(bfly_out), vectors)
+        while self.foe_done < count:
+            stop = min(count, self.foe.horizon(self))
+            if stop <= self.foe_done:
+                raise RuntimeError("frequency unit made no progress")
+            part = Vectors(0)
+            part.side = {name: value[self.foe_done:stop] for name, value in bfly_out.side.items()}
+            part.data = {"sym": bfly_out.data["sym"][self.foe_done:stop]}
+            out = self.foe.process(part, ctx)
+            for name in ("sym", "phase", "freq"):
+                self.foe_out.data[name][self.foe_done:stop] = out.data[name]
+            self.foe_done = stop
+            if search or self.foe.needs_phases():
+                self.phase_search(stop)
+        return self
+
+    def phase_search(self, count):
         # the phase search emits record vector v once vector v + LOOKAHEAD has arrived
         incoming = min(count, self.incoming)
         front = min(count, incoming + vn_bps.LOOKAHEAD)
         leaving = count - front
         for start in range(4 * self.bps_done, 4 * leaving, vn_bps.CHUNK):
             self.search(incoming, front, start, min(start + vn_bps.CHUNK, 4 * leaving), 4 * (count - incoming))
+        if self.first_sor < leaving:
+            self.start = front + self.first_sor
+            first = max(self.bps_done - self.first_sor, 0)
+            self.foe.track(self.bps_phase[self.start + first:front + leaving])
+            self.check(min(leaving - self.first_sor, self.data_vectors))
         self.bps_done = max(self.bps_done, leaving)
-        self.start = front + self.first_sor if self.first_sor < leaving else 0
-        return self
+
+    def check(self, stop):
+        if stop <= self.checked:
+            return
+        rows = slice(self.start + self.checked, self.start + stop)
+        nvalid = self.data_nvalid[self.checked:stop]
+        for pol, checker in enumerate(self.checkers):
+            streams, per_vector = vn_decide.hypothesis_streams(self.bps_sym[rows], nvalid, pol, self.modulation)
+            checker.feed(streams, per_vector)
+        self.checked = stop
+
+    def agree(self, out):
+        # the checkers run in vector time must see what the decision unit sees
+        data = np.flatnonzero(out.data_mask())[:self.checked]
+        for pol, checker in enumerate(self.checkers):
+            if not np.array_equal(out.data["lock"][data, pol], checker.locked[:self.checked]):
+                raise RuntimeError(f"checker {pol} in vector time disagrees with the decision unit")
+
+    def locked(self, v):
+        # lock of both checkers with data vector v
+        return [checker.locked[v] for checker in self.checkers]
 
     def search(self, incoming, front, start, stop, total):
         low = max(0, start - 32)
@@ -146,10 +194,11 @@ class Carrier:
             self.bps_phase[first:last, pol] = (256 * unwrapped).reshape(-1, 4)
 
 
-def equalize(adapt, ctx, mimo_run, bfly_run, carrier_prefix):
+def equalize(adapt, ctx, mimo_run, bfly_run, carrier_prefix, foe=None):
     # both filters advance only as far as the adaptation engine has settled their events. An event
     # derived from output vector n lands at n + D or later, so every step moves forward.
     engine = adapt.start(ctx, mimo_run, bfly_run, carrier_prefix)
+    engine.foe = foe
     while bfly_run.done < len(bfly_run):
         mimo_limit, bfly_limit = engine.horizon()
         mimo_run.advance(mimo_limit)

@@ -1,0 +1,329 @@
+import itertools
+import math
+import unittest
+
+import numpy as np
+
+import vn_adapt
+import vn_butterfly
+import vn_case
+import vn_config
+import vn_decide
+import vn_model
+
+C = 759250125
+
+
+def settings(**overrides):
+    return vn_config.blk_settings(None, dict({"adapt_mode": 4}, **overrides))
+
+
+class Controller:
+    # the controller alone, fed the update values that an engine would pass it
+
+    def __init__(self, blk, modulation=0):
+        self.adapt = vn_adapt.Adapt()
+        self.adapt.start_record(blk)
+        self.blk = blk
+        self.modulation = modulation
+        self.m = -1
+
+    def update(self, fired=False, locked=False, measure=0, count=0):
+        self.m += 88
+        decision = self.adapt.decide(self.m, self.m + 96, self.blk, self.modulation, fired, locked, measure, count)
+        if decision is not None:
+            self.adapt.accept(decision)
+        return decision
+
+    def run_to(self, stage, **values):
+        for _ in range(1000):
+            decision = self.update(**values)
+            if decision is not None and decision["stage"] == stage:
+                return decision
+        raise AssertionError(f"stage {stage} never reached")
+
+
+class DecisionTest(unittest.TestCase):
+    def test_blind_stage_ends_at_its_limit(self):
+        ctl = Controller(settings(adapt_cma_updates=3, adapt_rde_updates=2))
+        self.assertIsNone(ctl.update())
+        self.assertIsNone(ctl.update())
+        decision = ctl.update()
+        self.assertEqual((decision["w"], decision["stage"], decision["attempt"], decision["restart"]), (359, 3, 0, 0))
+
+        # 16-QAM takes the radius-directed stage for its own limit, and skips it at limit 0
+        ctl = Controller(settings(adapt_cma_updates=3, adapt_rde_updates=2), modulation=1)
+        self.assertEqual([ctl.update() is None for _ in range(3)], [True, True, False])
+        self.assertEqual(ctl.adapt.stage, 2)
+        self.assertIsNone(ctl.update())
+        self.assertEqual((ctl.update()["w"], ctl.adapt.stage), (535, 3))
+        ctl = Controller(settings(adapt_cma_updates=1, adapt_rde_updates=0), modulation=2)
+        self.assertEqual(ctl.update()["stage"], 3)
+
+    def test_threshold_needs_no_divide(self):
+        # two entries of 10 vectors: the sum 1,024,000 equals T C 2**9 and is not below it
+        ctl = Controller(settings(adapt_cma_updates=100, acq_measure_updates=2, acq_cma_thresh=100))
+        self.assertIsNone(ctl.update(measure=512000, count=10))
+        self.assertIsNone(ctl.update(measure=512000, count=10))
+        self.assertEqual(ctl.adapt.measure, 20 | (1024000 >> 16) << 12)
+        self.assertEqual(ctl.update(measure=511999, count=10)["stage"], 3)
+
+        # a change clears the history, and an update without vectors adds no entry
+        self.assertEqual(ctl.adapt.history, [])
+        ctl.blk = settings(acq_measure_updates=2, acq_eye_thresh=100, acq_foe_blocks=200)
+        self.assertIsNone(ctl.update(measure=0, count=0))
+        self.assertIsNone(ctl.update(measure=1000, count=10))
+        self.assertEqual(ctl.update(measure=1000, count=10)["stage"], 4)
+
+    def test_threshold_zero_never_reached(self):
+        ctl = Controller(settings(adapt_cma_updates=5, acq_measure_updates=1, acq_cma_thresh=0))
+        self.assertEqual([ctl.update(measure=0, count=88) is None for _ in range(5)], [True] * 4 + [False])
+
+    def test_frequency_blocks_from_the_stage_start(self):
+        # stage 3 from vector 447 with blocks of 64: the whole blocks up to m are those from 448
+        # on, two at m = 615, four at m = 703
+        ctl = Controller(settings(adapt_cma_updates=4, foe_block_log2=6, acq_foe_blocks=4))
+        self.assertEqual(ctl.run_to(3)["w"], 447)
+        self.assertEqual([ctl.update() is None for _ in range(3)], [True, True, True])
+        self.assertEqual(ctl.m, 615)
+        decision = ctl.update()
+        self.assertEqual((ctl.m, decision["w"], decision["stage"]), (703, 799, 4))
+
+    def test_lock_timeout_restarts_until_the_last_attempt(self):
+        blk = settings(adapt_cma_updates=1, acq_foe_blocks=0, adapt_lock_updates=3, acq_attempts=3,
+                       acq_initial=[4, 2, 3], adapt_guard_updates=9)
+        ctl = Controller(blk)
+        ctl.run_to(4)
+        self.assertEqual([ctl.update() is None for _ in range(2)], [True, True])
+        decision = ctl.update()
+        self.assertEqual((decision["stage"], decision["attempt"], decision["restart"], decision["timeout"],
+                          decision["initial"]), (1, 1, 1, 1, 2))
+        self.assertEqual((ctl.adapt.guard, ctl.adapt.blind_updates, ctl.adapt.restart_point),
+                         (9, 0, decision["w"] - 1))
+        ctl.run_to(4)
+        for _ in range(2):
+            ctl.update()
+        self.assertEqual(ctl.update()["initial"], 3)
+        ctl.run_to(4)
+
+        # no attempt left: ACQ_FAILED with one event, stage 4 kept
+        self.assertEqual([ctl.update() for _ in range(6)], [None] * 6)
+        self.assertEqual((ctl.adapt.acq_failed, ctl.adapt.acq_fail_events, ctl.adapt.stage,
+                          ctl.adapt.attempt), (1, 1, 4, 2))
+
+    def test_lock_in_stage_four_prevents_restarts(self):
+        ctl = Controller(settings(adapt_cma_updates=1, acq_foe_blocks=0, adapt_lock_updates=2))
+        ctl.run_to(4)
+        self.assertIsNone(ctl.update(locked=True))
+        self.assertEqual(ctl.adapt.acquired, 1)
+        self.assertEqual([ctl.update(fired=True) for _ in range(4)], [None] * 4)
+
+    def test_lock_before_stage_four_does_not_count(self):
+        ctl = Controller(settings(adapt_cma_updates=3, acq_foe_blocks=0, adapt_lock_updates=1))
+        ctl.update(locked=True)
+        self.assertEqual(ctl.adapt.acquired, 0)
+
+    def test_monitor_restarts_a_blind_attempt(self):
+        ctl = Controller(settings(adapt_cma_updates=10))
+        ctl.update()
+        decision = ctl.update(fired=True)
+        self.assertEqual((decision["w"], decision["stage"], decision["attempt"], decision["timeout"],
+                          decision["initial"]), (271, 1, 1, 0, 1))
+        self.assertEqual(ctl.adapt.stage_updates, 0)
+
+    def test_cma_step_points(self):
+        blk = settings(adapt_mu_cma_shift=2, adapt_cma_step1_updates=10, adapt_mu_cma_step1_shift=3,
+                       adapt_cma_step2_updates=20, adapt_mu_cma_step2_shift=5)
+        self.assertEqual([vn_adapt.cma_shift(blk, b) for b in (0, 9, 10, 19, 20, 500)], [2, 2, 3, 3, 5, 5])
+        blk = settings(adapt_mu_cma_shift=2, adapt_cma_step1_updates=0, adapt_cma_step2_updates=4,
+                       adapt_mu_cma_step2_shift=6)
+        self.assertEqual([vn_adapt.cma_shift(blk, b) for b in (3, 4)], [2, 6])
+
+    def test_modes_of_the_stages(self):
+        blk = settings(adapt_rde_updates=0)
+        self.assertEqual([vn_adapt.mode_in_use(blk, stage) for stage in (1, 2, 3, 4)], [1, 2, 1, 3])
+        blk = settings(adapt_rde_updates=5)
+        self.assertEqual(vn_adapt.mode_in_use(blk, 3), 2)
+        self.assertEqual(vn_adapt.mode_in_use(settings(adapt_mode=3), 1), 3)
+
+    def test_increment_masks(self):
+        bfly, mimo = vn_adapt.increment_masks(settings(acq_bfly_taps=7, acq_mimo_taps=5, acq_mimo_cross=0), 2)
+        self.assertEqual(np.flatnonzero(bfly[0, :, 0]).tolist(), list(range(12, 19)))
+        self.assertEqual(np.flatnonzero(mimo[0]).tolist(), [5, 6, 7, 8, 9])
+        self.assertEqual([int(mimo[f].any()) for f in range(16)],
+                         [1, 1, 0, 0, 1, 1, 0, 0, 0, 0, 1, 1, 0, 0, 1, 1])
+        bfly, mimo = vn_adapt.increment_masks(settings(adapt_mimo_dd_cross=0), 4)
+        self.assertTrue(bfly.all())
+        self.assertEqual(int(mimo.sum()), 8 * 15)
+        _, mimo = vn_adapt.increment_masks(settings(adapt_mimo_dd_cross=1), 4)
+        self.assertTrue(mimo.all())
+
+
+class ReferenceTest(unittest.TestCase):
+    def test_reference_gives_back_the_stream(self):
+        # levels taken through a hypothesis and serialized, then read back as a reference
+        for modulation, b in ((0, 1), (1, 2), (2, 3)):
+            levels = 1 << b
+            for h, j_i, j_q in itertools.product(range(16), range(levels), range(levels)):
+                h_i, h_q = vn_decide.hypothesis_levels(j_i, j_q, levels, h)
+                bits = vn_decide.serialize(np.array([vn_decide.gray(h_i)]), np.array([vn_decide.gray(h_q)]), b)
+                self.assertEqual(vn_decide.reference_levels(bits, h, modulation), (j_i, j_q), (modulation, h))
+
+    def test_reference_symbol(self):
+        self.assertEqual(vn_adapt.reference_symbol((0, 3), 1), (-3 * 916, 3 * 916))
+        self.assertEqual(vn_adapt.reference_symbol((7, 4), 2), (7 * 447, 447))
+        self.assertEqual(vn_adapt.reference_symbol((1, 0), 0), (2048, -2048))
+
+
+class InitialStateTest(unittest.TestCase):
+    def test_register_values(self):
+        self.assertEqual(C, math.floor(2**30 / math.sqrt(2) + 0.5))
+        table = {0: [(1 << 30, 0), (0, 0), (0, 0), (1 << 30, 0)],
+                 1: [(C, 0), (C, 0), (-C, 0), (C, 0)],
+                 2: [(C, 0), (0, C), (0, C), (C, 0)],
+                 3: [(C, 0), (-C, 0), (C, 0), (C, 0)],
+                 4: [(C, 0), (0, -C), (0, -C), (C, 0)]}
+        for code in range(8):
+            regs = vn_butterfly.initial_registers(code)
+            self.assertEqual(regs[:, 15].tolist(), [list(pair) for pair in table[code if code < 5 else 0]])
+            self.assertEqual(int(np.count_nonzero(np.delete(regs, 15, axis=1))), 0)
+
+            # the guard's mirror of the X filters gives back the Y filters
+            self.assertEqual(vn_adapt.mirror(regs[:2], vn_adapt.Fixed).tolist(), regs[2:].tolist())
+
+    def test_automatic_record_starts_from_attempt_zero(self):
+        unit = vn_butterfly.Butterfly()
+        regs = unit.start_registers(settings(acq_initial=[2]))
+        self.assertEqual(regs[:, 15].tolist(), [[C, 0], [0, C], [0, C], [C, 0]])
+        regs = unit.start_registers(settings(adapt_mode=1, acq_initial=[2]))
+        self.assertEqual(regs[:, 15, 0].tolist(), [1 << 30, 0, 0, 1 << 30])
+        self.assertEqual(unit.tap_count(settings(acq_bfly_taps=9, bfly_taps=25), 3), 9)
+        self.assertEqual(unit.tap_count(settings(acq_bfly_taps=9, bfly_taps=25), 4), 25)
+        self.assertEqual(unit.tap_count(settings(adapt_mode=1, acq_bfly_taps=9, bfly_taps=25), 1), 25)
+
+
+CHANNEL = {"modulation": "qpsk", "symbols": 8000, "sps": 2.0, "prbs_x": "prbs15", "prbs_y": "prbs23",
+           "snr_db": 20, "pol_theta": 0.5, "pol_phi": 0.3, "dgd": 0.1, "freq_offset": 0.004}
+STAGED = {"adapt_mode": 4, "adapt_interval": 88, "adapt_cma_updates": 4, "foe_mode": 1, "foe_block_log2": 6,
+          "acq_foe_blocks": 2, "acq_measure_updates": 1, "adapt_lock_updates": 40, "phases": 32,
+          "bps_window": 33}
+
+
+def run_record(blk, channel=None, rec=None, commits=(), commit_vidx=()):
+    case = {"seed": 91, "records": [{"channel": dict(CHANNEL, **(channel or {})), "blk": blk,
+                                     "rec": rec or {}, "commits": list(commits)}]}
+    entry = vn_case.plan(case)[0]
+    data, _ = vn_case.record_bytes(entry)
+    return vn_model.Model().run(vn_case.model_record(entry, data, list(commit_vidx), False))
+
+
+def data_lock(result):
+    out = result.streams["dec"]
+    keep = out.data_mask()
+    return out.data["lock"][keep]
+
+
+class RecordTest(unittest.TestCase):
+    # a record through the engine, against the intervals and the rules worked by hand: updates at
+    # m = 88 k - 1, decisions at m + 96
+
+    @classmethod
+    def setUpClass(cls):
+        cls.result = run_record(STAGED)
+
+    def test_stage_sequence(self):
+        # stage 3 after the fourth update (m = 351), and two whole blocks of 64 from vector 448
+        # on are complete at m = 615 (blocks ending 511 and 575)
+        self.assertEqual(self.result.adapt["history"][:3], [(0, 1, 0), (447, 3, 0), (711, 4, 0)])
+
+    def test_vectors_of_the_current_stage_only(self):
+        # the update after each change uses no vector, the one after it the vectors from w on
+        counts = dict(self.result.adapt["trace"])
+        self.assertEqual([counts[m] for m in (351, 439, 527, 615, 703, 791, 879)], [88, 0, 81, 88, 0, 81, 88])
+        increments = {vidx: value for vidx, kind, value in self.result.events["bfly"] if kind == "inc"}
+        self.assertFalse(np.any(increments[439 + 96]))
+        self.assertFalse(np.any(increments[703 + 96]))
+        self.assertTrue(np.any(increments[527 + 96]))
+
+    def test_acquisition_taps(self):
+        # 7 taps through stage 3 with the outer taps at zero, the programmed 31 from vector 711
+        for vidx, regs, taps in self.result.coef_log["bfly"]:
+            self.assertEqual(taps, 7 if vidx < 711 else 31, vidx)
+            if vidx < 711:
+                self.assertFalse(np.any(np.delete(regs, range(12, 19), axis=1)), vidx)
+
+    def test_data_aided_from_lock_in_stage_four(self):
+        # an output polarization is aided from the first vector of stage 4 (after r = 710) that
+        # its checker passed in lock, with hypotheses that swap no polarization
+        lock = data_lock(self.result)
+        self.assertEqual([stat["hypothesis"] >> 3 for stat in self.result.ber], [0, 0])
+        for pol in range(2):
+            changes = self.result.adapt["aided_history"][pol]
+            first = 711 + int(np.argmax(lock[711:, pol]))
+            self.assertTrue(lock[first, pol])
+            self.assertEqual(changes[1], (first, 1), pol)
+        self.assertEqual(self.result.adapt["acquired"], 1)
+
+
+class AidedLossTest(unittest.TestCase):
+    def test_aided_follows_loss_and_resync(self):
+        # a quarter-turn carrier step at symbol 5,000 breaks the checkers' hypothesis: each
+        # output polarization leaves the data-aided error with its checker's loss of lock and
+        # takes it again at the resync, and stays acquired
+        result = run_record(STAGED, channel={"phase_steps": [[5000, math.pi / 2]]})
+        lock = data_lock(result)
+        self.assertEqual([stat["hypothesis"] >> 3 for stat in result.ber], [0, 0])
+        self.assertEqual([stat["lock_losses"] for stat in result.ber], [1, 1])
+        for pol in range(2):
+            expected = [(711, int(lock[711, pol]))] if lock[711, pol] else []
+            for v in range(712, len(lock)):
+                if lock[v, pol] != lock[v - 1, pol]:
+                    expected.append((v, int(lock[v, pol])))
+            self.assertEqual(result.adapt["aided_history"][pol][1:], expected, pol)
+            self.assertEqual(len(expected), 3, pol)
+        self.assertEqual((result.adapt["acquired"], result.adapt["attempt"]), (1, 0))
+
+
+class RestartTest(unittest.TestCase):
+    def test_timeout_restart_and_failure(self):
+        # the X checker runs another polynomial and never locks: stage 4 from 711 (decided at
+        # 615), timeout at its third update (m = 879), the next attempt from 975 with the state of
+        # code 2; that attempt reaches stage 4 at 1591 (blocks from 1344 on) and times out at
+        # m = 1759, which with two attempts sets ACQ_FAILED instead
+        blk = dict(STAGED, adapt_lock_updates=3, acq_attempts=2, acq_initial=[0, 2])
+        result = run_record(blk, rec={"prbs_x": "prbs31"})
+        adapt = result.adapt
+        self.assertEqual(adapt["history"], [(0, 1, 0), (447, 3, 0), (711, 4, 0), (975, 1, 1), (1327, 3, 1),
+                                            (1591, 4, 1)])
+        self.assertEqual((adapt["acq_failed"], adapt["acq_fail_events"], adapt["attempt"], adapt["stage"]),
+                         (1, 1, 1, 4))
+        bfly = {vidx: regs for vidx, regs, _ in result.coef_log["bfly"]}
+        mimo = {vidx: regs for vidx, regs, _ in result.coef_log["mimo"]}
+        self.assertEqual(bfly[975].tolist(), vn_butterfly.initial_registers(2).tolist())
+        self.assertEqual(mimo[975].tolist(), vn_model.Mimo().center().tolist())
+        restarts = [(vidx, d["restart"], d["timeout"]) for vidx, d in result.decisions["bfly"] if d["restart"]]
+        self.assertEqual(restarts, [(975, 1, 1)])
+
+        # the frequency word starts over from foe_freq at the restart
+        foe = result.streams["foe"]
+        start = int(np.argmax(foe.side["sor"]))
+        self.assertEqual(int(foe.data["freq"][start + 975]), 0)
+        self.assertNotEqual(int(foe.data["freq"][start + 974]), 0)
+
+
+class CommitTest(unittest.TestCase):
+    def test_initializing_commit_voids_overtaken_decisions(self):
+        # the stage-3 decision of m = 351 (w = 447) is overtaken by the commit at 384, with its
+        # increments; the count of the new stage 1 runs from the commit: 439, 527, 615, 703
+        blk = dict(STAGED, acq_foe_blocks=4)
+        result = run_record(blk, commits=[{"blk": {}, "coef_load": 1, "host_coef": {}, "block_log2": 6}], commit_vidx=[384])
+        self.assertEqual(result.adapt["history"][:3], [(0, 1, 0), (384, 1, 0), (799, 3, 0)])
+        increments = [vidx for vidx, kind, _ in result.events["bfly"] if kind == "inc"]
+        self.assertNotIn(447, increments)
+        self.assertIn(535, increments)
+        counts = dict(result.adapt["trace"])
+        self.assertEqual(counts[439], 439 - 384)
+
+
+if __name__ == "__main__":
+    unittest.main()
