@@ -1,5 +1,6 @@
 import numpy as np
 
+import vn_config
 import vn_fixed
 from vn_vectors import Vectors
 
@@ -49,6 +50,7 @@ def process(samples, ratio, commit_vidx=(), input_error=False, blk_sets=None):
     step = clamp_step(ratio)
     if blk_sets and any(blk["timing_closed"] for blk in blk_sets):
         return closed_loop(samples, step, commit_vidx, input_error, blk_sets)
+    rate = open_rate(samples, step, commit_vidx, blk_sets) if blk_sets else 0
     outputs = valid_outputs(count, step)
     data_vectors = max(1, -(-outputs // 8))
     total = data_vectors + FLUSH_VECTORS
@@ -80,7 +82,7 @@ def process(samples, ratio, commit_vidx=(), input_error=False, blk_sets=None):
     vec.s_min = (8 * step) >> RATIO_FRAC
     vec.step = step
     vec.data["step"] = np.where(side["flush"] == 0, step, 0)
-    vec.timing = {"step": step, "integ": 0}
+    vec.timing = {"step": step, "integ": 0, "rate": rate}
     return vec
 
 
@@ -117,32 +119,159 @@ def norm16(values):
     return np.where(shift > 0, values >> np.maximum(shift, 0), values << np.maximum(-shift, 0))
 
 
-def timing_tones(x, history):
-    # T_pq of each vector for pq = xx, xy, yx, yy, real and imaginary parts as 8 columns
-    full = np.concatenate([history, x], axis=-1)
-    now, one, two, three = full[..., 3:], full[..., 2:-1], full[..., 1:-2], full[..., :-3]
-    u_re = now.real - one.imag - two.real + three.imag
-    u_im = now.imag + one.real - two.imag - three.real
-    l_re = now.real + one.imag - two.real - three.imag
-    l_im = now.imag - one.real - two.imag + three.real
-    u_re, u_im, l_re, l_im = (part.astype(np.int64) for part in (u_re, u_im, l_re, l_im))
-    sign = np.where(np.arange(x.shape[-1]) % 2 == 0, 1, -1)
-    columns = []
-    for p in range(2):
-        for q in range(2):
-            re = (u_re[p] * l_re[q] + u_im[p] * l_im[q]) * sign
-            im = (u_im[p] * l_re[q] - u_re[p] * l_im[q]) * sign
-            columns += [re.reshape(-1, 8).sum(axis=1), im.reshape(-1, 8).sum(axis=1)]
-    return np.stack(columns, axis=1)
+# tributary pairs of the tone entries and the matrix elements each one stands for
+PAIRS = ((0, 0), (1, 1), (2, 2), (3, 3), (0, 1), (0, 2), (0, 3), (1, 2), (1, 3), (2, 3))
+WEIGHTS = (1, 1, 1, 1, 2, 2, 2, 2, 2, 2)
+LAG_SCALE = [0] + [int(np.floor(65536 / lag + 0.5)) for lag in range(1, 16)]
+TURN_COS = np.floor(16384 * np.cos(2 * np.pi * np.arange(256) / 1024) + 0.5).astype(np.int64)
+TURN_SIN = np.floor(16384 * np.sin(2 * np.pi * np.arange(256) / 1024) + 0.5).astype(np.int64)
+HANDOVER = 63
+HOLD = 16
+CORRECTION_DELAY = 32
 
 
-def timing_errors(smooth):
-    # E for each row of smoothed tones (xx, xy, yx, yy as re, im pairs)
-    g = norm16(smooth)
-    det_re = g[:, 0] * g[:, 6] - g[:, 1] * g[:, 7] - (g[:, 2] * g[:, 4] - g[:, 3] * g[:, 5])
-    det_im = g[:, 0] * g[:, 7] + g[:, 1] * g[:, 6] - (g[:, 2] * g[:, 5] + g[:, 3] * g[:, 4])
-    det = norm16(np.stack([det_re, det_im], axis=1))
-    return -atan(det[:, 0], det[:, 1]) * (1 << 11)
+def tributary_tones(values, history):
+    # T_e of each vector of a chunk, real parts in columns 0 to 9 and imaginary parts in 10 to 19
+    full = np.concatenate([history, values], axis=1).astype(np.int64)
+    a = full[:, 2:] - full[:, :-2]
+    u_re, u_im = a[:, 1:], a[:, :-1]
+    sign = np.where(np.arange(values.shape[1]) % 2 == 0, 1, -1)
+    re = [((u_re[k] * u_re[l] - u_im[k] * u_im[l]) * sign).reshape(-1, 8).sum(axis=1) for k, l in PAIRS]
+    im = [((u_re[k] * u_im[l] + u_im[k] * u_re[l]) * sign).reshape(-1, 8).sum(axis=1) for k, l in PAIRS]
+    return np.stack(re + im, axis=1), full[:, -3:]
+
+
+def wrap16(value):
+    return ((value + (1 << 15)) & 0xFFFF) - (1 << 15)
+
+
+def weighted_product(left, right, weights):
+    # sum over e of w_e * left_e * conj(right_e) for each row of left, entries as 20 parts
+    weights = np.asarray(weights, dtype=np.int64)
+    a, b = left[..., :10], left[..., 10:]
+    c, d = right[:10], right[10:]
+    return (np.sum(weights * (a * c + b * d), axis=-1), np.sum(weights * (b * c - a * d), axis=-1))
+
+
+def turn_back(index):
+    # about 16384 * exp(-2j * pi * index / 1024) from the quarter-turn table
+    c, s = int(TURN_COS[index % 256]), int(TURN_SIN[index % 256])
+    return ((c, -s), (-s, -c), (-c, s), (s, c))[index // 256]
+
+
+def angle(re, im):
+    pair = norm16(np.stack([np.asarray(re, dtype=np.int64), np.asarray(im, dtype=np.int64)], axis=-1))
+    return atan(pair[..., 0], pair[..., 1])
+
+
+class PullIn:
+    # pull-in, handover and tracking of one record, with every setting but the loop fields taken
+    # from the copy of vector 0
+
+    def __init__(self, step, first):
+        first = dict(vn_config.BLK_DEFAULTS, **first)
+        self.step = step
+        self.sub_log2 = int(first["timing_pull_sub_log2"])
+        self.blocks = int(first["timing_pull_blocks"])
+        self.lag = int(first["timing_pull_lag"])
+        self.smooth_shift = int(first["timing_smooth_shift"])
+        self.enable = int(first["timing_pull_enable"])
+        self.weights = WEIGHTS[:4] + (0,) * 6 if first["timing_diagonal"] else WEIGHTS
+        self.final = int(first["timing_target"]) << 16
+        ramp_shift = int(first["timing_ramp_shift"])
+        if ramp_shift == 0:
+            clamp = int(first["timing_clamp"])
+            ramp_shift = next((q for q in range(1, 32) if clamp << q >= 2 * step), 31)
+        self.ramp = 1 << (32 - ramp_shift)
+        self.pull = self.blocks << self.sub_log2
+        self.handover = self.pull + HANDOVER
+        self.smooth = np.zeros(20, dtype=np.int64)
+        self.block = np.zeros(20, dtype=np.int64)
+        self.sums = []
+        self.rate = 0
+        self.reference = None
+        self.goal = 0
+        self.integ = 0
+
+    def form_reference(self):
+        sums = np.array(self.sums)
+        re = im = 0
+        for b in range(self.lag, self.blocks):
+            part = weighted_product(sums[b], sums[b - self.lag], self.weights)
+            re, im = re + int(part[0]), im + int(part[1])
+        rho = int(angle(re, im)) if self.enable else 0
+        self.rate = (rho * LAG_SCALE[self.lag]) >> self.sub_log2
+
+        # sub-block sums turned back to vector 0 by the rate
+        total = np.zeros(20, dtype=np.int64)
+        for b, block in enumerate(sums):
+            phase = (self.rate * ((2 * b + 1) * (1 << self.sub_log2) - 1)) % (1 << 33)
+            w_re, w_im = turn_back(((phase + (1 << 22)) >> 23) % 1024)
+            z_re, z_im = block[:10], block[10:]
+            total += np.concatenate([z_re * w_re - z_im * w_im, z_re * w_im + z_im * w_re])
+        self.reference = norm16(total)
+
+    def detect(self, first, tones):
+        # phase of every vector of a chunk from the smoother before it, then the smoother and the
+        # pull-in sums with its tones
+        before = np.zeros_like(tones)
+        for k, tone in enumerate(tones):
+            n = first + k
+            before[k] = self.smooth
+            self.smooth = self.smooth - (self.smooth >> self.smooth_shift) + tone
+            if n < self.pull:
+                self.block = self.block + tone
+                if (n + 1) % (1 << self.sub_log2) == 0:
+                    self.sums.append(norm16(self.block))
+                    self.block = np.zeros(20, dtype=np.int64)
+                if n + 1 == self.pull:
+                    self.form_reference()
+        if self.reference is None or first + len(tones) <= self.handover:
+            return np.zeros(len(tones), dtype=np.int64)
+        return angle(*weighted_product(norm16(before), self.reference, self.weights))
+
+    def update(self, n, now, cfg):
+        clamp = int(cfg["timing_clamp"])
+
+        def lim(value):
+            return min(max(value, -clamp), clamp)
+
+        if n < self.handover:
+            return 0
+        if n == self.handover:
+            predicted = self.rate * (n - (1 << self.smooth_shift))
+            p = predicted >> 16
+            self.goal = (p + wrap16(now - p)) << 16
+            self.integ = lim((-self.rate * self.step) >> 34) if cfg["timing_closed"] else 0
+            return self.integ
+        error = 0
+        if n >= self.handover + HOLD:
+            self.goal += min(max(self.final - self.goal, -self.ramp), self.ramp)
+            error = wrap16((self.goal >> 16) - now) << 12
+        if not cfg["timing_closed"]:
+            self.integ = 0
+            return 0
+        self.integ = lim(self.integ + (error >> int(cfg["timing_ki_shift"])))
+        return lim((error >> int(cfg["timing_kp_shift"])) + self.integ)
+
+
+def settings_of(blk_sets, commit_vidx, vector):
+    return blk_sets[min(sum(1 for index in commit_vidx if index <= vector), len(blk_sets) - 1)]
+
+
+def open_rate(samples, step, commit_vidx, blk_sets):
+    # the pull-in of a record whose loop stays open still forms its rate (TIMING_RATE)
+    count = samples.shape[1]
+    loop = PullIn(step, settings_of(blk_sets, commit_vidx, 0))
+    vectors = min(loop.pull, max(0, ((count << RATIO_FRAC) - 1) // (8 * step)))
+    if vectors < loop.pull:
+        return 0
+    positions = np.arange(8 * vectors, dtype=np.int64) * step
+    last_sample = min(int(positions[-1] >> RATIO_FRAC) + 3, count)
+    values = interpolate(samples[:, :last_sample], positions)
+    tones, _ = tributary_tones(values, np.zeros((4, 3), dtype=np.int64))
+    loop.detect(0, tones)
+    return loop.rate
 
 
 def closed_loop(samples, step, commit_vidx, input_error, blk_sets):
@@ -151,25 +280,24 @@ def closed_loop(samples, step, commit_vidx, input_error, blk_sets):
     margin = int(first["timing_clamp"]) if first["timing_closed"] else 0
     s_min = max(step - margin, STEP_MIN) >> 25
 
+    loop = PullIn(step, settings_of(blk_sets, commit_vidx, 0))
     position = 0
     steps, starts, blocks = [], [], []
     corrections = {}
-    smooth = [0] * 8
-    history = np.zeros((2, 3), dtype=complex)
-    integ = 0
+    history = np.zeros((4, 3), dtype=np.int64)
     last_integ = 0
     n = 0
     while True:
         # steps of the next 32 vectors are known from the corrections of the 32 before them
         chunk_steps, chunk_starts = [], []
         chunk_position = position
-        for k in range(n, n + 32):
+        for k in range(n, n + CORRECTION_DELAY):
             if k > 0 and (chunk_position >> RATIO_FRAC) >= count:
                 break
-            if k < 32:
+            if k < CORRECTION_DELAY:
                 s_k = step
             else:
-                s_k = min(max(step + corrections.get(k - 32, 0), s_min << 25), STEP_MAX)
+                s_k = min(max(step + corrections.get(k - CORRECTION_DELAY, 0), s_min << 25), STEP_MAX)
             chunk_steps.append(s_k)
             chunk_starts.append(chunk_position)
             chunk_position += 8 * s_k
@@ -184,37 +312,20 @@ def closed_loop(samples, step, commit_vidx, input_error, blk_sets):
         window = samples[:, first_sample:last_sample]
         values = interpolate(window, positions.reshape(-1) - (first_sample << RATIO_FRAC))
         values[:, (positions.reshape(-1) >> RATIO_FRAC) >= count] = 0
-        values = values.reshape(4, chunk, 8)
-        blocks.append(values.transpose(1, 0, 2))
+        blocks.append(values.reshape(4, chunk, 8).transpose(1, 0, 2))
         steps += chunk_steps
         starts += chunk_starts
 
-        # detector over the vectors of the chunk that are not the last
-        x = (values[0::2] + 1j * values[1::2]).reshape(2, chunk * 8)
-        tones = timing_tones(x, history)
-        history = np.concatenate([history, x], axis=-1)[:, -3:]
+        # detector and loop filter over the vectors of the chunk that are not the last
+        tones, history = tributary_tones(values, history)
         ends = (np.array(chunk_starts, dtype=np.int64) + 8 * np.array(chunk_steps)) >> RATIO_FRAC
         used = int(np.sum(ends < count))
-        rows = np.zeros((used, 8), dtype=np.int64)
-        for k in range(used):
-            smooth = [value - (value >> 4) + int(tones[k, part]) for part, value in enumerate(smooth)]
-            rows[k] = smooth
-        errors = timing_errors(rows) if used else []
-
-        # loop filter with the settings copy of each vector
+        phases = loop.detect(n, tones[:used])
         for k in range(used):
             vector = n + k
-            cfg = blk_sets[min(sum(1 for index in commit_vidx if index <= vector), len(blk_sets) - 1)]
-            if cfg["timing_closed"]:
-                error = int(errors[k])
-                clamp = int(cfg["timing_clamp"])
-                integ = min(max(integ + (error >> int(cfg["timing_ki_shift"])), -clamp), clamp)
-                corrections[vector] = min(max((error >> int(cfg["timing_kp_shift"])) + integ, -clamp), clamp)
-            else:
-                integ = 0
-                corrections[vector] = 0
+            corrections[vector] = loop.update(vector, int(phases[k]), settings_of(blk_sets, commit_vidx, vector))
         if used:
-            last_integ = integ
+            last_integ = loop.integ
         position = chunk_position
         n += chunk
 
@@ -244,5 +355,5 @@ def closed_loop(samples, step, commit_vidx, input_error, blk_sets):
     vec.data["step"] = np.concatenate([steps, np.zeros(FLUSH_VECTORS, dtype=np.int64)])
     vec.s_min = s_min
     vec.step = step
-    vec.timing = {"step": int(steps[-1]), "integ": int(last_integ)}
+    vec.timing = {"step": int(steps[-1]), "integ": int(last_integ), "rate": int(loop.rate)}
     return vec

@@ -26,7 +26,15 @@ DEFAULTS = {"timing_pull_sub": 64, "timing_pull_lag": 4, "timing_pull_blocks": 8
 
 
 def settings(blk, step):
+    # the block-class fields come in register units: the sub-block as a power of two, the target
+    # in 2**-16 turn and a ramp shift of 0 for the derived walk
     cfg = {name: blk.get(name, value) for name, value in DEFAULTS.items()}
+    if "timing_pull_sub_log2" in blk:
+        cfg["timing_pull_sub"] = 1 << int(blk["timing_pull_sub_log2"])
+    if "timing_target" in blk:
+        cfg["timing_target"] = int(blk["timing_target"]) / 65536
+    if not cfg["timing_ramp_shift"]:
+        cfg["timing_ramp_shift"] = None
     if cfg["timing_ramp_shift"] is None:
         # an eighth of the drift that the clamp can take out, as a power of two
         drift = 4 * int(blk["timing_clamp"]) / 2.0**28 / step
