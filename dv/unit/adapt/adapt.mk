@@ -1,10 +1,11 @@
 # adaptation engine unit testbench, included from the top Makefile
 
 ADAPT_DIR   := $(BUILD)/unit/adapt
-ADAPT_TESTS := modes commit guard snapshot resets
-ADAPT_PKGS  := rtl/pkg/vn_eq_pkg.sv rtl/carrier/vn_carrier_tab_pkg.sv rtl/adapt/vn_adapt_pkg.sv
+ADAPT_TESTS := modes commit guard snapshot resets stages
+ADAPT_PKGS  := rtl/pkg/vn_eq_pkg.sv rtl/carrier/vn_carrier_tab_pkg.sv rtl/carrier/vn_foe_pkg.sv \
+  rtl/adapt/vn_adapt_pkg.sv
 ADAPT_RTL    = $(ADAPT_PKGS) $(wildcard rtl/common/*.sv rtl/common/macros/*.sv rtl/eq/*.sv) \
-  $(filter-out $(ADAPT_PKGS),$(wildcard rtl/carrier/*.sv rtl/adapt/*.sv))
+  $(filter-out $(ADAPT_PKGS),$(wildcard rtl/carrier/*.sv rtl/adapt/*.sv rtl/decide/*.sv))
 ADAPT_SEED  ?= 1
 
 $(ADAPT_DIR)/modes.stim: dv/unit/adapt/gen_adapt_tests.py $(wildcard dv/model/*.py)

@@ -18,7 +18,12 @@ import vn_model  # noqa: E402
 SETTINGS = ("mimo_taps", "bfly_taps", "coef_load", "foe_freq", "bps_phases", "bps_window", "adapt_mode",
             "adapt_mu_cma_shift", "adapt_mu_dd_shift", "adapt_mu_mimo_shift", "adapt_mu_rde_shift",
             "adapt_interval", "adapt_guard_updates", "adapt_cma_updates", "adapt_rde_updates",
-            "adapt_mimo_frozen", "adapt_guard_rearm", "adapt_det_thresh")
+            "adapt_mimo_frozen", "adapt_guard_rearm", "adapt_det_thresh", "foe_mode", "foe_track_shift",
+            "foe_block_log2", "foe_alias_margin", "adapt_lock_updates", "acq_bfly_taps", "acq_mimo_taps",
+            "acq_mimo_cross", "adapt_mimo_dd_cross", "acq_attempts", "acq_measure_updates", "acq_cma_thresh",
+            "acq_rde_thresh", "acq_eye_thresh", "acq_foe_blocks", "adapt_mu_da_shift", "adapt_mu_mimo_dd_shift",
+            "adapt_mu_cma_step1_shift", "adapt_mu_cma_step2_shift", "adapt_cma_step1_updates",
+            "adapt_cma_step2_updates", "acq_initial")
 IDLE_BETWEEN = 120
 SNAP_SETTLE = 12
 
@@ -58,9 +63,16 @@ def host_line(host):
     return f"h {mimo} {bfly}"
 
 
-def settings_line(act, pend, modulation, coef_init):
-    words = [str(int(act[name])) for name in SETTINGS] + [str(int(pend[name])) for name in SETTINGS]
-    return f"s {' '.join(words)} {modulation} {coef_init}"
+def setting_value(blk, name):
+    # the eight initial-state codes travel as one packed word
+    if name == "acq_initial":
+        return pack(blk[name], 3)
+    return int(blk[name])
+
+
+def settings_line(act, pend, rec_cfg, coef_init):
+    words = [str(setting_value(act, name)) for name in SETTINGS] + [str(setting_value(pend, name)) for name in SETTINGS]
+    return f"s {' '.join(words)} {rec_cfg['modulation']} {coef_init} {rec_cfg['prbs_x']} {rec_cfg['prbs_y']}"
 
 
 class Writer:
@@ -78,25 +90,31 @@ class Writer:
         return f"v {gap} {' '.join(map(str, fields))} {' '.join(map(str, samples.tolist()))}"
 
     def events(self, result, mimo_last=None, bfly_last=None):
+        # all-zero increments are left out, as the testbench ignores them
         for vidx, kind, value in result.events["mimo"]:
+            if not np.any(value):
+                continue
             if mimo_last is None or vidx + 1 <= mimo_last:
                 self.exp.append(f"mimo {self.record} {vidx} {mimo_hex(value)}")
         writes = {vidx for vidx, kind, _ in result.events["bfly"] if kind == "wr"}
         for vidx, kind, value in result.events["bfly"]:
-            if bfly_last is not None and vidx + 2 > bfly_last:
+            if (bfly_last is not None and vidx + 2 > bfly_last) or (kind == "inc" and not np.any(value)):
                 continue
             if kind == "inc":
                 self.exp.append(f"bfly {self.record} {vidx} {int(vidx in writes)} {bfly_hex(value)}")
             else:
                 self.exp.append(f"wr {self.record} {vidx} {bfly_hex(value)}")
 
-    def stat(self, status=None, pulses=0):
+    def stat(self, status=None, pulses=0, fail_pulses=0):
         status = dict(status or self.model.adapt.status())
         status["snap_valid"] = self.model.adapt.snap_valid
         status["snap_vidx"] = self.model.adapt.snap_vidx
+        status["aided_x"], status["aided_y"] = status["aided"]
         self.stim.append("stat")
         self.exp.append("stat {mode} {guard} {singular} {snap_valid} {updates} {det} {snap_vidx} ".format(**status)
-                        + str(pulses))
+                        + f"{pulses} "
+                        + "{stage} {attempt} {aided_x} {aided_y} {acq_failed} {acquired} {stage_vidx} {measure} ".format(**status)
+                        + str(fail_pulses))
 
     def run(self, case, snap_at=None, reads=(), stop=None, busy=0.7):
         # every record of the case in order. In the last record a snapshot can be requested before
@@ -113,7 +131,7 @@ class Writer:
             rs = result.streams["rs"]
             pend = commits[0]["blk"] if commits else entry["blk"]
             self.stim.append(host_line(commits[0]["host_coef"] if commits else entry["host_coef"]))
-            self.stim.append(settings_line(entry["blk"], pend, entry["rec_cfg"]["modulation"], entry["coef_init"]))
+            self.stim.append(settings_line(entry["blk"], pend, entry["rec_cfg"], entry["coef_init"]))
             final = number == len(entries) - 1
             last = stop if final and stop is not None else len(rs) - 1
             for position in range(last + 1):
@@ -135,7 +153,7 @@ class Writer:
                 return result
             self.events(result)
             self.stim.append(f"idle {IDLE_BETWEEN}")
-            self.stat(None, result.adapt["guard_events"])
+            self.stat(None, result.adapt["guard_events"], result.adapt["acq_fail_events"])
             self.record += 1
         return result
 
@@ -255,10 +273,33 @@ def resets(outdir):
     w.write(outdir, "resets")
 
 
+def stages(outdir):
+    # the staged controller without a decision unit: the checkers run a polynomial that the
+    # channel does not send, so they never lock and every attempt ends by timeout or monitor
+    w = Writer(np.random.default_rng(6))
+    blind = {"prbs_x": "prbs7", "prbs_y": "prbs7"}
+    staged = dict(CMA, adapt_mode=4, adapt_cma_updates=3, foe_mode=1, foe_block_log2=6, acq_foe_blocks=2,
+                  adapt_lock_updates=3, acq_attempts=3, acq_initial=[0, 1, 2], adapt_guard_updates=2)
+    case = {"seed": 47, "records": [
+        {"channel": dict(QPSK, symbols=6400, freq_offset=0.003), "rec": blind, "blk": staged},
+        {"channel": dict(QPSK, modulation="qam16", symbols=6000, snr_db=26), "rec": blind,
+         "blk": dict(staged, adapt_rde_updates=2, acq_measure_updates=1, acq_cma_thresh=65535,
+                     acq_eye_thresh=65535, adapt_det_thresh=30000, adapt_guard_updates=4,
+                     adapt_cma_step1_updates=1, adapt_mu_cma_step1_shift=4, acq_mimo_cross=1)},
+        {"channel": dict(QPSK, symbols=2400), "coef_init": "keep", "rec": blind,
+         "blk": dict(CMA, adapt_mode=3, adapt_mu_dd_shift=5, foe_mode=3, foe_block_log2=5)},
+        {"channel": dict(QPSK, symbols=4000), "rec": blind, "blk": dict(staged, acq_foe_blocks=4),
+         "commits": [{"blk": dict(staged, acq_foe_blocks=4, acq_bfly_taps=9), "coef_load": 1, "host_coef": {},
+                      "vidx": 320, "block_log2": 6}]},
+    ]}
+    w.run(case)
+    w.write(outdir, "stages")
+
+
 def main():
     outdir = pathlib.Path(sys.argv[1])
     outdir.mkdir(parents=True, exist_ok=True)
-    for make in (modes, commit, guard, snapshot, resets):
+    for make in (modes, commit, guard, snapshot, resets, stages):
         make(outdir)
 
 

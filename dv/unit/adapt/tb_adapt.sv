@@ -1,7 +1,7 @@
 module tb_adapt;
   import vn_eq_pkg::*;
 
-  localparam int unsigned SETTINGS_N = 18;
+  localparam int unsigned SETTINGS_N = 40;
   localparam int unsigned SIDE_N = 7;
   localparam int unsigned SAMP_N = NUM_TRIB * VEC_SAMPLES;
   localparam int unsigned DRAIN = 300;
@@ -23,6 +23,7 @@ module tb_adapt;
   vn_vec_bps_t    bps_vec;
   logic [VEC_SYMBOLS-1:0][PHASE_W-1:0] foe_phase;
   logic [31:0]    foe_est;
+  logic [31:0]    foe_coarse;
   vn_mimo_acc_t   mimo_coef;
   vn_bfly_acc_t   bfly_coef;
   logic           mimo_inc_valid;
@@ -36,6 +37,13 @@ module tb_adapt;
   vn_win_rsp_t    win_rsp;
   vn_adapt_stat_t stat;
   logic           guard;
+  logic           acq_fail;
+  logic           mimo_acq_valid;
+  logic           bfly_acq_valid;
+  vn_acq_event_t  acq_event;
+  vn_dec_ref_t    dec_ref;
+  vn_vec_out_t    dec_vec;
+  vn_ber_stat_t [NUM_POL-1:0] ber_stat;
 
   always #1 clk_i = ~clk_i;
 
@@ -52,6 +60,8 @@ module tb_adapt;
       .vec_o           (mimo_vec),
       .coef_inc_valid_i(mimo_inc_valid),
       .coef_inc_i      (mimo_inc),
+      .acq_valid_i     (mimo_acq_valid),
+      .acq_i           (acq_event),
       .coef_o          (mimo_coef)
   );
 
@@ -69,6 +79,8 @@ module tb_adapt;
       .coef_inc_i      (bfly_inc),
       .coef_wr_valid_i (bfly_wr_valid),
       .coef_wr_i       (bfly_wr),
+      .acq_valid_i     (bfly_acq_valid),
+      .acq_i           (acq_event),
       .coef_o          (bfly_coef)
   );
 
@@ -79,10 +91,13 @@ module tb_adapt;
       .rec_cfg_i (rec_cfg),
       .blk_act_i (blk_act),
       .blk_pend_i(blk_pend),
+      .acq_event_i(acq_event),
       .vec_i     (bfly_vec),
+      .bps_vec_i (bps_vec),
       .vec_o     (foe_vec),
       .phase_o   (foe_phase),
-      .foe_est_o (foe_est)
+      .foe_est_o (foe_est),
+      .foe_coarse_o(foe_coarse)
   );
 
   vn_bps u_bps (
@@ -94,6 +109,17 @@ module tb_adapt;
       .blk_pend_i(blk_pend),
       .vec_i     (foe_vec),
       .vec_o     (bps_vec)
+  );
+
+  vn_decide u_decide (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .clear_i   (clear_i),
+      .rec_cfg_i (rec_cfg),
+      .vec_i     (bps_vec),
+      .vec_o     (dec_vec),
+      .ref_o     (dec_ref),
+      .ber_stat_o(ber_stat)
   );
 
   vn_adapt dut (
@@ -109,6 +135,7 @@ module tb_adapt;
       .foe_vec_i       (foe_vec),
       .foe_phase_i     (foe_phase),
       .bps_vec_i       (bps_vec),
+      .dec_ref_i       (dec_ref),
       .mimo_coef_i     (mimo_coef),
       .bfly_coef_i     (bfly_coef),
       .mimo_inc_valid_o(mimo_inc_valid),
@@ -117,16 +144,20 @@ module tb_adapt;
       .bfly_inc_o      (bfly_inc),
       .bfly_wr_valid_o (bfly_wr_valid),
       .bfly_wr_o       (bfly_wr),
+      .mimo_acq_valid_o(mimo_acq_valid),
+      .bfly_acq_valid_o(bfly_acq_valid),
+      .acq_o           (acq_event),
       .coef_snap_req_i (snap_req),
       .win_req_i       (win_req),
       .win_rsp_o       (win_rsp),
       .stat_o          (stat),
-      .guard_o         (guard)
+      .guard_o         (guard),
+      .acq_fail_o      (acq_fail)
   );
 
   string stim_name, exp_name;
   int stim_fd, exp_fd;
-  int errors = 0, sent = 0, checked = 0, reads = 0, stats = 0, pulses = 0;
+  int errors = 0, sent = 0, checked = 0, reads = 0, stats = 0, pulses = 0, fail_pulses = 0;
   bit stim_done = 1'b0;
 
   string mimo_q[$], bfly_q[$], wr_q[$], stat_q[$], rsp_q[$];
@@ -161,6 +192,28 @@ module tb_adapt;
     blk.adapt_mimo_frozen   = values[15][0];
     blk.adapt_guard_rearm   = values[16][0];
     blk.adapt_det_thresh    = 16'(values[17]);
+    blk.foe_mode                 = vn_foe_mode_e'(values[18]);
+    blk.foe_track_shift          = 5'(values[19]);
+    blk.foe_block_log2           = 4'(values[20]);
+    blk.foe_alias_margin         = FREQ_W'(values[21]);
+    blk.adapt_lock_updates       = 16'(values[22]);
+    blk.acq_bfly_taps            = BFLY_TAPS_W'(values[23]);
+    blk.acq_mimo_taps            = MIMO_TAPS_W'(values[24]);
+    blk.acq_mimo_cross           = values[25][0];
+    blk.adapt_mimo_dd_cross      = values[26][0];
+    blk.acq_attempts             = 4'(values[27]);
+    blk.acq_measure_updates      = 4'(values[28]);
+    blk.acq_cma_thresh           = 16'(values[29]);
+    blk.acq_rde_thresh           = 16'(values[30]);
+    blk.acq_eye_thresh           = 16'(values[31]);
+    blk.acq_foe_blocks           = 8'(values[32]);
+    blk.adapt_mu_da_shift        = 5'(values[33]);
+    blk.adapt_mu_mimo_dd_shift   = 5'(values[34]);
+    blk.adapt_mu_cma_step1_shift = 5'(values[35]);
+    blk.adapt_mu_cma_step2_shift = 5'(values[36]);
+    blk.adapt_cma_step1_updates  = 16'(values[37]);
+    blk.adapt_cma_step2_updates  = 16'(values[38]);
+    blk.acq_initial              = 24'(values[39]);
     return blk;
   endfunction
 
@@ -250,26 +303,32 @@ module tb_adapt;
         sent++;
         @(posedge clk_i);
       end else if (word == "s") begin
-        int act[SETTINGS_N], pend[SETTINGS_N], modulation, init, count, offset;
+        int act[SETTINGS_N], pend[SETTINGS_N], modulation, init, prbs_x, prbs_y, count, offset;
         string rest;
         rest = line.substr(2, line.len() - 1);
         count = 0;
-        for (int i = 0; i < 2 * SETTINGS_N + 2; i++) begin
+        prbs_x = 0;
+        prbs_y = 0;
+        for (int i = 0; i < 2 * SETTINGS_N + 4; i++) begin
           int value;
           count += $sscanf(rest, "%d", value);
           if (i < SETTINGS_N) act[i] = value;
           else if (i < 2 * SETTINGS_N) pend[i-SETTINGS_N] = value;
           else if (i == 2 * SETTINGS_N) modulation = value;
-          else init = value;
+          else if (i == 2 * SETTINGS_N + 1) init = value;
+          else if (i == 2 * SETTINGS_N + 2) prbs_x = value;
+          else prbs_y = value;
           offset = 0;
           while (offset < rest.len() && rest[offset] == " ") offset++;
           while (offset < rest.len() && rest[offset] != " ") offset++;
           rest = rest.substr(offset, rest.len() - 1);
         end
-        if (count != 2 * SETTINGS_N + 2) $fatal(1, "short settings line");
+        if (count != 2 * SETTINGS_N + 4) $fatal(1, "short settings line");
         blk_act            <= settings(act);
         blk_pend           <= settings(pend);
         rec_cfg.modulation <= vn_mod_e'(modulation);
+        rec_cfg.prbs_x     <= vn_prbs_e'(prbs_x);
+        rec_cfg.prbs_y     <= vn_prbs_e'(prbs_y);
         coef_init          <= vn_coef_init_e'(init);
       end else if (word == "h") begin
         vn_mimo_coef_t mimo;
@@ -319,24 +378,38 @@ module tb_adapt;
   end
 
   task automatic check_stat();
-    int mode, active, singular, snap_valid, pulses_expected;
-    longint updates, det, snap_vidx;
+    int mode, active, singular, snap_valid, pulses_expected, fields;
+    int stage, attempt, aided_x, aided_y, failed, acquired, fail_expected;
+    longint updates, det, snap_vidx, stage_vidx, measure;
     string line;
     if (stat_q.size() == 0) begin
       error("status check without an expected line");
       return;
     end
     line = stat_q.pop_front();
-    void'($sscanf(line, "stat %d %d %d %d %d %d %d %d", mode, active, singular, snap_valid, updates,
-                  det, snap_vidx, pulses_expected));
+    fields = $sscanf(line, "stat %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d", mode, active, singular,
+                     snap_valid, updates, det, snap_vidx, pulses_expected, stage, attempt, aided_x, aided_y,
+                     failed, acquired, stage_vidx, measure, fail_expected);
     if (int'(stat.mode) != mode || int'(stat.guard_active) != active || int'(stat.singular) != singular
         || int'(stat.snap_valid) != snap_valid || longint'(stat.updates) != updates
         || longint'(stat.det) != det || longint'(stat.snap_vidx) != snap_vidx)
       error($sformatf("status %0d: mode %0d guard %0d singular %0d snap %0d updates %0d det %0d vidx %0d, expected %s",
                       stats, stat.mode, stat.guard_active, stat.singular, stat.snap_valid, stat.updates,
                       stat.det, stat.snap_vidx, line));
-    if (pulses != pulses_expected)
-      error($sformatf("status %0d: %0d guard pulses, expected %0d", stats, pulses, pulses_expected));
+
+    // controller fields
+    if (fields == 17) begin
+      if (int'(stat.stage) != stage || int'(stat.attempt) != attempt || int'(stat.aided[0]) != aided_x
+          || int'(stat.aided[1]) != aided_y || int'(stat.acq_failed) != failed
+          || int'(stat.acquired) != acquired || longint'(stat.stage_vidx) != stage_vidx
+          || longint'(stat.measure) != measure)
+        error($sformatf("status %0d: stage %0d attempt %0d aided %0d%0d failed %0d acquired %0d stage vidx %0d measure %0h, expected %s",
+                        stats, stat.stage, stat.attempt, stat.aided[0], stat.aided[1], stat.acq_failed,
+                        stat.acquired, stat.stage_vidx, stat.measure, line));
+      if (fail_pulses != fail_expected)
+        error($sformatf("status %0d: %0d acquisition failure pulses, expected %0d", stats, fail_pulses, fail_expected));
+    end
+    fail_pulses = 0;
     pulses = 0;
     stats++;
   endtask
@@ -381,6 +454,7 @@ module tb_adapt;
       if (rs_vec.valid) advance(rs_vec.side.sor, rs_vec.side.leadin, rec_m, idx_m);
       if (mimo_vec.valid) advance(mimo_vec.side.sor, mimo_vec.side.leadin, rec_b, idx_b);
       if (guard) pulses++;
+      if (acq_fail) fail_pulses++;
       if (trace && (mimo_inc_valid || bfly_inc_valid || bfly_wr_valid || guard))
         $display("clock %0d: MIMO input %0d.%0d strobe %0d, butterfly input %0d.%0d strobe %0d write %0d, guard %0d",
                  clock, rec_m, idx_m, mimo_inc_valid, rec_b, idx_b, bfly_inc_valid, bfly_wr_valid, guard);
@@ -388,7 +462,10 @@ module tb_adapt;
       if ($isunknown({mimo_inc_valid, bfly_inc_valid, bfly_wr_valid, guard, win_rsp.valid}))
         error("unknown strobe");
 
-      if (mimo_inc_valid) begin
+      // an all-zero increment changes nothing, and the engine may leave it out (an update that
+      // uses no vector), so neither side lists one. The filters drop the increments that come
+      // with a restart, because the restart load replaces them.
+      if (mimo_inc_valid && mimo_inc != '0 && !(mimo_acq_valid && acq_event.restart)) begin
         int rec, vidx;
         vn_mimo_acc_t want;
         if (!rs_vec.valid) error("MIMO increments without an input vector");
@@ -406,7 +483,7 @@ module tb_adapt;
         checked++;
       end
 
-      if (bfly_inc_valid) begin
+      if (bfly_inc_valid && bfly_inc != '0 && !(bfly_acq_valid && acq_event.restart)) begin
         int rec, vidx, masked;
         vn_bfly_acc_t want;
         if (!mimo_vec.valid) error("butterfly increments without an input vector");

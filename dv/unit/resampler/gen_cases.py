@@ -10,11 +10,14 @@ import numpy as np
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
 
 import vn_channel  # noqa: E402
+import vn_config  # noqa: E402
 import vn_resampler  # noqa: E402
 
 ONE = 1 << 28
 GROUP_MAX = 16
 SIDE_BITS = ("sor", "eor", "commit", "err", "flush", "leadin")
+PULL_FIELDS = ("timing_pull_sub_log2", "timing_pull_blocks", "timing_pull_lag", "timing_smooth_shift",
+               "timing_diagonal", "timing_pull_enable", "timing_target", "timing_ramp_shift")
 
 
 def ratio_of(samples_per_symbol):
@@ -33,11 +36,12 @@ def make_samples(rng, count, amplitude):
     return np.clip(np.round(amplitude * tone + noise), -2048, 2047).astype(np.int64)
 
 
-def channel_samples(samples_per_symbol, ppm, symbols, modulation, seed):
+def channel_samples(samples_per_symbol, ppm, symbols, modulation, seed, skew=None):
     # 8-bit ADC codes of a shaped dual-polarization signal, scaled to the 12-bit sample range
     channel = vn_channel.generate({"modulation": modulation, "pulse": "rc", "rolloff": 0.3,
                                    "symbols": symbols, "sps": samples_per_symbol, "ppm": ppm,
-                                   "snr_db": 25, "adc_bits": 8, "seed": seed})
+                                   "snr_db": 25, "adc_bits": 8, "seed": seed,
+                                   "skew": skew or [0.0, 0.0, 0.0, 0.0]})
     return channel["codes"].T * 16
 
 
@@ -64,17 +68,17 @@ def write_case(out, rng, ratio, count, *, error=False, half=False, block_log2=0,
         samples = make_samples(rng, count, amplitude)
     count = samples.shape[1]
     groups = make_groups(rng, count, gap_percent, full_groups, error)
-    loop = loop or {"timing_closed": 0, "timing_kp_shift": 0, "timing_ki_shift": 0,
-                    "timing_clamp": 0}
-    blk_sets = [loop] if loop["timing_closed"] else None
-    vec = vn_resampler.process(samples, ratio, input_error=error, blk_sets=blk_sets)
+    loop = vn_config.blk_settings(None, loop or {})
+    vec = vn_resampler.process(samples, ratio, input_error=error, blk_sets=[loop])
     total = len(vec)
     data = int(np.sum(vec.side["flush"] == 0))
     integ = int(vec.timing["integ"]) & 0xFFFF_FFFF
+    rate = int(vec.timing["rate"]) & 0xFFFF_FFFF
+    pull = " ".join(str(int(loop[name])) for name in PULL_FIELDS)
     out.write(f"R {ratio:08x} {count} {int(error)} {int(half)} {block_log2} {commit_at} "
               f"{data} {total} {vec.s_min} {len(groups)} {abort} {abort_at} "
               f"{loop['timing_closed']} {loop['timing_kp_shift']} {loop['timing_ki_shift']} "
-              f"{loop['timing_clamp']} {integ:08x}\n")
+              f"{loop['timing_clamp']} {integ:08x} {pull} {rate:08x}\n")
     for t in range(count):
         out.write("S " + " ".join(f"{int(v) & 0xfff:03x}" for v in samples[:, t]) + "\n")
     for size, gap in groups:
@@ -94,11 +98,11 @@ def write_case(out, rng, ratio, count, *, error=False, half=False, block_log2=0,
 
 
 def write_loop_case(out, rng, samples_per_symbol, ppm, symbols, clamp, *, modulation="qpsk",
-                    seed=1, **options):
-    loop = {"timing_closed": 1, "timing_kp_shift": 10, "timing_ki_shift": 16,
-            "timing_clamp": clamp}
+                    seed=1, skew=None, pull=None, ki=16, **options):
+    loop = {"timing_closed": 1, "timing_kp_shift": 10, "timing_ki_shift": ki,
+            "timing_clamp": clamp, **(pull or {})}
     ratio = ratio_of(samples_per_symbol)
-    samples = channel_samples(samples_per_symbol, ppm, symbols, modulation, seed)
+    samples = channel_samples(samples_per_symbol, ppm, symbols, modulation, seed, skew)
     vec = write_case(out, rng, ratio, samples.shape[1], samples=samples, loop=loop, **options)
 
     # the record must leave the loop tracking, or it tests little more than the open loop
@@ -177,6 +181,23 @@ def main():
         write_loop_case(out, rng, 3.3, 100, 4900, 65535, full_groups=True, seed=14)
         write_loop_case(out, rng, 3.3, -100, 4900, 65535, gap_percent=10, seed=15)
 
+        # pull-in settings other than the reset values, half a symbol of skew between XI and XQ,
+        # and a pull-in that only tracks
+        write_loop_case(out, rng, 2.0, 220, 7000, 65535, full_groups=True, seed=16, ki=18,
+                        skew=[0.25, -0.25, 0.0, 0.0])
+        write_loop_case(out, rng, 1.25, 350, 7000, 65535, full_groups=True, seed=17, ki=18,
+                        pull={"timing_pull_sub_log2": 5, "timing_pull_blocks": 12, "timing_pull_lag": 5,
+                              "timing_smooth_shift": 4, "timing_ramp_shift": 11, "timing_target": 0xC000})
+        write_loop_case(out, rng, 2.0, -150, 7000, 65535, gap_percent=10, seed=18, ki=18,
+                        pull={"timing_diagonal": 1, "timing_pull_lag": 7, "timing_target": 0x1234})
+        write_loop_case(out, rng, 2.0, 100, 7000, 65535, full_groups=True, seed=19, ki=18,
+                        pull={"timing_pull_enable": 0, "timing_pull_sub_log2": 3, "timing_pull_blocks": 2,
+                              "timing_pull_lag": 1})
+        write_loop_case(out, rng, 4.0, 100, 4000, 65535, full_groups=True, seed=20, ki=18)
+
+        # the loop open, with the rate still formed from a record past the pull-in
+        samples = channel_samples(2.0, 150, 4000, "qpsk", 21)
+        write_case(out, rng, ratio_of(2.0), samples.shape[1], samples=samples, gap_percent=10)
 
 if __name__ == "__main__":
     main()

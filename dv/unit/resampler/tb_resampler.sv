@@ -32,6 +32,8 @@ module tb_resampler;
   vn_vec_rs_t                     vec;
   logic        [     RATIO_W-1:0] timing_step;
   logic        [     RATIO_W-1:0] timing_integ;
+  logic        [     RATIO_W-1:0] timing_rate;
+  vn_rs_tones_t                   tones;
 
   vn_resampler u_dut (
       .clk_i            (clk),
@@ -53,7 +55,9 @@ module tb_resampler;
       .commit_vidx_o    (commit_vidx),
       .vec_o            (vec),
       .timing_step_o    (timing_step),
-      .timing_integ_o   (timing_integ)
+      .timing_integ_o   (timing_integ),
+      .timing_rate_o    (timing_rate),
+      .tones_o          (tones)
   );
 
   // current record
@@ -75,6 +79,15 @@ module tb_resampler;
   int                loop_ki_shift;
   int                loop_clamp;
   logic [RATIO_W-1:0] expect_integ;
+  int                pull_sub_log2;
+  int                pull_blocks;
+  int                pull_lag;
+  int                smooth_shift;
+  int                diagonal;
+  int                pull_enable;
+  int                target;
+  int                ramp_shift;
+  logic [RATIO_W-1:0] expect_rate;
 
   vn_samp_t          samples            [MAX_SAMPLES] [NUM_TRIB];
   int                group_size         [ MAX_GROUPS];
@@ -248,7 +261,7 @@ module tb_resampler;
     if (tag != "R") $fatal(1, "case file out of step: %s", tag);
     code = $fscanf(
         fd,
-        " %h %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %h",
+        " %h %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %h %d %d %d %d %d %d %d %d %h",
         ratio,
         count,
         rec_error,
@@ -265,9 +278,18 @@ module tb_resampler;
         loop_kp_shift,
         loop_ki_shift,
         loop_clamp,
-        expect_integ
+        expect_integ,
+        pull_sub_log2,
+        pull_blocks,
+        pull_lag,
+        smooth_shift,
+        diagonal,
+        pull_enable,
+        target,
+        ramp_shift,
+        expect_rate
     );
-    if (code != 17) $fatal(1, "bad record line");
+    if (code != 26) $fatal(1, "bad record line");
     if (ratio < 32'h0A00_0000) expect_step = 32'h0A00_0000;
     else if (ratio > 32'h4000_0000) expect_step = 32'h4000_0000;
     else expect_step = ratio;
@@ -379,6 +401,23 @@ module tb_resampler;
     blk_pend.timing_kp_shift = blk_act.timing_kp_shift;
     blk_pend.timing_ki_shift = blk_act.timing_ki_shift;
     blk_pend.timing_clamp = blk_act.timing_clamp;
+    // pull-in fields of the record
+    blk_act.timing_pull_sub_log2 = 4'(pull_sub_log2);
+    blk_act.timing_pull_lag = 4'(pull_lag);
+    blk_act.timing_pull_blocks = 4'(pull_blocks);
+    blk_act.timing_smooth_shift = 4'(smooth_shift);
+    blk_act.timing_diagonal = diagonal != 0;
+    blk_act.timing_pull_enable = pull_enable != 0;
+    blk_act.timing_target = 16'(target);
+    blk_act.timing_ramp_shift = 5'(ramp_shift);
+    blk_pend.timing_pull_sub_log2 = blk_act.timing_pull_sub_log2;
+    blk_pend.timing_pull_lag = blk_act.timing_pull_lag;
+    blk_pend.timing_pull_blocks = blk_act.timing_pull_blocks;
+    blk_pend.timing_smooth_shift = blk_act.timing_smooth_shift;
+    blk_pend.timing_diagonal = blk_act.timing_diagonal;
+    blk_pend.timing_pull_enable = blk_act.timing_pull_enable;
+    blk_pend.timing_target = blk_act.timing_target;
+    blk_pend.timing_ramp_shift = blk_act.timing_ramp_shift;
     shown_step = expect_step;
     block_log2 = BLOCK_LOG2_W'(log2_block);
     active = 1'b1;
@@ -430,6 +469,9 @@ module tb_resampler;
       void'(check(timing_step == exp_step[data_vectors-1],
                   $sformatf("timing step %h after the record, expected %h", timing_step,
                             exp_step[data_vectors-1])));
+      void'(check(timing_rate == expect_rate,
+                  $sformatf("timing rate %h after the record, expected %h", timing_rate,
+                            expect_rate)));
       void'(check(timing_integ == expect_integ,
                   $sformatf("timing integrator %h after the record, expected %h", timing_integ,
                             expect_integ)));
