@@ -68,6 +68,12 @@ TB_TESTS_CI += \
   loop_srst:mem:loop_reset:all \
   loop_srst:stream:loop_reset:all
 TB_TESTS_CI += \
+  pull_range:mem:pull_range:all \
+  pull_range:stream:pull_range:all \
+  pull_low:mem:pull_range_low:all \
+  pull_high:mem:pull_range_high:all \
+  pull_short:mem:pull_short:all
+TB_TESTS_CI += \
   adapt_cma:mem:adapt_cma:all \
   adapt_cma:stream:adapt_cma:all \
   adapt_rde:mem:adapt_rde:all \
@@ -78,6 +84,25 @@ TB_TESTS_CI += \
   adapt_hw_reset:mem:adapt_reset:all \
   adapt_srst:mem:adapt_reset:all \
   adapt_srst:stream:adapt_reset:all
+TB_TESTS_CI += \
+  acq_stages:mem:acq_stages:all \
+  acq_stages:stream:acq_stages:all \
+  acq_restart:mem:acq_restart:all \
+  acq_restart:stream:acq_restart:all \
+  acq_monitor:mem:acq_monitor:all \
+  acq_monitor:stream:acq_monitor:all \
+  acq_aided:mem:acq_aided:all \
+  acq_aided:stream:acq_aided:all \
+  acq_commit:mem:acq_commit:all \
+  acq_commit:stream:acq_commit:all \
+  acq_freq:mem:acq_freq:all \
+  acq_freq:stream:acq_freq:all \
+  acq_hw_reset:mem:acq_reset:all \
+  acq_hw_reset:stream:acq_reset:all \
+  acq_srst:mem:acq_reset:all \
+  acq_srst:stream:acq_reset:all \
+  acq_rerun:mem:acq_rerun:all \
+  acq_rerun:stream:acq_rerun:all
 TB_TESTS_LONG = throughput:mem:tb_throughput:none loop_throughput:mem:loop_throughput:none \
   ratio_long:mem:ratio_long:none
 

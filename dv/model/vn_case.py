@@ -12,13 +12,14 @@ import vn_config
 import vn_fixed
 import vn_model
 import vn_pack
+import vn_resampler
 
 SRC_BASE = 0x01_0000_0000
 SYM_BASE = 0x02_0000_0000
 DEC_BASE = 0x03_0000_0000
 REGION_STRIDE = 0x0100_0000
 CASE_KEYS = {"channel", "rec", "blk", "coef_init", "host_coef", "commits", "repeat",
-             "irq_on_done", "lag_samples"}
+             "irq_on_done", "lag_samples", "expect_acq"}
 
 
 def merge(base, extra):
@@ -157,7 +158,8 @@ def plan(case):
                             "block_log2": int(commit.get("block_log2", 6))})
         records.append({"index": index, "channel": channel, "rec_cfg": rec_cfg, "blk": blk,
                         "coef_init": coef_init, "host_coef": start_window, "write_host": write_host,
-                        "commits": commits, "irq_on_done": int(item.get("irq_on_done", 1))})
+                        "commits": commits, "irq_on_done": int(item.get("irq_on_done", 1)),
+                        "expect_acq": item.get("expect_acq")})
     return records
 
 
@@ -389,6 +391,9 @@ def compare_adapt(report, record, result, status, required=False):
                 "adapt_updates": state["updates"], "adapt_det": state["det"],
                 "int_guard": int(state["guard_events"] > 0)}
     masks = {"adapt_status": 0x3F}
+    if "stage" in state:
+        expected["adapt_status"] |= acq_status(state)
+        masks["adapt_status"] |= ACQ_STATUS_MASK
     for label in ADAPT_FIELDS:
         if label not in status:
             if required:
@@ -397,6 +402,101 @@ def compare_adapt(report, record, result, status, required=False):
         seen = status[label][-1] & masks.get(label, 0xFFFFFFFF)
         if seen != expected[label]:
             report.mismatch(record, "status", label, expected[label], seen)
+
+
+# ADAPT_STATUS fields of the staged controller: STAGE, ATTEMPT, AIDED_X, AIDED_Y, ACQ_FAILED, ACQUIRED
+ACQ_STATUS_MASK = 0x000F_7700
+
+
+def acq_status(state):
+    return (state["stage"] << 8 | state["attempt"] << 12 | state["aided"][0] << 16 | state["aided"][1] << 17
+            | state["acq_failed"] << 18 | state["acquired"] << 19)
+
+
+def follows(seen, allowed):
+    # seen values, each change once, must appear in the order of the allowed sequence
+    position = 0
+    for value in seen:
+        while position < len(allowed) and allowed[position] != value:
+            position += 1
+        if position == len(allowed):
+            return False
+    return True
+
+
+def changes(values):
+    out = []
+    for value in values:
+        if not out or out[-1] != value:
+            out.append(value)
+    return out
+
+
+def compare_acq(report, record, result, status, before):
+    # controller registers after the record, and the stage history sampled while it ran
+    state = result.adapt
+    if "stage" not in state:
+        report.mismatch(record, "status", "staged controller", "a model of the controller", "none")
+        return
+    expected = {"adapt_stage_vidx": state["stage_vidx"], "adapt_measure": state["measure"],
+                "foe_coarse": state["foe_coarse"] & 0xFFFFFFFF, "int_acq_fail": int(state["acq_fail_events"] > 0)}
+    for label, value in expected.items():
+        if label not in status:
+            report.mismatch(record, "status", label, value, "absent")
+        elif status[label][-1] != value:
+            report.mismatch(record, "status", label, value, status[label][-1])
+
+    # the first samples can still show the state left by the record before, or the reset state
+    vidx = status.get("seen_vidx", [])
+    words = [word & ACQ_STATUS_MASK for word in status.get("seen_status", [])]
+    if len(vidx) != len(words) or not words:
+        report.mismatch(record, "status", "sampled stages", "pairs of seen_vidx and seen_status", len(words))
+        return
+    history = [(int(w), int(stage) << 8 | int(attempt) << 12) for w, stage, attempt in state["history"]]
+    stale = [(0, 0), before]
+    while vidx and (vidx[0], words[0] & 0x7700) in stale:
+        vidx, words = vidx[1:], words[1:]
+    # STAGE, ATTEMPT and ADAPT_STAGE_VIDX change together, so every sampled pair is a change of the model
+    pairs = changes([(w, word & 0x7700) for w, word in zip(vidx, words)])
+    if not follows(pairs, history):
+        report.mismatch(record, "status", "sampled ADAPT_STAGE_VIDX with STAGE and ATTEMPT",
+                        [(w, hex(word)) for w, word in history], [(w, hex(word)) for w, word in pairs])
+    for pol in range(2):
+        flags = [0] + [int(flag) for _, flag in state["aided_history"][pol]]
+        seen = changes([(word >> (16 + pol)) & 1 for word in words])
+        if not follows(seen, changes(flags)):
+            report.mismatch(record, "status", f"sampled AIDED_{'XY'[pol]}", changes(flags), seen)
+
+
+def check_acq_points(report, record, entry, result, placed):
+    # what a record must reach for its test to cover its point, held against the model
+    wanted = entry.get("expect_acq")
+    if not wanted:
+        return
+    state = result.adapt
+    if "history" not in state:
+        report.mismatch(record, "expect_acq", "history", "a model of the controller", "none")
+        return
+    if "stages" in wanted:
+        reached = [[int(stage), int(attempt)] for _, stage, attempt in state["history"]]
+        if reached != wanted["stages"]:
+            report.mismatch(record, "expect_acq", "stages and attempts", wanted["stages"], reached)
+    for label in ("acq_failed", "acquired"):
+        if label in wanted and int(state[label]) != int(wanted[label]):
+            report.mismatch(record, "expect_acq", label, wanted[label], int(state[label]))
+    if "commit_stages" in wanted:
+        # the stage in effect just before each commit vector, which must be one of those listed
+        if len(placed) != len(wanted["commit_stages"]):
+            report.mismatch(record, "expect_acq", "commits inside the record", len(wanted["commit_stages"]), len(placed))
+        for number, (vidx, allowed) in enumerate(zip(placed, wanted["commit_stages"])):
+            stage = [stage for w, stage, _ in state["history"] if w < vidx][-1]
+            if stage not in allowed:
+                report.mismatch(record, "expect_acq", f"stage at commit {number} (vector {vidx})", allowed, stage)
+    if "aided_changes_min" in wanted:
+        counts = [len(changes([0] + [int(flag) for _, flag in state["aided_history"][pol]])) - 1 for pol in range(2)]
+        if any(count < least for count, least in zip(counts, wanted["aided_changes_min"])):
+            report.mismatch(record, "expect_acq", "data-aided entries and exits", f"at least {wanted['aided_changes_min']}",
+                            counts)
 
 
 def compare_snapshot(report, record, result, status):
@@ -515,13 +615,29 @@ def count_ratio(entry):
 
 def compare_loops(report, record, result, values):
     # loop registers read after the record: the step of its last data vector, the integrator of
-    # its latest update and the frequency word of the last vector through the frequency unit
+    # its latest update, the pull-in rate and the frequency word of the last vector through the
+    # frequency unit
     rs = result.streams["rs"]
     expected = {"timing_step": rs.timing["step"], "timing_integ": rs.timing["integ"] & 0xFFFFFFFF,
+                "timing_rate": rs.timing["rate"] & 0xFFFFFFFF,
                 "foe_est": int(result.streams["foe"].data["freq"][-1]) & 0xFFFFFFFF}
     for label, value in expected.items():
         if label in values and values[label][-1] != value:
             report.mismatch(record, "loops", label, f"0x{value:08x}", f"0x{values[label][-1]:08x}")
+
+
+def check_pull(report, entry, values, tolerance):
+    # the pull-in rate read after the record against the channel's own clock offset, in ppm
+    if "timing_rate" not in values:
+        report.mismatch(entry["index"], "loops", "timing_rate", "a readout", "absent")
+        return
+    nominal = 2.0 * vn_resampler.clamp_step(entry["rec_cfg"]["ratio"]) / (1 << 28)
+    offset = float(entry["channel"]["sps"]) * (1.0 + float(entry["channel"]["ppm"]) * 1e-6) / nominal - 1.0
+    wanted = offset / (1.0 + offset) * 1e6
+    read = -vn_fixed.wrap(values["timing_rate"][-1], 32) / 2.0**34 * 1e6
+    if abs(read - wanted) > tolerance:
+        report.mismatch(entry["index"], "loops", "pull-in rate in ppm", f"{wanted:.1f} within {tolerance}",
+                        f"{read:.1f}")
 
 
 def check_count(report, entry, delivered, symbols):
@@ -565,20 +681,26 @@ def read_coef_log(path, unit):
     return events
 
 
-def comparable(events):
-    # an increment of zero changes nothing, and a guard write replaces the increments of filters 2
-    # and 3 in its vector, so neither is held against the design.
+def comparable(events, loads=()):
+    # an increment of zero changes nothing, a guard write replaces the increments of filters 2
+    # and 3 in its vector, and a restart load replaces every increment of its vector, so none of
+    # them is held against the design.
     writes = {vidx for vidx, kind, _ in events if kind == "wr"}
     out = []
     for vidx, kind, value in events:
         value = np.asarray(value)
-        if kind == "inc" and not np.any(value):
+        if kind == "inc" and (not np.any(value) or vidx in loads):
             continue
         if kind == "inc" and vidx in writes:
             value = value.copy()
             value[2:4] = 0
         out.append((vidx, kind, value))
     return out
+
+
+def restart_loads(result, unit):
+    # vectors at which a restart loads the initial state of the next attempt
+    return {vidx for vidx, value in getattr(result, "decisions", {}).get(unit, []) if value["restart"]}
 
 
 class Replay:
@@ -598,13 +720,15 @@ def check_coef_log(report, sim_dir, records, results, lines):
         logs[unit] = read_coef_log(path, unit)
     for number, result in enumerate(results):
         for unit in ("mimo", "bfly"):
-            want = comparable(result.events[unit])
-            got = comparable(logs[unit].get(number, []))
+            loads = restart_loads(result, unit)
+            want = comparable(result.events[unit], loads)
+            got = comparable(logs[unit].get(number, []), loads)
             if len(want) != len(got):
                 report.mismatch(number, f"coefficient log {unit}", "updates", len(want), len(got))
             for (w_vidx, w_kind, w_value), (g_vidx, g_kind, g_value) in zip(want, got):
                 if (w_vidx, w_kind) != (g_vidx, g_kind) or not np.array_equal(w_value, g_value):
-                    spot = np.argwhere(np.asarray(w_value) != np.asarray(g_value))
+                    same = np.shape(w_value) == np.shape(g_value)
+                    spot = np.argwhere(np.asarray(w_value) != np.asarray(g_value)) if same else []
                     detail = spot[0].tolist() if len(spot) else []
                     report.mismatch(number, f"coefficient log {unit}", f"{w_kind} at vector {w_vidx} {detail}",
                                     "model update", f"{g_kind} at vector {g_vidx}")
@@ -613,7 +737,12 @@ def check_coef_log(report, sim_dir, records, results, lines):
     replays = []
     for number, (record, result) in enumerate(zip(records, results)):
         ctx = record.context()
-        events = {unit: [(max(vidx, 0), kind, value) for vidx, kind, value in logs[unit].get(number, [])]
+        # the monitors log increments and writes only, so the controller's stage changes and
+        # restart loads come from the model and go ahead of the logged events of their vector
+        decided = getattr(result, "decisions", {})
+        events = {unit: [(vidx, "acq", value) for vidx, value in decided.get(unit, [])]
+                  + [(max(vidx, 0), kind, value) for vidx, kind, value in logs[unit].get(number, [])
+                     if not (kind == "inc" and vidx in restart_loads(result, unit))]
                   for unit in ("mimo", "bfly")}
         mimo_out = mimo.process(result.streams["rs"], ctx, events["mimo"])
         bfly_out = bfly.process(mimo_out, ctx, events["bfly"])
@@ -686,6 +815,7 @@ def check(case_path, sim_dir, build, limit, monitors):
     records = []
     compared = 0
     stats_totals = {"hist": 0}
+    before = (0, 0)
     for entry in plan(case):
         index = entry["index"]
         status_path = os.path.join(sim_dir, f"result_{index}_status.txt")
@@ -732,6 +862,11 @@ def check(case_path, sim_dir, build, limit, monitors):
         adapt_path = os.path.join(sim_dir, f"result_{index}_adapt.txt")
         adapt = read_status(adapt_path) if os.path.exists(adapt_path) else {}
         compare_adapt(report, index, result, adapt, required=bool(case.get("adapt_status")))
+        if "seen_status" in adapt or "adapt_stage_vidx" in adapt:
+            compare_acq(report, index, result, adapt, before)
+        check_acq_points(report, index, entry, result, placed)
+        if "stage" in result.adapt:
+            before = (result.adapt["stage_vidx"], acq_status(result.adapt) & 0x7700)
         if "adapt_snap_vidx" in adapt or index in case.get("coef_readout", []):
             compare_snapshot(report, index, result, adapt)
         if build == "mem":
@@ -750,6 +885,11 @@ def check(case_path, sim_dir, build, limit, monitors):
         loops_path = os.path.join(sim_dir, f"result_{index}_loops.txt")
         if os.path.exists(loops_path):
             compare_loops(report, index, result, read_status(loops_path))
+        if "expect_pull_ppm" in case:
+            if os.path.exists(loops_path):
+                check_pull(report, entry, read_status(loops_path), float(case["expect_pull_ppm"]))
+            else:
+                report.missing(loops_path)
         symbols = output_symbols(sim_dir, index, build)
         if symbols is not None:
             check_count(report, entry, delivered, symbols)

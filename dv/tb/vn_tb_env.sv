@@ -34,26 +34,38 @@ package vn_tb_env_pkg;
   localparam addr_t REG_MIMO_COEF = 20'h01000;
   localparam addr_t REG_BFLY_COEF = 20'h02000;
 
-  localparam int BLK_WORDS = 12;
+  localparam int BLK_WORDS = 22;
+  localparam int BLK_BANK_WORDS = 16;
+  localparam addr_t BLK_BANK2_OFFSET = 20'h00400;
   localparam word_t BLK_RESET[BLK_WORDS] = '{
       32'h0,
       32'h0,
       32'h0000_1F0F,
-      32'h0,
+      32'h0008_0101,
       32'h0,
       32'h0000_2102,
       32'h0000_0100,
+      32'h0402_0702,
+      32'h00A0_003C,
       32'h0,
       32'h0,
       32'h0,
+      32'h0805_2507,
       32'h0,
-      32'h0
+      32'h000C_0000,
+      32'h0403_0707,
+      32'h0,
+      32'h0044_4688,
+      32'h028F_5C29,
+      32'h0000_00C8,
+      32'h2608_0406,
+      32'h0000_8000
   };
   localparam word_t BLK_MASK[BLK_WORDS] = '{
       32'h001F_1F01,
       32'h0000_FFFF,
       32'h0001_1F0F,
-      32'h0000_1F01,
+      32'h000F_1F03,
       32'hFFFF_FFFF,
       32'h0000_7F03,
       32'h0000_FF37,
@@ -61,8 +73,23 @@ package vn_tb_env_pkg;
       32'hFFFF_FFFF,
       32'h0000_FFFF,
       32'h0000_0033,
-      32'h0000_FFFF
+      32'h0000_FFFF,
+      32'h0F0F_3F1F,
+      32'hFFFF_FFFF,
+      32'h00FF_FFFF,
+      32'h1F1F_1F1F,
+      32'hFFFF_FFFF,
+      32'h00FF_FFFF,
+      32'hFFFF_FFFF,
+      32'h0000_FFFF,
+      32'h3F0F_0F0F,
+      32'h001F_FFFF
   };
+
+  // address of block-class word i in the copy that starts at base
+  function automatic addr_t blk_addr(addr_t base, int i);
+    return i < BLK_BANK_WORDS ? base + addr_t'(4 * i) : base + BLK_BANK2_OFFSET + addr_t'(4 * (i - BLK_BANK_WORDS));
+  endfunction
 
   // STATUS bits
   localparam int ST_RUNNING = 0;

@@ -75,7 +75,17 @@ package vn_tb_tests_pkg;
           "ADAPT_UPD0",
           "ADAPT_UPD1",
           "STATS",
-          "ADAPT_DET"
+          "ADAPT_DET",
+          "ACQ",
+          "ACQ_THRESH",
+          "ACQ_EYE",
+          "ACQ_MU",
+          "ACQ_STEPS",
+          "ACQ_INIT",
+          "FOE_ALIAS",
+          "ADAPT_LOCK",
+          "TIMING_PULL",
+          "TIMING_TARGET"
       };
       string ber_names[11] = '{
           "BER_STATUS",
@@ -97,7 +107,7 @@ package vn_tb_tests_pkg;
       add(REG_STATUS, "STATUS", ACC_RO, 32'h0000_2000);
       add(REG_BLOCK_LOG2, "BLOCK_LOG2", ACC_RW, 0, 32'h0000_000F);
       add(REG_INT_STATUS, "INT_STATUS", ACC_W1C);
-      add(REG_INT_ENABLE, "INT_ENABLE", ACC_RW, 0, 32'h00FF_07FF);
+      add(REG_INT_ENABLE, "INT_ENABLE", ACC_RW, 0, 32'h01FF_07FF);
       add(REG_COMMIT_STATUS, "COMMIT_STATUS", ACC_RO);
       add(REG_COMMIT_VIDX, "COMMIT_VIDX", ACC_RO);
       add(REG_REC_STATUS, "REC_STATUS", ACC_RO);
@@ -125,10 +135,10 @@ package vn_tb_tests_pkg;
       add(20'h00220, "REC_GAIN_PRESET1", ACC_RW);
 
       for (int i = 0; i < BLK_WORDS; i++) begin
-        add(REG_BLK_SHADOW + addr_t'(4 * i), {"BLK_", blk_names[i]}, ACC_RW, BLK_RESET[i],
+        add(blk_addr(REG_BLK_SHADOW, i), {"BLK_", blk_names[i]}, ACC_RW, BLK_RESET[i],
             BLK_MASK[i]);
-        add(REG_BLK_PENDING + addr_t'(4 * i), {"PEND_", blk_names[i]}, ACC_RO, BLK_RESET[i]);
-        add(REG_BLK_ACTIVE + addr_t'(4 * i), {"ACT_", blk_names[i]}, ACC_RO, BLK_RESET[i]);
+        add(blk_addr(REG_BLK_PENDING, i), {"PEND_", blk_names[i]}, ACC_RO, BLK_RESET[i]);
+        add(blk_addr(REG_BLK_ACTIVE, i), {"ACT_", blk_names[i]}, ACC_RO, BLK_RESET[i]);
       end
 
       add(20'h00400, "DC_EST0", ACC_RO);
@@ -138,10 +148,14 @@ package vn_tb_tests_pkg;
       add(20'h00410, "TIMING_STEP", ACC_RO);
       add(20'h00414, "TIMING_INTEG", ACC_RO);
       add(20'h00418, "FOE_EST", ACC_RO);
-      add(20'h00420, "ADAPT_STATUS", ACC_RO);
+      add(20'h0041C, "FOE_COARSE", ACC_RO);
+      add(20'h00420, "ADAPT_STATUS", ACC_RO, 32'h0000_0100);
       add(20'h00424, "ADAPT_UPDATES", ACC_RO);
       add(20'h00428, "ADAPT_DET", ACC_RO);
       add(20'h0042C, "ADAPT_SNAP_VIDX", ACC_RO);
+      add(20'h00430, "ADAPT_STAGE_VIDX", ACC_RO);
+      add(20'h00434, "ADAPT_MEASURE", ACC_RO);
+      add(20'h00438, "TIMING_RATE", ACC_RO);
 
       for (int pol = 0; pol < NUM_POL; pol++) begin
         addr_t base = pol == 0 ? REG_BER_X : REG_BER_Y;
@@ -161,14 +175,13 @@ package vn_tb_tests_pkg;
           20'h00124,
           20'h001FC,
           20'h00224,
-          20'h00330,
-          20'h0033C,
-          20'h00370,
-          20'h003B0,
-          20'h003BC,
           20'h003C0,
-          20'h0041C,
-          20'h00430,
+          20'h0043C,
+          20'h00718,
+          20'h0073C,
+          20'h00758,
+          20'h00798,
+          20'h007C0,
           20'h00504,
           20'h00530,
           20'h00544,
@@ -214,12 +227,17 @@ package vn_tb_tests_pkg;
         "stats_hw_reset": stats_reset(0);
         "stats_soft_reset": stats_reset(1);
         "bps_small_phase": data_test(0, 0);
-        "loop_ppm", "loop_wrap", "loop_dgd", "loop_foe", "loop_commit", "accuracy", "acquisition":
+        "loop_ppm", "loop_wrap", "loop_dgd", "loop_foe", "loop_commit", "accuracy", "acquisition",
+          "pull_range", "pull_low", "pull_high", "pull_short":
           loop_test();
         "loop_srst": reset_test(1);
         "adapt_cma", "adapt_rde", "adapt_dd", "adapt_guard", "adapt_commit", "adapt_mimo": adapt_test();
         "adapt_hw_reset": reset_test(0);
         "adapt_srst": reset_test(1);
+        "acq_stages", "acq_restart", "acq_monitor", "acq_aided", "acq_commit", "acq_freq": acq_test();
+        "acq_hw_reset": reset_test(0, 1);
+        "acq_srst": reset_test(1, 1);
+        "acq_rerun": rerun();
         "loop_throughput": throughput();
         default: fail($sformatf("no test named %s", env.test_name));
       endcase
@@ -366,7 +384,7 @@ package vn_tb_tests_pkg;
       env.host.wr(REG_INT_STATUS, '1);
       env.host.wr(REG_CTRL, 32'h0000_0004);
       env.expect_reg(REG_CTRL, 0, '1, "CTRL after COEF_SNAP");
-      env.expect_reg(20'h00420, 0, '1, "ADAPT_STATUS with a snapshot pending");
+      env.expect_reg(20'h00420, 32'h0000_0100, '1, "ADAPT_STATUS with a snapshot pending");
       env.host.rd(20'h03000, data, RESP_SLVERR);
 
       // each write order, and reads overlapping writes
@@ -528,7 +546,7 @@ package vn_tb_tests_pkg;
     endtask
 
     // hardware reset or soft reset in mid-traffic, then the case checked from there
-    task automatic reset_test(bit soft_reset);
+    task automatic reset_test(bit soft_reset, bit staged = 0);
       run_opts_t opt = options();
       word_t value;
       word_t count_before;
@@ -538,6 +556,9 @@ package vn_tb_tests_pkg;
       env.host.wr(REG_BLOCK_LOG2, 32'h0);
       env.start_record(0, env.case_dir, opt);
       wait_traffic(soft_reset ? "soft reset" : "hardware reset");
+
+      // a staged case resets in its frequency stage, so that the reset has a stage to undo
+      if (staged) env.poll(REG_ADAPT, 32'h700, 32'h300, "stage 3 before the reset", 2_000_000, 0);
 
       if (!soft_reset) begin
         env.armed = 0;
@@ -553,7 +574,7 @@ package vn_tb_tests_pkg;
         env.expect_reg(REG_INT_ENABLE, 0, '1, "INT_ENABLE after hardware reset");
         env.expect_reg(REG_REC_RATIO, 32'h1000_0000, '1, "REC_RATIO after hardware reset");
         for (int i = 0; i < BLK_WORDS; i++)
-        env.expect_reg(REG_BLK_ACTIVE + addr_t'(4 * i), BLK_RESET[i], '1, "active set after reset");
+        env.expect_reg(blk_addr(REG_BLK_ACTIVE, i), BLK_RESET[i], '1, "active set after reset");
         env.rec_count = 0;
         if (env.snk != null) env.sink_position = env.snk.beats.size();
       end else begin
@@ -594,11 +615,16 @@ package vn_tb_tests_pkg;
         env.rec_count = count_before;
         if (env.snk != null) check_abort_beat();
       end
+      if (staged) begin
+        env.expect_reg(REG_ADAPT, 32'h0000_0100, 32'h000F_773F, "ADAPT_STATUS after the reset");
+        env.expect_reg(REG_STAGE_VIDX, 0, '1, "ADAPT_STAGE_VIDX after the reset");
+      end
 
       drop_traffic();
       enable_interrupts();
       monitors_on = 1;
-      env.run_records(env.case_dir, opt);
+      if (staged) acq_records(opt);
+      else env.run_records(env.case_dir, opt);
       env.finish();
     endtask
 
@@ -614,7 +640,7 @@ package vn_tb_tests_pkg;
       enable_interrupts();
       env.start_record(0, env.case_dir, opt);
       wait_traffic("commit in flight");
-      for (int i = 0; i < BLK_WORDS; i++) env.rd(REG_BLK_ACTIVE + addr_t'(4 * i), active[i]);
+      for (int i = 0; i < BLK_WORDS; i++) env.rd(blk_addr(REG_BLK_ACTIVE, i), active[i]);
 
       env.host.wr(REG_BLOCK_LOG2, 32'h0);
       env.host.wr(20'h00308, 32'h0000_0905);
@@ -650,7 +676,7 @@ package vn_tb_tests_pkg;
       if (value[IRQ_COMMIT_DONE]) fail("COMMIT_DONE set for an aborted commit");
       env.expect_reg(REG_STATUS, 32'h0000_2000, '1, "STATUS after the aborted commit");
       for (int i = 0; i < BLK_WORDS; i++)
-        env.expect_reg(REG_BLK_ACTIVE + addr_t'(4 * i), active[i], '1,
+        env.expect_reg(blk_addr(REG_BLK_ACTIVE, i), active[i], '1,
                        "active set after the abort");
       env.expect_reg(20'h00348, 32'h0000_0905, '1, "pending BLK_FILTER keeps the aborted set");
       env.expect_reg(20'h00354, 32'h0000_0901, '1, "pending BLK_BPS keeps the aborted set");
@@ -664,7 +690,7 @@ package vn_tb_tests_pkg;
       opt.skip_commits = 1;
       env.run_records(env.case_dir, opt);
       for (int i = 0; i < BLK_WORDS; i++)
-        env.expect_reg(REG_BLK_ACTIVE + addr_t'(4 * i), active[i], '1,
+        env.expect_reg(blk_addr(REG_BLK_ACTIVE, i), active[i], '1,
                        "active set after the record");
       env.finish();
     endtask
@@ -1043,6 +1069,89 @@ package vn_tb_tests_pkg;
       env.finish();
     endtask
 
+    // staged records one at a time: the controller's state sampled while each runs, then its
+    // registers and interrupt bits 23 and 24
+    localparam addr_t REG_FOE_COARSE = 20'h0041C;
+    localparam addr_t REG_STAGE_VIDX = 20'h00430;
+    localparam addr_t REG_MEASURE = 20'h00434;
+    localparam word_t IRQ_ACQ_FAIL = 32'h0100_0000;
+
+    task automatic acq_test();
+      run_opts_t opt = options();
+      load_case();
+      enable_interrupts();
+      monitors_on = 1;
+      acq_records(opt);
+      env.finish();
+    endtask
+
+    task automatic acq_records(run_opts_t opt);
+      env.host.wr(REG_INT_ENABLE, IRQ_ALL | IRQ_GUARD | IRQ_ACQ_FAIL);
+      for (int unsigned k = opt.first; k < env.records.size(); k++) begin
+        string path = $sformatf("%s/result_%0d_adapt.txt", env.out_dir, env.records[k].index);
+        int fd = $fopen(path, "w");
+        word_t value;
+        if (fd == 0) begin
+          fail($sformatf("cannot write %s", path));
+          return;
+        end
+        env.start_record(k, env.case_dir, opt);
+        sample_stages(k, fd);
+
+        // the record's end clears INT_STATUS, so bits 23 and 24 are read before it
+        env.rd(REG_INT_STATUS, value);
+        $fdisplay(fd, "int_guard %0d", (value & IRQ_GUARD) != 0);
+        $fdisplay(fd, "int_acq_fail %0d", (value & IRQ_ACQ_FAIL) != 0);
+        if ((value & IRQ_ACQ_FAIL) != 0 && env.sys.irq_o !== 1'b1)
+          fail($sformatf("record %0d: irq_o low with ACQ_FAIL set and enabled", k));
+        env.wait_done(k);
+        env.rd(REG_ADAPT, value);
+        $fdisplay(fd, "adapt_status 0x%08h", value);
+        env.rd(REG_ADAPT + 20'h4, value);
+        $fdisplay(fd, "adapt_updates %0d", value);
+        env.rd(REG_ADAPT + 20'h8, value);
+        $fdisplay(fd, "adapt_det %0d", value);
+        env.rd(REG_STAGE_VIDX, value);
+        $fdisplay(fd, "adapt_stage_vidx %0d", value);
+        env.rd(REG_MEASURE, value);
+        $fdisplay(fd, "adapt_measure %0d", value);
+        env.rd(REG_FOE_COARSE, value);
+        $fdisplay(fd, "foe_coarse 0x%08h", value);
+        $fclose(fd);
+        write_loops(k);
+      end
+    endtask
+
+    // ADAPT_STATUS and ADAPT_STAGE_VIDX until the record completes, each change written once; a
+    // pair whose two index reads differ straddled a stage change and is dropped
+    task automatic sample_stages(int unsigned k, int fd);
+      word_t last_status = '1;
+      word_t last_vidx = '1;
+      longint unsigned start = env.cycle;
+      forever begin
+        word_t count;
+        word_t vidx_first;
+        word_t status;
+        word_t vidx_second;
+        env.rd(REG_REC_COUNT, count);
+        if (count != env.rec_count) break;
+        env.rd(REG_STAGE_VIDX, vidx_first);
+        env.rd(REG_ADAPT, status);
+        env.rd(REG_STAGE_VIDX, vidx_second);
+        if (vidx_first == vidx_second
+            && (status[19:8] != last_status[19:8] || vidx_second != last_vidx)) begin
+          $fdisplay(fd, "seen_vidx %0d", vidx_second);
+          $fdisplay(fd, "seen_status 0x%08h", status);
+          last_status = status;
+          last_vidx = vidx_second;
+        end
+        if (env.cycle - start > 20_000_000) begin
+          fail($sformatf("record %0d: never completed while the stages were sampled", k));
+          break;
+        end
+      end
+    endtask
+
     task automatic write_loops(int unsigned k);
       string names[3] = '{"timing_step", "timing_integ", "foe_est"};
       string path = $sformatf("%s/result_%0d_loops.txt", env.out_dir, env.records[k].index);
@@ -1056,6 +1165,8 @@ package vn_tb_tests_pkg;
         env.rd(REG_EST + addr_t'(16 + 4 * i), value);
         $fdisplay(fd, "%s 0x%08h", names[i], value);
       end
+      env.rd(REG_EST + 20'h38, value);
+      $fdisplay(fd, "timing_rate 0x%08h", value);
       $fclose(fd);
     endtask
 
