@@ -2,6 +2,7 @@ import unittest
 
 import numpy as np
 
+import vn_case
 import vn_channel
 import vn_config
 import vn_foe
@@ -15,18 +16,23 @@ import vn_vectors
 
 CHANNEL = {"modulation": "qam16", "snr_db": 24, "symbols": 8000, "sps": 2.0, "prbs_x": "prbs23",
            "prbs_y": "prbs31", "pol_theta": 0.4, "pol_phi": 0.3, "dgd": 0.2, "seed": 5}
-BLOCK = {"phases": 32, "bps_window": 33, "adapt_mode": 4, "adapt_interval": 88,
-         "adapt_cma_updates": 12, "adapt_rde_updates": 1000, "adapt_mu_cma_shift": 3,
-         "adapt_mu_rde_shift": 3, "adapt_mu_mimo_shift": 9}
+# CMA for the first 12 updates, then radius-directed from a commit, the frequency word open
+BLOCK = {"phases": 32, "bps_window": 33, "adapt_mode": 1, "adapt_interval": 88, "adapt_guard_updates": 0,
+         "adapt_mu_cma_shift": 3, "adapt_mu_rde_shift": 3, "adapt_mu_mimo_shift": 9, "foe_mode": 0}
+RDE_COMMIT = 12 * 88
 
 
-def record(channel, blk):
+def record(channel, blk, commits=()):
     generated = vn_channel.generate(channel)
     data = vn_channel.pack_record(generated["codes"], generated["adc_bits"], 8)
     rec = vn_config.rec_settings({"sps": channel["sps"], "modulation": channel["modulation"],
                                   "prbs_x": channel["prbs_x"], "prbs_y": channel["prbs_y"],
                                   "adc_bits": generated["adc_bits"], "pack": 8})
-    return vn_model.Record(data, rec, 1, [vn_config.blk_settings(None, blk)], [None]), generated["sent"]
+    sets = [vn_config.blk_settings(None, blk)]
+    for _, change in commits:
+        sets.append(vn_config.blk_settings(sets[-1], change))
+    return (vn_model.Record(data, rec, 1, sets, [None] * len(sets), [vidx for vidx, _ in commits]),
+            generated["sent"])
 
 
 def reference_cma(x, data_vectors, blk, modulation):
@@ -89,7 +95,7 @@ class TwinChainTest(unittest.TestCase):
         channel = {"modulation": "qam16", "snr_db": 30, "symbols": 3600, "sps": 2.0, "prbs_x": "prbs23",
                    "prbs_y": "prbs31", "pol_theta": 0.7, "pol_phi": 0.4, "pol_theta_out": 0.3, "seed": 3}
         blk = {"adapt_mode": 1, "adapt_interval": 88, "adapt_mu_cma_shift": 3, "adapt_mimo_frozen": 1,
-               "phases": 32, "bps_window": 33}
+               "adapt_guard_updates": 0, "phases": 32, "bps_window": 33}
         rec, _ = record(channel, blk)
         twin = vn_twin_chain.ChainTwin()
         twin.run(rec)
@@ -104,7 +110,7 @@ class TwinChainTest(unittest.TestCase):
 
     def test_adaptation_follows_the_model(self):
         # a record that the bit-exact model acquires: the twin must end within 0.3 dB of it
-        rec, sent = record(CHANNEL, BLOCK)
+        rec, sent = record(CHANNEL, BLOCK, [(RDE_COMMIT, {"adapt_mode": 2})])
         model = vn_twin.model_symbols(vn_model.Model().run(rec))
         twin = vn_twin_chain.ChainTwin().run(rec)
         start, stop = 6000, 8000 - vn_snr.SEARCH
@@ -121,7 +127,7 @@ class TwinChainTest(unittest.TestCase):
         rng = np.random.default_rng(6)
         levels = 916 * ((2 * rng.integers(0, 4, (2, 800)) - 3) + 1j * (2 * rng.integers(0, 4, (2, 800)) - 3))
         sym = levels * np.exp(2j * np.pi * 0.01 * np.arange(800))[None, :]
-        blk = vn_config.blk_settings(None, {"foe_closed": 1, "foe_gain_shift": 6})
+        blk = vn_config.blk_settings(None, {"foe_mode": 2, "foe_block_log2": 4})
         whole = vn_twin.frequency_loop(sym, blk, 1)
         loop = vn_twin_chain.FrequencyLoop(blk, 1)
         for end in (100, 104, 400, 800):
@@ -132,15 +138,15 @@ class TwinChainTest(unittest.TestCase):
             loop.extend(sym[:, :800] * 1j)
 
     def test_frequency_loop_follows_a_commit_as_the_model_does(self):
-        # a commit reloads the frequency word and drops the corrections in flight, in the twin as
-        # in the bit-exact frequency unit
+        # the coarse estimate of the twin against the bit-exact frequency unit in mode 2, with a
+        # commit that reloads the start word and drops the results in flight
         rng = np.random.default_rng(8)
-        count, commit = 200, 96
+        count, commit = 240, 96
         parts = 2 * rng.integers(0, 4, (2, 2, 4 * count)) - 3
         levels = 916 * (parts[0] + 1j * parts[1])
         sym = np.round(levels * np.exp(2j * np.pi * 0.01 * np.arange(4 * count))[None, :])
-        sets = [vn_config.blk_settings(None, {"foe_closed": 1, "foe_gain_shift": 5}),
-                vn_config.blk_settings(None, {"foe_closed": 1, "foe_gain_shift": 6, "foe_freq": 1 << 25})]
+        sets = [vn_config.blk_settings(None, {"foe_mode": 2, "foe_block_log2": 4}),
+                vn_config.blk_settings(None, {"foe_mode": 2, "foe_block_log2": 4, "foe_freq": 1 << 25})]
         vin = vn_vectors.Vectors(count, sym=np.stack([sym.real, sym.imag], axis=-1).astype(np.int64)
                                  .reshape(2, count, 4, 2).transpose(1, 0, 2, 3))
         vin.side["sor"][0] = 1
@@ -151,12 +157,14 @@ class TwinChainTest(unittest.TestCase):
         loop = vn_twin_chain.FrequencyLoop(sets[0], 1, sets, [commit])
         _, turn = loop.extend(sym)
         twin = (turn[1::4] - turn[0::4]) / (2 * np.pi)
-        reload = slice(commit, commit + vn_foe.DELAY)
+
+        # the first block after the commit ends at vector commit + 15, and its result lands D_foe later
+        reload = slice(commit, commit + 16 + vn_foe.DELAY - 1)
         self.assertTrue(np.all(model[reload] == 2.0**-7))
         self.assertLess(np.max(np.abs(twin[reload] - 2.0**-7)), 1e-9)
-        self.assertGreater(np.max(np.abs(model[commit - 40:commit] - 2.0**-7)), 1e-3)
-        self.assertLess(np.max(np.abs(model - twin)), 2e-4)
-        self.assertLess(abs(twin[-1] - 0.01), 1e-3)
+        self.assertLess(np.max(np.abs(model[commit - 20:commit] - 0.01)), 1e-4)
+        self.assertLess(np.max(np.abs(model - twin)), 1e-4)
+        self.assertLess(abs(twin[-1] - 0.01), 1e-4)
 
     def test_lock_point_is_the_start_of_the_last_locked_run(self):
         symbol = np.arange(6) * 4
@@ -165,6 +173,16 @@ class TwinChainTest(unittest.TestCase):
         self.assertEqual(vn_targets.first_lock({"symbol": symbol, "lock": np.ones((6, 2), dtype=bool)}), 0)
         lock[-1, 1] = False
         self.assertIsNone(vn_targets.first_lock({"symbol": symbol, "lock": lock}))
+
+    def test_accuracy_records_use_the_acquisition_settings(self):
+        # the accuracy records run the block with the settings of the acquisition draws of their
+        # format, which is also what the twin is given
+        with open(vn_targets.os.path.join(vn_targets.CASES, "accuracy.json")) as handle:
+            entries = vn_case.plan(vn_targets.json.load(handle))
+        for entry, (modulation, _) in zip(entries, vn_targets.POINTS):
+            expected = vn_config.blk_settings(None, vn_targets.block_settings(modulation))
+            self.assertEqual(entry["blk"], expected)
+            self.assertEqual(vn_targets.twin_settings(entry["blk"])["acq_taps"], expected["acq_bfly_taps"])
 
     def test_acquisition_cases_repeat(self):
         self.assertEqual(vn_targets.random_case(17), vn_targets.random_case(17))

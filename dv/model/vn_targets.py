@@ -9,9 +9,10 @@ import time
 import numpy as np
 
 import vn_case
+import vn_ingest
 import vn_pack
 import vn_snr
-import vn_twin_chain
+import vn_twin_acq
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(HERE))
@@ -23,18 +24,32 @@ ACQ_LIMIT = 100_000
 SNR_MARGIN = 0.3
 SETTLE = 1024
 TAIL = 64
+MEASURED = 16384
 
-# equalizer and loop settings of every accuracy and acquisition record: a short butterfly during
-# acquisition, CMA then decision-directed adaptation, and the frequency loop open until a commit
-# closes it at vector 4,096
+# equalizer and loop settings of every accuracy and acquisition record: the staged acquisition
+# with the settings of the twin's study, those of 64-QAM in FORMATS
 BLOCK = {
     "timing_closed": 1, "timing_kp_shift": 10, "timing_ki_shift": 18, "timing_clamp": 65535,
-    "foe_closed": 0, "foe_gain_shift": 9, "phases": 32, "bps_window": 33,
-    "adapt_mode": 4, "adapt_interval": 88, "adapt_cma_updates": 80, "adapt_rde_updates": 0,
-    "adapt_mu_cma_shift": 3, "adapt_mu_rde_shift": 4, "adapt_mu_dd_shift": 7, "adapt_mu_mimo_shift": 3,
+    "foe_mode": 1, "foe_block_log2": 8, "foe_track_shift": 1, "acq_foe_blocks": 12,
+    "phases": 32, "bps_window": 33, "mimo_taps": 15, "bfly_taps": 31,
+    "adapt_mode": 4, "adapt_interval": 88, "adapt_guard_updates": 60, "adapt_lock_updates": 200,
+    "adapt_cma_updates": 160, "adapt_rde_updates": 0, "acq_attempts": 5,
+    "acq_bfly_taps": 7, "acq_mimo_taps": 5, "acq_mimo_cross": 0, "adapt_mimo_dd_cross": 1,
+    "adapt_mu_cma_shift": 2, "adapt_mu_rde_shift": 4, "adapt_mu_dd_shift": 7, "adapt_mu_mimo_shift": 2,
+    "adapt_mu_da_shift": 7, "adapt_mu_mimo_dd_shift": 7,
 }
-BFLY_TAPS = {"qam16": 9, "qam64": 7}
-COMMITS = [{"blk": {"foe_closed": 1, "foe_gain_shift": 9}, "block_log2": 12}]
+FORMATS = {
+    "qam16": {},
+    "qam64": {"acq_bfly_taps": 11, "acq_mimo_taps": 7, "adapt_cma_updates": 200, "acq_foe_blocks": 8,
+              "adapt_cma_step1_updates": 100, "adapt_mu_cma_step1_shift": 3,
+              "adapt_cma_step2_updates": 150, "adapt_mu_cma_step2_shift": 4,
+              "adapt_mu_dd_shift": 8, "adapt_mu_mimo_dd_shift": 8},
+}
+
+
+def block_settings(modulation):
+    return dict(BLOCK, **FORMATS[modulation])
+
 
 # modulation and channel SNR of the two accuracy points
 POINTS = (("qam16", 18.0), ("qam64", 24.0))
@@ -71,9 +86,49 @@ def random_case(seed):
     return {
         "description": f"Acquisition case {seed}",
         "seed": 7000 + seed,
-        "defaults": {"coef_init": "center", "blk": dict(BLOCK, bfly_taps=BFLY_TAPS[modulation])},
-        "records": [{"channel": channel, "commits": COMMITS}],
+        "defaults": {"coef_init": "center", "blk": block_settings(modulation)},
+        "records": [{"channel": channel}],
     }
+
+
+INITIAL_NAMES = ("identity", "rotation", "circular", "rotation_minus", "circular_minus")
+
+
+def twin_settings(blk):
+    # the twin's settings for a record's block-class set, for the settings the twin has
+    for name in ("acq_cma_thresh", "acq_rde_thresh", "acq_eye_thresh", "adapt_det_thresh"):
+        if int(blk[name]):
+            raise ValueError(f"the twin has no threshold in the units of {name}")
+    steps = [[int(blk[f"adapt_cma_step{k}_updates"]), int(blk[f"adapt_mu_cma_step{k}_shift"])]
+             for k in (1, 2) if int(blk[f"adapt_cma_step{k}_updates"])]
+    attempts = int(blk["acq_attempts"])
+    settings = {
+        "acq_taps": int(blk["acq_bfly_taps"]), "bfly_taps": int(blk["bfly_taps"]),
+        "interval": max(int(blk["adapt_interval"]), 88), "blind_interval": max(int(blk["adapt_interval"]), 88),
+        "cma_shift": int(blk["adapt_mu_cma_shift"]), "rde_shift": int(blk["adapt_mu_rde_shift"]),
+        "dd_shift": int(blk["adapt_mu_dd_shift"]), "da_shift": int(blk["adapt_mu_da_shift"]),
+        "mimo_shift": int(blk["adapt_mu_mimo_shift"]), "mimo_dd_shift": int(blk["adapt_mu_mimo_dd_shift"]),
+        "cma_steps": steps, "mimo_steps": [], "dd_steps": [],
+        "mimo_acq_taps": int(blk["acq_mimo_taps"]), "mimo_acq_cross": int(blk["acq_mimo_cross"]),
+        "mimo_dd_taps": int(blk["mimo_taps"]), "mimo_dd_cross": int(blk["adapt_mimo_dd_cross"]),
+        "cma_limit": int(blk["adapt_cma_updates"]), "rde_limit": int(blk["adapt_rde_updates"]),
+        "measure_updates": int(blk["acq_measure_updates"]), "foe_block_log2": int(blk["foe_block_log2"]),
+        "foe_blocks": int(blk["acq_foe_blocks"]), "track_shift": int(blk["foe_track_shift"]),
+        "lock_limit": int(blk["adapt_lock_updates"]), "guard_updates": int(blk["adapt_guard_updates"]),
+        "initial": [INITIAL_NAMES[int(code)] for code in blk["acq_initial"][:attempts]],
+        "attempts": attempts, "alias_margin": int(blk["foe_alias_margin"]) / 2.0**32,
+        "start_word": int(vn_ingest.signed(int(blk["foe_freq"]), 32)) / 2.0**32,
+        "qpsk": {}, "qam16": {}, "qam64": {},
+    }
+    return settings
+
+
+def twin_symbols(entry):
+    # phase-search output of the staged acquisition in the twin, for one planned record
+    record = vn_twin_acq.front_of_entry(entry)
+    case = vn_twin_acq.Case(record, twin_settings(entry["blk"]))
+    case.run()
+    return case.z
 
 
 def simulate(case_path, out_dir, simulator, test, seed):
@@ -166,10 +221,7 @@ def accuracy(args):
     for index, (modulation, snr_db) in enumerate(POINTS):
         entry = record_entry(case_path, index)
         data, generated = vn_case.record_bytes(entry)
-        status = vn_case.read_status(os.path.join(out_dir, f"result_{index}_status.txt"))
-        placed = [vidx for vidx in status.get("commit_vidx", []) if vidx != 0xFFFFFFFF]
-        record = vn_case.model_record(entry, data, placed, False)
-        twin = vn_twin_chain.ChainTwin().run(record)
+        twin = twin_symbols(entry)
         rtl = rtl_symbols(out_dir, index)
         sent = generated["sent"]
         lock = first_lock(locks[index])
@@ -185,7 +237,7 @@ def accuracy(args):
             continue
         start = lock + SETTLE
         stop = min(rtl.shape[1], twin.shape[1], sent.shape[1]) - TAIL
-        if stop - start < 4096:
+        if stop - start < MEASURED:
             print(f"{name}: locked at symbol {lock}, too few symbols left to measure")
             failed += 1
             continue

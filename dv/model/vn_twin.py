@@ -110,89 +110,89 @@ def cubic(samples, positions):
     return out
 
 
-def timing_loop(samples, ratio, blk):
-    # the closed timing loop with an unrounded detector, the exact angle and real positions;
-    # returns the samples of the data vectors and the number of valid ones
-    samples = np.asarray(samples, dtype=float)
-    count = samples.shape[1]
-    step_word = vn_resampler.clamp_step(ratio)
-    s_min = max(step_word - int(blk["timing_clamp"]), vn_resampler.STEP_MIN) >> 25
-    step, low, high = step_word / 2.0**28, s_min / 8.0, vn_resampler.STEP_MAX / 2.0**28
-    clamp = int(blk["timing_clamp"]) / 2.0**28
-    kp, ki = 2.0 ** -int(blk["timing_kp_shift"]), 2.0 ** -int(blk["timing_ki_shift"])
-    blocks, corrections = [], []
-    smooth = np.zeros(4, dtype=complex)
-    history = np.zeros((2, 3), dtype=complex)
-    integ, position, valid = 0.0, 0.0, 0
-    while not blocks or np.floor(position) < count:
-        starts, steps = [], []
-        n = sum(block.shape[1] for block in blocks) // 8
-        for k in range(n, n + 32):
-            if k > 0 and np.floor(position) >= count:
-                break
-            s_k = step if k < 32 else min(max(step + corrections[k - 32], low), high)
-            starts.append(position)
-            steps.append(s_k)
-            position += 8 * s_k
-        positions = (np.array(starts)[:, None] + np.arange(8)[None, :] * np.array(steps)[:, None]).reshape(-1)
-        values = cubic(samples, positions)
-        valid += int(np.sum(np.floor(positions) < count))
-        blocks.append(values)
-
-        # detector and loop filter on the vectors that are not the last
-        x = values[0::2] + 1j * values[1::2]
-        full = np.concatenate([history, x], axis=1)
-        history = full[:, -3:]
-        now, one, two, three = full[:, 3:], full[:, 2:-1], full[:, 1:-2], full[:, :-3]
-        upper = now + 1j * one - two - 1j * three
-        lower = now - 1j * one - two + 1j * three
-        sign = np.where(np.arange(x.shape[1]) % 2 == 0, 1.0, -1.0)
-        tones = np.array([(upper[p] * np.conj(lower[q]) * sign).reshape(-1, 8).sum(axis=1)
-                          for p in range(2) for q in range(2)])
-        for k in range(len(starts)):
-            if np.floor(starts[k] + 8 * steps[k]) >= count:
-                break
-            smooth = smooth * (15 / 16) + tones[:, k]
-            error = -np.angle(smooth[0] * smooth[3] - smooth[1] * smooth[2]) / (4 * np.pi)
-            integ = min(max(integ + error * ki, -clamp), clamp)
-            corrections.append(min(max(error * kp + integ, -clamp), clamp))
-    return np.concatenate(blocks, axis=1), valid
+def signed_turns(word):
+    return int(vn_ingest.signed(int(word) & 0xFFFFFFFF, 32)) / 2.0**32
 
 
-def normalized(z):
-    # the power-of-two scaling of norm16, which brings the larger part of z to 16 bits
-    largest = np.maximum(np.abs(z.real), np.abs(z.imag))
-    width = np.floor(np.log2(np.maximum(largest, 1.0))) + 2
-    return z * 2.0 ** (16 - width)
+def wrapped(turns):
+    return (turns + 0.5) % 1.0 - 0.5
+
+
+class FrequencyLoop:
+    # the frequency unit on real numbers: a fixed word, or the coarse estimate of foe_mode 2 from
+    # the fourth powers of the kept pairs of its input, summed over every block since the epoch
+    # started and written from D_foe vectors after each block end. Kept between calls, so that a
+    # longer prefix of the same butterfly output continues where the previous call ended.
+
+    def __init__(self, blk, modulation, sets=None, commit_vidx=()):
+        self.sets = list(sets or [blk])
+        self.commits = {int(index): number + 1 for number, index in enumerate(commit_vidx)}
+        self.modulation = modulation
+        self.theta = 0.0
+        self.previous = np.zeros(2, dtype=complex)
+        self.previous_kept = np.zeros(2, dtype=bool)
+        self.sym = np.zeros((2, 0), dtype=complex)
+        self.out = np.zeros((2, 0), dtype=complex)
+        self.turn = np.zeros(0)
+        self.load(blk, 0)
+
+    def load(self, blk, n):
+        mode = int(blk["foe_mode"])
+        if mode == 3:
+            raise ValueError("the twin tracks the frequency only in its staged acquisition")
+        self.coarse = mode == 2
+        self.size = 1 << max(int(blk["foe_block_log2"]), 4)
+        self.freq = signed_turns(blk["foe_freq"])
+        self.start = self.freq
+        self.epoch = n
+        self.total = 0j
+        self.results = {}
+
+    def extend(self, sym):
+        done = self.sym.shape[1]
+        if sym.shape[1] < done or not np.array_equal(sym[:, :done], self.sym):
+            raise ValueError("the butterfly output changed under the frequency loop")
+        out = np.zeros((2, sym.shape[1] - done), dtype=complex)
+        turn = np.zeros(out.shape[1])
+        for n in range(done // 4, sym.shape[1] // 4):
+            # a commit that leaves the staged mode reloads the word and drops the results in flight
+            if n in self.commits:
+                blk = self.sets[self.commits[n]]
+                if int(blk["foe_mode"]) != 1:
+                    self.load(blk, n)
+                else:
+                    self.coarse = False
+            if n in self.results:
+                self.freq = self.results.pop(n)
+            x = sym[:, 4 * n:4 * n + 4]
+            phase = self.theta + self.freq * np.arange(4)
+            k = 4 * n - done
+            out[:, k:k + 4] = x * np.exp(-2j * np.pi * phase)[None, :]
+            turn[k:k + 4] = 2 * np.pi * phase
+            self.theta = (self.theta + 4 * self.freq) % 1.0
+
+            # fourth power of the kept pairs of the input, every pair at one scale
+            kept = vn_foe.kept_ring(np.abs(x) ** 2, self.modulation)
+            before = np.concatenate([self.previous[:, None], x[:, :3]], axis=1)
+            before_kept = np.concatenate([self.previous_kept[:, None], kept[:, :3]], axis=1)
+            if n == 0:
+                before_kept[:, 0] = False
+            self.previous, self.previous_kept = x[:, 3], kept[:, 3]
+            if not self.coarse:
+                continue
+            self.total += np.sum(np.where(kept & before_kept, (x * np.conj(before) / 2.0**11) ** 4, 0))
+            if n % self.size == self.size - 1 and n - self.epoch + 1 >= self.size and self.total != 0:
+                offset = wrapped(np.angle(self.total) / (2 * np.pi) - 4 * self.start) / 4
+                self.results[n + vn_foe.DELAY] = wrapped(self.start + offset)
+        self.sym = sym.copy()
+        self.out = np.concatenate([self.out, out], axis=1)
+        self.turn = np.concatenate([self.turn, turn])
+        return self.out, self.turn
 
 
 def frequency_loop(sym, blk, modulation):
-    # derotation with the closed estimator, every value real: the fourth power of each pair
-    # after the power-of-two scaling and the exact angle of the sum, corrections 24 vectors on
-    count = sym.shape[1] // 4
-    freq = int(vn_resampler.vn_fixed.wrap(blk["foe_freq"], 32)) / 2.0**32
-    gain = 2.0 ** -int(blk["foe_gain_shift"])
-    out = np.zeros_like(sym)
-    deltas = np.zeros(count)
-    theta = 0.0
-    previous = np.zeros(2, dtype=complex)
-    previous_kept = np.zeros(2, dtype=bool)
-    for n in range(count):
-        if n >= vn_foe.DELAY:
-            freq += deltas[n - vn_foe.DELAY]
-        y = sym[:, 4 * n:4 * n + 4] * np.exp(-2j * np.pi * (theta + freq * np.arange(4)))[None, :]
-        out[:, 4 * n:4 * n + 4] = y
-        theta = (theta + 4 * freq) % 1.0
-        kept = vn_foe.kept_ring(np.abs(y) ** 2, modulation)
-        before = np.concatenate([previous[:, None], y[:, :3]], axis=1)
-        before_kept = np.concatenate([previous_kept[:, None], kept[:, :3]], axis=1)
-        if n == 0:
-            before_kept[:, 0] = False
-        pairs = kept & before_kept
-        total = np.sum(np.where(pairs, normalized(y * np.conj(before)) ** 4, 0))
-        previous, previous_kept = y[:, 3], kept[:, 3]
-        if blk["foe_closed"] and total != 0:
-            deltas[n] = np.angle(total) / (2 * np.pi) / 4 * gain
+    # derotation by the frequency unit of the twin over a whole record without commits
+    out, _ = FrequencyLoop(blk, modulation).extend(sym)
     return out
 
 
@@ -242,8 +242,10 @@ class Twin:
     def adaptive(self, record, x, outputs, mod):
         # the filters and the adaptation engine of the model on real numbers, open loops only
         blk = record.blk_sets[0]
-        if blk["foe_closed"] or blk["timing_closed"]:
+        if int(blk["foe_mode"]) >= 2 or blk["timing_closed"]:
             raise ValueError("the twin adapts with open loops only")
+        if int(blk["foe_mode"]) == 1 and any(int(item["adapt_mode"]) == 4 for item in record.blk_sets):
+            raise ValueError("the staged acquisition runs in the twin of vn_twin_acq")
         vin, count, data_vectors = record_vectors(x, outputs)
         ctx = record.context()
         mimo, bfly = TwinMimo(), TwinButterfly()
@@ -277,7 +279,9 @@ class Twin:
         aligned = vn_ingest.deskew(samples, cfg["deskew"])
         filtered = antialias(loops(aligned, counts, cfg), cfg["ratio"])
         if blk["timing_closed"]:
-            x, outputs = timing_loop(filtered, cfg["ratio"], blk)
+            import vn_twin_timing
+
+            x, outputs = vn_twin_timing.timing_loop(filtered, cfg["ratio"], blk)
             x = np.concatenate([x, np.zeros((4, FLUSH_SAMPLES))], axis=1)
         else:
             x, outputs = resample(filtered, cfg["ratio"])
@@ -305,7 +309,7 @@ class Twin:
             sym[out_pol] = total[0::2]
 
         # frequency derotation with the exact NCO phase
-        if blk["foe_closed"]:
+        if int(blk["foe_mode"]) >= 2:
             sym = frequency_loop(sym, blk, mod)
         else:
             freq = int(vn_ingest.signed(blk["foe_freq"], 32))
