@@ -8,6 +8,8 @@ ACQ_FIRST ?= 0
 ACQ_JOBS ?= 1
 # settings of the twin's acquisition run that replace its defaults, as a JSON object
 ACQ_TWIN_SETTINGS ?= {}
+# oracle run of the twin: cal, freq or both (empty for none)
+ACQ_ORACLE ?=
 
 .PHONY: accuracy acquisition acquisition-twin timing-twin
 
@@ -23,7 +25,7 @@ acquisition: $(TB_OUT)/verilator/mem/stamp
 # the staged acquisition in the double-precision twin, resampler output cached per case
 acquisition-twin:
 	$(PYTHON) dv/model/vn_twin_acq.py --cases $(ACQ_CASES) --first $(ACQ_FIRST) --jobs $(ACQ_JOBS) \
-	  --cache $(TARGETS_OUT)/twin_channels --settings '$(ACQ_TWIN_SETTINGS)'
+	  --cache $(TARGETS_OUT)/twin_channels --settings '$(ACQ_TWIN_SETTINGS)' $(if $(ACQ_ORACLE),--oracle $(ACQ_ORACLE))
 
 # the timing pull-in of the twin on the front end of the acquisition draws: count within one
 # symbol of the channel's ratio and no slip

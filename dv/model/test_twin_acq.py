@@ -123,9 +123,12 @@ class TwinAcquisitionTest(unittest.TestCase):
         self.assertTrue(np.all(np.diff(dd) == vn_twin_acq.INTERVAL))
 
     def test_tracking_waits_for_the_eye(self):
-        # with a threshold no eye reaches, the word stays at the last coarse estimate
+        # with a threshold no eye reaches, the word stays at the last coarse estimate; a coarse word
+        # of the last frequency block can still land within the frequency delay after the change,
+        # because the blind delay is shorter
         start = self.queued_result["history"][2][0]
-        words = [word for at, word in zip(self.queued.freq_at, self.queued.freq_values) if at > start]
+        words = [word for at, word in zip(self.queued.freq_at, self.queued.freq_values)
+                 if at >= start + vn_twin_acq.FOE_DELAY]
         self.assertEqual(words, [])
         tracked = [word for at, word in zip(self.case.freq_at, self.case.freq_values) if at > self.result["history"][2][0]]
         self.assertGreater(len(tracked), 3)

@@ -17,6 +17,7 @@ import vn_ingest
 import vn_prbs
 import vn_targets
 import vn_twin
+import vn_twin_cal
 import vn_twin_timing
 
 # vector-time constants of the block
@@ -29,10 +30,10 @@ BFLY_TAPS, BFLY_CENTER = 31, 15
 PAD = 48
 BPS_HALF = 16
 
-CMA, RDE, FOE, DD = 1, 2, 3, 4
+CAL, CMA, RDE, FOE, DD = 0, 1, 2, 3, 4
 FORMATS = {0: "qpsk", 1: "qam16", 2: "qam64"}
-STAGE_NAMES = {CMA: "blind CMA", RDE: "blind radius-directed", FOE: "frequency acquisition",
-               DD: "decision-directed"}
+STAGE_NAMES = {CAL: "first-stage calibration", CMA: "blind CMA", RDE: "blind radius-directed",
+               FOE: "frequency acquisition", DD: "decision-directed"}
 
 # first butterfly row of each attempt at the center tap, the second row is its mirror
 ROOT_HALF = np.sqrt(0.5)
@@ -73,7 +74,14 @@ DEFAULTS = {
     "attempts": 5,
     "alias_margin": 0.01,
     "start_word": 0.0,
+    "cal": 0, "cal_hold": 0, "alias_eye": 0.5, "alias_zero": 1,
+    **vn_twin_cal.DEFAULTS,
+    "oracle": "",
 }
+
+# oracle runs: the first stage loaded with the exact inverse of the channel's I-Q skew and
+# imbalance, the frequency word held at the channel's offset, or both
+ORACLES = {"": (False, False), "cal": (True, False), "freq": (False, True), "both": (True, True)}
 
 
 # the timing loop in front of the adaptive path, part of the cache's file names
@@ -86,7 +94,10 @@ def timing_front(filtered, ratio, blk):
 
 def front_of(case):
     # resampler output of the first record of a case, with what the run needs of its channel
-    entry = vn_case.plan(case)[0]
+    return front_of_entry(vn_case.plan(case)[0])
+
+
+def front_of_entry(entry):
     data, generated = vn_case.record_bytes(entry)
     cfg, blk = entry["rec_cfg"], entry["blk"]
     samples, counts = vn_ingest.unpack(data, int(cfg["pack"]), cfg["adc_bits"])
@@ -235,6 +246,10 @@ class Case:
         self.rings = np.array(vn_adapt.RINGS[self.mod], dtype=float)
         self.ring_thresholds = np.array(vn_adapt.THRESHOLDS[self.mod], dtype=float)
         self.true_freq = float(record["freq_offset"])
+        self.channel = record.get("channel")
+        self.oracle_cal, self.oracle_freq = ORACLES[s["oracle"]]
+        if self.oracle_freq:
+            s["start_word"] = self.true_freq
         self.interval = max(int(s["interval"]), 1)
         self.blind_interval = max(int(s["blind_interval"]), 1)
         self.last_end = -1
@@ -254,6 +269,20 @@ class Case:
         self.theta = 0.0
         self.bps_previous = np.zeros(2, dtype=np.int64)
         self.bps_accumulated = np.zeros(2, dtype=np.int64)
+
+        # first stage and the alias and initial-state schedules
+        self.state = 0
+        self.aliases = [()]
+        self.alias_index = 0
+        self.read_skew = [0.0, 0.0]
+        self.weak = [False, False]
+        self.cross, self.gain = [0.0, 0.0], [1.0, 1.0]
+        self.cal_end = 0
+        self.first = np.zeros((16, MIMO_TAPS))
+        for trib in range(4):
+            self.first[5 * trib, MIMO_CENTER] = 1.0
+        if self.oracle_cal:
+            self.first = vn_twin_cal.first_stage(*vn_twin_cal.channel_inverse(self.channel))
 
         # coefficients, frequency word and stage, each from the vector it takes effect at
         self.coef_at = [0]
@@ -282,6 +311,45 @@ class Case:
         self.acquired = False
         self.history = [(0, 0, CMA)]
         self.restarts = []
+        if s["cal"] and not self.oracle_cal:
+            self.calibrate()
+
+    # stage 0
+    def calibrate(self):
+        s = self.s
+        samples = self.x[:, PAD:PAD + 8 * self.vectors]
+        tones = vn_twin_cal.vector_tones(samples)
+        power = (samples.reshape(4, -1, 8) ** 2).sum(axis=2).T
+        self.read_skew, start, self.weak, self.strength = vn_twin_cal.read_skew(tones, power, 0, s)
+
+        self.aliases = vn_twin_cal.alias_schedule(self.read_skew, s["alias_skew"])
+        end = self.balance(start)
+        self.schedule(self.coef_at, self.coef_values, end, self.initial_coefficients(self.state))
+        self.stage_values[0] = (CAL, 0)
+        self.schedule(self.stage_at, self.stage_values, end, (CMA, 0))
+        self.history = [(0, 0, CAL), (end, 0, CMA)]
+        self.cal_end = end
+
+    def skews(self):
+        # with alias_zero, a polarization whose read skew has a second candidate is loaded with
+        # zero skew until the alias schedule flips it, leaving the pairing to the blind first stage
+        flipped = self.aliases[self.alias_index]
+        out = []
+        for p in range(2):
+            value = self.read_skew[p]
+            if p in flipped:
+                value -= np.sign(value)
+            elif self.s["alias_zero"] and abs(value) > self.s["alias_skew"]:
+                value = 0.0
+            out.append(value)
+        return out
+
+    def balance(self, start):
+        # imbalance step with the loaded delays from vector start, returns the vector after it
+        self.cross, self.gain, end = vn_twin_cal.balance(self.x, self.skews(), start, self.s, self.cross, self.gain,
+                                                         origin=PAD)
+        self.first = vn_twin_cal.first_stage(self.skews(), self.cross, self.gain)
+        return end
 
     # schedules
     @staticmethod
@@ -294,13 +362,11 @@ class Case:
         points.append(v)
         values.append(value)
 
-    def initial_coefficients(self, attempt):
+    def initial_coefficients(self, state):
         s = self.s
-        mimo = np.zeros((16, MIMO_TAPS))
-        for trib in range(4):
-            mimo[5 * trib, MIMO_CENTER] = 1.0
+        mimo = self.first.copy()
         bfly = np.zeros((4, BFLY_TAPS), dtype=complex)
-        a, b = INITIAL_ROWS[s["initial"][attempt % len(s["initial"])]]
+        a, b = INITIAL_ROWS[s["initial"][state % len(s["initial"])]]
         bfly[0, BFLY_CENTER], bfly[1, BFLY_CENTER] = a, b
         bfly[2, BFLY_CENTER], bfly[3, BFLY_CENTER] = -np.conj(b), np.conj(a)
         return mimo, bfly
@@ -313,6 +379,8 @@ class Case:
         # only the centered taps adapt, and only within a polarization unless cross terms are
         # enabled, because every free coefficient adds gradient noise to CMA
         kind = "acq" if stage < DD else "dd"
+        if kind == "acq" and ((self.s["cal"] and self.s["cal_hold"]) or self.oracle_cal):
+            return np.zeros((16, MIMO_TAPS))
         count = int(self.s[f"mimo_{kind}_taps"])
         taps = (np.abs(np.arange(MIMO_TAPS) - MIMO_CENTER) <= count // 2).astype(float)
         outputs, inputs = np.divmod(np.arange(16), 4)
@@ -516,6 +584,9 @@ class Case:
     def update(self, m):
         # the interval that ends with vector m, applied at m + D with the controller's decision
         s = self.s
+        if m < self.cal_end:
+            self.last_end = m
+            return
         w = m + (int(s["blind_delay"]) if self.stage < DD else int(s["delay"]))
         vectors = np.arange(self.last_end + 1, m + 1)
         self.last_end = m
@@ -620,21 +691,53 @@ class Case:
     def restart(self, w, reason):
         s = self.s
         word = self.lookup(self.freq_at, self.freq_values, w)
-        alias = (reason == "timeout" and self.coarse is not None
+        alias = (reason == "timeout" and self.coarse is not None and not self.oracle_freq
                  and abs(self.coarse) > 0.125 - s["alias_margin"])
         self.start_word = (self.coarse - np.sign(self.coarse) * 0.25) if alias else float(s["start_word"])
-        self.restarts.append((w, reason, self.attempt, word, alias))
+
+        # an open eye without lock moves the skew alias schedule on and a closed eye the initial
+        # butterfly state, or, with alias_eye at 0, every timeout tries the next alias
+        # combination and the initial state moves on once they have all been tried
+        eye = self.smoothed(self.eyes)
+        if s["alias_eye"] > 0:
+            skewed = reason == "timeout" and len(self.aliases) > 1 and eye is not None and eye < s["alias_eye"]
+        else:
+            skewed = reason == "timeout" and len(self.aliases) > 1
+        self.restarts.append((w, reason, self.attempt, word, alias, skewed))
+        if skewed:
+            self.alias_index = (self.alias_index + 1) % len(self.aliases)
+            if s["alias_eye"] <= 0 and self.alias_index == 0:
+                self.state += 1
+        else:
+            self.state += 1
         self.attempt += 1
         self.coarse = None
         self.guard = int(s["guard_updates"])
         self.blind_updates = 0
         self.acquired = False
-        self.coef_values[-1] = self.initial_coefficients(self.attempt)
+        end = None
+        if skewed:
+            # the imbalance step reruns with the other delay, the cross factor measured at the
+            # wrong pairing being meaningless
+            for p in set(self.aliases[self.alias_index - 1]) ^ set(self.aliases[self.alias_index]):
+                self.cross[p] = 0.0
+            self.first = vn_twin_cal.first_stage(self.skews(), self.cross, self.gain)
+            held = self.initial_coefficients(self.state)
+            end = self.balance(w)
+        self.coef_values[-1] = self.initial_coefficients(self.state)
         if w > self.freq_at[-1]:
             self.schedule(self.freq_at, self.freq_values, w, self.start_word)
         else:
             self.freq_values[-1] = self.start_word
         self.change(w, CMA)
+        if end is not None and end > w:
+            self.coef_values[-1] = held
+            self.schedule(self.coef_at, self.coef_values, end, self.initial_coefficients(self.state))
+            self.stage_values[-1] = (CAL, self.attempt)
+            self.history[-1] = (w, self.attempt, CAL)
+            self.schedule(self.stage_at, self.stage_values, end, (CMA, self.attempt))
+            self.history.append((end, self.attempt, CMA))
+            self.cal_end = end
 
     # frequency
     def block_end(self, b):
@@ -670,6 +773,8 @@ class Case:
             self.write_freq(b + FOE_DELAY, self.lookup(self.freq_at, self.freq_values, b + FOE_DELAY) + step)
 
     def write_freq(self, v, word):
+        if self.oracle_freq:
+            return
         word = (word + 0.5) % 1.0 - 0.5
         if v > self.freq_at[-1]:
             self.schedule(self.freq_at, self.freq_values, v, word)
@@ -712,7 +817,12 @@ class Case:
         constant = any(checker.constant for checker in self.checkers)
         if not finite or constant:
             lock = None
+        true_skew = vn_twin_cal.channel_inverse(self.channel)[0] if self.channel is not None else None
+        loaded = true_skew if self.oracle_cal else self.skews() if self.s["cal"] else None
+        eyes = [row[4] for row in self.trace[-int(self.s["measure_updates"]):]]
         return {"lock": lock, "diverged": not finite, "constant": constant, "stage": self.stage, "attempts": self.attempt + 1,
+                "skew_true": true_skew, "skew_loaded": loaded, "skew_read": self.read_skew, "weak": self.weak,
+                "eye": float(np.mean(eyes)) if eyes else None,
                 "freq_error": float((final - self.true_freq + 0.5) % 1.0 - 0.5),
                 "history": self.history, "restarts": self.restarts, "symbols": 4 * self.vectors,
                 "modulation": self.mod}
@@ -725,14 +835,37 @@ def describe(seed, result):
     if result["lock"] is not None and result["lock"] < vn_targets.ACQ_LIMIT:
         return (f"case {seed}: locked at symbol {result['lock']} "
                 f"(attempt {result['attempts']}, frequency error {result['freq_error']:.2e})")
-    return (f"case {seed}: no lock within {vn_targets.ACQ_LIMIT} symbols, reached "
+    line = (f"case {seed}: no lock within {vn_targets.ACQ_LIMIT} symbols, reached "
             f"{STAGE_NAMES[result['stage']]} in attempt {result['attempts']}, "
             f"frequency error {result['freq_error']:.2e} turn per symbol")
+    if result["skew_true"] is not None:
+        line += ", I-Q skew X {:+.2f} Y {:+.2f}".format(*result["skew_true"])
+    if result["skew_loaded"] is not None:
+        line += " loaded {:+.2f} {:+.2f}".format(*result["skew_loaded"])
+    if result["eye"] is not None:
+        line += f", eye {result['eye']:.2f}"
+    return line
+
+
+def cause(result):
+    # what a miss is put down to, in this order: a skew loaded more than a quarter symbol from the
+    # channel's (the wrong alias, or zero for an ambiguous read), the frequency word, then the eye
+    # at the record's end
+    if result["diverged"] or result["constant"]:
+        return "diverged"
+    if result["skew_loaded"] is not None and any(
+            abs(loaded - true) > 0.25 for loaded, true in zip(result["skew_loaded"], result["skew_true"])):
+        return "skew"
+    if abs(result["freq_error"]) > 1e-3:
+        return "frequency"
+    if result["eye"] is not None and result["eye"] < 0.5:
+        return "open eye"
+    return "closed eye"
 
 
 def run_case(seed, settings=None, cache=None):
     started = time.time()
-    record = front(seed, cache)
+    record = dict(front(seed, cache), channel=vn_targets.random_case(seed)["records"][0]["channel"])
     result = Case(record, settings).run()
     result["seconds"] = time.time() - started
     return result
@@ -746,15 +879,20 @@ def main(argv=None):
     parser.add_argument("--cache", help="folder for the resampler output of every case")
     parser.add_argument("--settings", default="{}", help="JSON object of settings that replace the defaults")
     parser.add_argument("--seeds", help="comma-separated case numbers in place of --first and --cases")
+    parser.add_argument("--oracle", choices=sorted(name for name in ORACLES if name), default="",
+                        help="first stage at the channel's inverse (cal), frequency word at its offset (freq) or both")
     args = parser.parse_args(argv)
     settings = dict(DEFAULTS)
     settings.update(json.loads(args.settings))
+    if args.oracle:
+        settings["oracle"] = args.oracle
     seeds = ([int(item) for item in args.seeds.split(",")] if args.seeds
              else list(range(args.first, args.first + args.cases)))
     print("settings: " + json.dumps(settings, sort_keys=True), flush=True)
     locked = {0: 0, 1: 0, 2: 0}
     total = {0: 0, 1: 0, 2: 0}
     misses = []
+    causes = {}
     with concurrent.futures.ProcessPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = [pool.submit(run_case, seed, settings, args.cache) for seed in seeds]
         for seed, future in zip(seeds, futures):
@@ -766,6 +904,8 @@ def main(argv=None):
                 locked[result["modulation"]] += 1
             else:
                 misses.append(line)
+                key = (cause(result), result["modulation"])
+                causes[key] = causes.get(key, 0) + 1
     names = {0: "QPSK", 1: "16-QAM", 2: "64-QAM"}
     count = sum(locked.values())
     per_format = ", ".join(f"{names[m]} {locked[m]} of {total[m]}" for m in total if total[m])
@@ -774,6 +914,8 @@ def main(argv=None):
         print("misses:")
         for line in misses:
             print("  " + line)
+        print("misses by cause: " + ", ".join(
+            f"{what} {names[m]} {count}" for (what, m), count in sorted(causes.items())))
     required = len(seeds) - len(seeds) * 4 // 200
     return 0 if count >= required else 1
 
