@@ -7,10 +7,11 @@ Rows 1 to 8 come from that review and rows 9 to 13 from a second reading of the 
 requirements. Rows 14 to 16 came from reading the landed design and the specifications of the
 closed loops and the phase search against the accuracy target, before their RTL was changed.
 Rows 17 to 21 came from a reading of the redesigned acquisition in the plan against the
-requirements. Their fixes are so far built only in the double-precision twin, whose study decides
-the stage sequence and settings before the specification, the model and the RTL change, and the
-rows say which run covers them today. Rows 22 to 24 are faults found later in tests of the
-landed design. The tests are described in the verification plan. A top-level test runs under
+requirements. Their fixes were first built in the double-precision twin and are now in the
+specification, the model and the RTL. Rows 22 to 24 are faults found later in tests of the landed
+design. Rows 25 to 29 came from a reading of the first-stage calibration, the skew alias and the
+short blind loop in the plan, and their fixes exist so far only in the twin, where they are
+settings of ``dv/model/vn_twin_acq.py``. The tests are described in the verification plan. A top-level test runs under
 ``make test-<name>-mem`` or ``make test-<name>-stream``, and the model measurements under
 ``make test-model``.
 
@@ -169,28 +170,32 @@ landed design. The tests are described in the verification plan. A top-level tes
      - The fourth-power sum accumulates over all blocks of the frequency stage and its angle is
        loaded at each block end. Fine tracking in the decision-directed stage takes the phase
        search's unwrapped phase advance per block. The twin also showed that the power-of-two
-       scaling of each pair biases the sum (-0.0743 read for -0.062 of the symbol rate), so it
-       sums at a fixed scale. Built in the twin only.
-     - make acquisition-twin (frequency error of every miss printed). The top-level test of the
-       frequency error after the coarse stage and after tracking is not built.
+       scaling of each pair biases the sum (-0.0743 read for -0.062 of the symbol rate), so every
+       pair is summed at one fixed scale.
+     - acq_freq (coarse estimate and frequency word against the model after the frequency stage
+       and after tracking, QPSK, 16-QAM and 64-QAM at plus and minus 0.124 and 0.1249 of the baud
+       rate), loop_foe and loop_commit (coarse and tracking modes), make test-foe (the frequency
+       unit against a separate reference of its section), make acquisition
    * - 18
      - The controller read PRBS lock at interval ends in clock time. With a 60-clock input gap
        before vector 8,800 one run went data-aided at vector 8,800 and another at 8,888.
      - Outputs depend on stalls
-     - Lock, hypothesis, loss of lock and the phase travel with their vector and are read with
-       that vector's error. Built in the twin only. The block's present mode sequence reads no
-       lock, so it does not have this fault.
-     - test_twin_acq in the model tests (reads with the vector). The top-level run of one record
-       with and without gaps through a lock and a loss of lock is not built.
+     - Lock, hypothesis, loss of lock and the reference symbols leave the decision unit with their
+       vector and are read with that vector's error. The phase search's phase travels with the
+       vector into the frequency unit's tracking.
+     - acq_rerun (one record through a lock and a loss of lock, run again with read latency and
+       stalls in the memory build and with input gaps and output backpressure in the stream build,
+       both runs equal to each other and to the model), acq_aided
    * - 19
      - With a delay of 96 vectors over an interval of 88, a restart applied 88 decision-directed
        errors of the failed coefficients to the new initial state, and a stage change or an
        initializing commit mixed stages the same way.
      - Each attempt starts off its listed state
      - Increments are tagged by stage and attempt, only current ones apply, and the smoothed
-       measure restarts at every change. Built in the twin only.
-     - test_twin_acq in the model tests (the first update after a change is empty). The
-       top-level tests of a restart and of each stage change are not built.
+       measure restarts at every change.
+     - acq_restart (coefficient log checked update by update across the restarts), acq_stages
+       (every stage change by threshold and by limit), acq_monitor, acq_commit, and the run
+       ``stages`` of make test-adapt
    * - 20
      - The pull-in measured the tone rotation from block start to end, which at 200 ppm turns 0.82
        turn in 512 vectors and loads -44 ppm. Skew between I and Q weakens a polarization's tone and
@@ -199,20 +204,21 @@ landed design. The tests are described in the verification plan. A top-level tes
        of d symbols.
      - Symbol slips, count invariant broken
      - Rate from lag products of sub-block sums 256 vectors apart, tones per tributary in a 4x4
-       matrix, and a tracking target that walks to half a symbol after the start. Built in the
-       twin only.
-     - make timing-twin (200 of 200 within one symbol), test_twin_timing in the model tests.
-       make acquisition on the block still breaks the count, and the top-level pull-in tests are
-       not built.
+       matrix, and a tracking target that walks to half a symbol after the start. Partial: the
+       drift before the first correction is not made up on short records at positive offsets
+       (see the known issues).
+     - pull_range, pull_low and pull_high (both ends of the tracking range at 2, 1.25 and 8
+       samples per symbol, half a symbol of I-Q skew in one polarization, symbol count against
+       the channel's true ratio), make test-resampler, make timing-twin. loop_ppm, loop_wrap,
+       loop_dgd and loop_commit fail their count check on short records at positive offsets.
    * - 21
      - An offset of +0.1245 of the baud rate can be read a quarter of the baud rate off, and the
        phase search follows without a slip flag, so no hypothesis matches and restarts repeat it.
      - No lock near the range edge
-     - After a timed-out attempt with the coarse estimate near the edge, the next attempt starts
-       from the alias. Built in the twin only, and no study run reached it.
-     - loop_foe covers offsets near plus and minus one eighth of the baud rate with the present
-       loop. The tests at plus and minus 0.124 and 0.1249 for every format with the alias restart
-       are not built.
+     - After a timed-out attempt with the coarse estimate within the alias margin of the edge, the
+       next attempt starts from the alias a quarter of the baud rate away.
+     - acq_restart (alias restart at +0.1249 of the baud rate), acq_freq (plus and minus 0.124
+       and 0.1249 for every format)
    * - 22
      - The sequencer asserted that a launched commit marker leaves the datapath no later than its
        record's end. A soft reset in mid-record clears the marker before the end reaches the
@@ -239,3 +245,47 @@ landed design. The tests are described in the verification plan. A top-level tes
      - The pre-sum is c - d, which stays in range, and the imaginary part subtracts its product.
      - make test-adapt-grad (runs ``random``, ``extremes``, ``edges`` and ``corner``, each with
        samples at -8192 - 8192j)
+   * - 25
+     - I-Q skews of 0.70 and 0.30 symbol in X and Y read as -0.30 and +0.30. An alias flip of
+       every polarization near the edge at each timeout only ever loads (-0.30, +0.30) and
+       (+0.70, -0.70), never the needed (+0.70, +0.30), so 19 to 28 of the 200 draws cannot lock.
+     - Acquisition target missed
+     - The aliases are scheduled from the attempt count, the polarization nearest half a symbol
+       first, then the other, then both. An open eye without lock advances the alias schedule and
+       a closed eye the initial butterfly state. Built in the twin only.
+     - make acquisition-twin with ``ACQ_TWIN_SETTINGS='{"cal": 1}'`` (misses classed by the
+       loaded skew). With K = 88 and D = 96 no attempt times out before the record's end, so no run
+       has reached the schedule. The top-level tests at 0.45, 0.55 and 0.75 symbol and at 0.7 with
+       0.3 are not built.
+   * - 26
+     - A restart from center taps after a wrong-alias attempt either cleared the calibrated first
+       stage or kept an imbalance factor measured at the wrong pairing.
+     - Restarts cannot succeed
+     - The calibration results are stored per polarization, every restart reloads the first stage
+       from them, and an alias restart reruns the imbalance step. Built in the twin only.
+     - test_twin_cal in the model tests. The top-level restart test with the calibrated readout is
+       not built.
+   * - 27
+     - A zero-lag cross factor subtracts the raw I from the deskewed Q, so at 0.8 symbol of skew
+       and 8 degrees the nudge converges to 10.6 degrees and leaves -24.4 dB of image.
+     - Biased readout
+     - The cross filter is c times the partner's fractional-delay taps, and the channel generator
+       applies the receiver's phase error before the tributary skew, the order the calibration
+       assumes. Built in the twin only.
+     - test_twin_cal in the model tests. The top-level calibration tests at 0 and 0.8 symbol are
+       not built, and no accuracy of the readout is specified.
+   * - 28
+     - At an interval of 8 vectors and 15 acquisition taps the engine would have to retire 15 real
+       increments per clock, and the regressor histories were sized below the delay.
+     - Overflow, or an interval the hardware cannot run
+     - The twin keeps the blind stage at K = 88 and D = 96, which the engine supports, and its
+       short blind loop is a setting that the engine does not run. Open.
+     - None yet. The short interval is neither specified nor built in the block.
+   * - 29
+     - An initializing commit in the middle of a long record entered calibration with no pull-in
+       blocks to read.
+     - No lock after a mid-record initialization
+     - The per-tributary tones are formed continuously in the resampler and leave it on their own
+       port. The calibration stage that reads them is built in the twin only.
+     - None yet. No test reads the tone port, and the top-level tests of an initializing commit
+       during calibration are not built.

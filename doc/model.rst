@@ -60,7 +60,11 @@ and flush slots included, in the order the hardware emits them.
    * - ``vn_twin.py``
      - The double-precision twin and the output SNR of the model and the twin for one record.
    * - ``vn_twin_chain.py``
-     - The twin of the whole chain with adaptation and both loops closed, for the accuracy runs.
+     - The twin of the whole chain with adaptation in a forced mode, the timing loop and the coarse
+       frequency estimate, and commits, checked against the model.
+   * - ``vn_twin_acq.py``, ``vn_twin_timing.py``, ``vn_twin_cal.py``
+     - The staged acquisition of the twin (the reference of the accuracy runs), its timing
+       pull-in, and the first-stage calibration that exists only in the twin.
    * - ``vn_snr.py``
      - Output SNR against the transmitted symbols, after finding the polarization, the delay and
        one complex gain.
@@ -73,11 +77,11 @@ is held in the unit objects of one ``Model``, so records are run in the order th
 them, starting from hardware reset. ``Model.clear()`` stands for a soft reset. Each loop applies
 its update at the vector index that the specification gives, inside the unit that owns the
 state. Because a correction derived from vector n takes effect D vectors later, a unit with a loop
-processes D vectors at a time with NumPy and updates its state between the blocks: the resampler
-in blocks of 32 vectors, with the positions of a block fixed by the corrections of the block
-before it, and the frequency unit in blocks of 24. The frequency unit keeps its vector count, its
-pending corrections and its settings copy from one call to the next, so it gives the same result
-whether a record passes in one call or in several in order. Its ``freq`` output holds the
+processes D vectors at a time with NumPy and updates its state between the blocks, as the
+resampler does in blocks of 32 vectors, with the positions of a block fixed by the corrections of
+the block before it. The frequency unit runs vector by vector on its block sums and keeps its
+vector count, its pending block results, its epoch and its settings copy from one call to the
+next, so it gives the same result whether a record passes in one call or in several in order. Its ``freq`` output holds the
 frequency word of every vector.
 
 The adaptation engine crosses units, so ``Model.run`` does not pass a record through the two
@@ -365,6 +369,8 @@ defaults one level deep and can hold the following keys.
      - Number of copies of the entry, each with its own seed.
    * - ``irq_on_done``
      - Descriptor flag, 1 by default.
+   * - ``expect_acq``
+     - What the record must reach in the model for its test to cover its point (see below).
 
 Three top-level keys serve the adaptation tests. ``coef_log`` asks for the coefficient monitors'
 logs, ``adapt_status`` for the adaptation registers after every record, and ``coef_readout``
@@ -376,6 +382,25 @@ Two further top-level keys fix readouts of every record independently of the mod
 ``expect_status`` maps a line of the testbench's status file (``ber_x_lock``, for example) to
 the exact value it must hold, and ``expect_status_min`` to a least value. A line that the
 testbench did not write is a mismatch.
+
+The record key ``expect_acq`` holds the point of an acquisition test against the model's own run
+of the record, so that a case whose settings no longer reach it fails rather than passing on
+bit-exactness alone. It can hold the following items.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Item
+     - Requirement
+   * - ``stages``
+     - The model's stage history as pairs of stage and attempt, from the record start, exactly.
+   * - ``acquired``, ``acq_failed``
+     - ACQUIRED and ACQ_FAILED of the model after the record.
+   * - ``aided_changes_min``
+     - Least number of changes of the data-aided flag of X and of Y during the record.
+   * - ``commit_stages``
+     - For each commit of the record, the stages allowed just before its reported vector.
 
 Every record starts with the block-class set of its entry, committed while the block is idle.
 Commits inside a record set ``coef_load`` as given, and the record-start set always has it clear.
@@ -478,7 +503,15 @@ channel's own ratio (``sps`` times one plus ``ppm`` in millionths).
        ``adapt_status``, ``adapt_updates``, ``adapt_det`` and ``int_guard`` (interrupt bit 23)
        after it. ADAPT_STATUS bits 5:0 are compared with the mode, guard and singular state of
        the model, and the readout words with the upper 16 bits of the model's registers at the
-       reported vector.
+       reported vector. Bits 19:8 are compared with the controller's state when the model has
+       one. The acquisition tests write ``int_acq_fail`` (interrupt bit 24),
+       ``adapt_stage_vidx``, ``adapt_measure`` and ``foe_coarse`` after the record, which must
+       equal the model's, and the pairs ``seen_vidx`` and ``seen_status`` sampled from
+       ADAPT_STAGE_VIDX and ADAPT_STATUS while the record ran, each change once. Every sampled
+       pair of index, stage and attempt must be a change of the model's history, in its order,
+       after any leading samples that still show the state of the record before or the reset
+       state, and the sampled AIDED_X and AIDED_Y must follow the model's data-aided flags in
+       order.
    * - ``mon_coef_UNIT.txt``
      - Coefficient monitor of ``mimo`` or ``bfly``: one line for each update or guard write the
        filter accepts, as kind (``inc`` or ``wr``), record, output vector, a lead-in flag and the

@@ -234,8 +234,9 @@ Tests
      - both
      - Timing loop closed against plus and minus 220 ppm at 2 samples per symbol with the largest
        clamp (244 ppm), and plus and minus 55 ppm with a clamp of 16,384 (61 ppm), in records that
-       slip more than a symbol with the loop open. TIMING_STEP, TIMING_INTEG and FOE_EST are
-       compared after every record.
+       slip more than a symbol with the loop open. The positive-offset records are longer than the
+       length that the count needs at their offset. TIMING_STEP, TIMING_INTEG, TIMING_RATE and
+       FOE_EST are compared after every record.
      - Timing loop, design review 1
    * - ``loop_wrap``
      - memory
@@ -249,13 +250,15 @@ Tests
      - Timing detector under DGD
    * - ``loop_foe``
      - memory
-     - Frequency estimator closed from a zero start against 2 GHz at 64 GBd and plus and minus
-       0.12 of the symbol rate, for QPSK, 16-QAM and 64-QAM.
+     - The coarse frequency estimate (``foe_mode`` 2) from a zero start against 2 GHz at 64 GBd and
+       plus and minus 0.12 of the symbol rate, for QPSK, 16-QAM and 64-QAM.
      - Frequency estimator
    * - ``loop_commit``
      - memory
      - Gains and clamps of both loops changed by commits inside records, a loop closed and one
-       opened by commit, and a clamp raised above the one that fixed ``S_min``.
+       opened by commit, the frequency unit switched between open, coarse and tracking modes, and
+       a clamp raised above the one that fixed ``S_min``. Record 2 fails its count check (see the
+       known issues).
      - Loop settings by commit
    * - ``loop_srst``
      - both
@@ -312,6 +315,24 @@ Tests
        assertion at the second record's start and the symbol count within one of samples divided
        by the ratio. It runs in ``make throughput``.
      - Design review 1
+   * - ``pull_range``
+     - both
+     - Timing pull-in at 2 samples per symbol against +220 ppm (40,000 symbols) and -220 ppm
+       (8,000), each also with half a symbol of I-Q skew in one polarization. Every record against
+       the model, the symbol count within one of samples divided by the channel's true ratio, and
+       TIMING_RATE within 25 ppm of the channel's clock offset, both from the channel and not
+       from the model.
+     - Design review 20, tracking range
+   * - ``pull_low``, ``pull_high``
+     - memory
+     - The same checks at 1.25 and 1.26 samples per symbol and plus and minus 350 ppm, and at 8 and
+       7.99 samples per symbol and minus and plus 55 ppm.
+     - Tracking range at both ends of the ratio
+   * - ``pull_short``
+     - memory
+     - One record of 8,000 symbols at +220 ppm, shorter than the count needs at that offset. It
+       fails its count check and is listed as a known failure.
+     - Count invariant on short records
 
    * - ``adapt_cma``
      - both
@@ -326,8 +347,10 @@ Tests
      - Radius-directed mode, automatic mode changes
    * - ``adapt_dd``
      - memory
-     - Decision-directed adaptation under laser phase noise and a frequency offset removed by a
-       preset frequency word, with 32 and 64 test phases.
+     - Adaptation in the automatic mode under laser phase noise and a frequency offset removed by
+       a preset frequency word, with 32 and 64 test phases. With the staged acquisition the record
+       ends in the frequency stage, so the decision-directed error is covered by the ``acq_``
+       tests.
      - Decision-directed error and its phase
    * - ``adapt_guard``
      - memory
@@ -350,6 +373,52 @@ Tests
      - The ``hw_reset`` and ``soft_reset`` tests on adapting records, so that the reset lands
        with updates in flight.
      - Reset of the adaptation engine in mid-update
+   * - ``acq_stages``
+     - both
+     - Every stage change of the automatic mode by its update limit (QPSK from CMA to the
+       frequency stage, 16-QAM through the radius-directed stage) and by its threshold, with
+       limits longer than the record, on both formats.
+     - Acquisition controller, design review 11
+   * - ``acq_restart``
+     - both
+     - A checker programmed with the wrong X polynomial, so that all three attempts time out and
+       the record ends with ACQ_FAILED and interrupt bit 24, and an offset of 0.1249 of the
+       symbol rate read from a start word of -0.01 as its alias, which the alias restart of the
+       second attempt corrects.
+     - Lock timeout, restart, design review 11 and 13
+   * - ``acq_monitor``
+     - both
+     - Both butterfly outputs start on the X input with no guard window. The determinant monitor
+       restarts the attempt, and the record locks from a later initial state.
+     - A CMA run that locks both outputs to one polarization
+   * - ``acq_aided``
+     - both
+     - Data-aided adaptation entered at lock and left at loss of lock on QPSK and 16-QAM, through
+       a quarter-turn carrier step and a step of one eighth of a turn at the edge of the phase
+       search window, each followed by a PRBS resync.
+     - Cycle slip at a window edge, data-aided reference
+   * - ``acq_commit``
+     - both
+     - The acquisition tap count changed and decision-directed mode forced by commits in stage 1,
+       a forced CMA record handed to the automatic mode, and a commit that loads coefficients in
+       the frequency or decision-directed stage and so restarts the sequence.
+     - Mode forced by the host, tap count changed mid-stage
+   * - ``acq_freq``
+     - both
+     - Offsets of plus and minus 0.124 and 0.1249 of the symbol rate on QPSK, 16-QAM and 64-QAM in
+       records of 3,000 symbols, with FOE_COARSE and FOE_EST compared after every record.
+     - Frequency range edges, design review 9 and 13
+   * - ``acq_hw_reset``, ``acq_srst``
+     - both
+     - The ``hw_reset`` and ``soft_reset`` tests on staged records, with the reset placed in the
+       frequency stage. ADAPT_STATUS must then read stage 1, attempt 0 and no flag, and
+       ADAPT_STAGE_VIDX 0.
+     - Reset of the controller in mid-stage
+   * - ``acq_rerun``
+     - both
+     - The ``rerun`` test on a staged record through lock, data-aided adaptation, a loss of lock
+       and the resync.
+     - Design review 10
 
 Every ``adapt_`` test compares the coefficient monitors' logs with the updates of the model and
 replays them: the MIMO and butterfly outputs of every data vector must equal the filters of the
@@ -359,6 +428,17 @@ starts running, waits for SNAP_VALID and reads every word of both readout window
 record runs, which must equal the model's registers at the reported ADAPT_SNAP_VIDX. After the
 record it reads interrupt bit 23, ADAPT_STATUS bits 5:0, ADAPT_UPDATES and ADAPT_DET, which must
 equal the model's.
+
+The ``acq_`` tests run their records one at a time as well, without the snapshot. While a record
+runs the host samples ADAPT_STAGE_VIDX, ADAPT_STATUS and ADAPT_STAGE_VIDX again in a loop, and
+keeps each changed pair whose two index reads agree. Every kept pair must be a stage change or
+restart of the model's history, in order, and the AIDED bits must follow the model's data-aided
+flags in order. After the record, interrupt bits 23 and 24, ADAPT_STATUS bits 19:8 and 5:0,
+ADAPT_UPDATES, ADAPT_DET, ADAPT_STAGE_VIDX, ADAPT_MEASURE, FOE_COARSE and the loop registers must
+equal the model's. Each record also states in ``expect_acq`` what the model must reach, such as
+its sequence of stages and attempts, so that a case that misses its point fails. The coefficient
+log replay applies the model's restart loads and stage changes, which the monitors do not log,
+and leaves out the increments that a restart load replaces.
 
 Unit testbenches
 ----------------
@@ -414,7 +494,10 @@ the others under Verilator.
        re-armed and on (``guard``), window reads before a snapshot, while one is pending and
        while the record runs, including the SLVERR words (``snapshot``), and a clear and a
        hardware reset with updates in flight, each followed by a window read in the first clock
-       after it (``resets``).
+       after it (``resets``). A sixth run (``stages``) takes the acquisition controller through
+       stage changes by threshold and by limit, lock timeouts on checkers that never lock, a
+       monitor restart, ACQ_FAILED, a CMA step point and an initializing commit that voids a
+       decision, with the controller's status fields compared after every record.
    * - ``test-adapt-grad``
      - ``vn_adapt`` alone, from random initial state. The testbench stands in for ``vn_mimo``,
        ``vn_butterfly``, ``vn_foe`` and ``vn_bps`` with their latencies and look-ahead and for the
@@ -442,6 +525,13 @@ the others under Verilator.
        clock for 3,000 clocks, with terms at both ends of their range and at random. Every sum is
        compared with the plain sum computed in the testbench, and the tag with its latency. Each
        term count must give exactly its number of sums.
+   * - ``test-foe``
+     - ``vn_foe`` driven with symbols, controller events and a stand-in of the phase search that
+       returns each vector's phases at the pipeline's latency. Three runs (coarse, staged, track)
+       cover modes 0 to 3, stage events, alias and monitor restarts, an initializing commit that
+       drops an event inside its 96 vectors, back-to-back blocks of 16 vectors and the block-length
+       clamp. Every vector's frequency word and FOE_COARSE are compared with a reference of the
+       frequency section written apart from the model (``dv/unit/foe/foe_ref.py``).
    * - ``test-ingest``
      - ``vn_ingest`` through 40 hardware resets and clears with a random record set on
        ``rec_cfg_i`` and ``s_min_valid_i`` high. Without a record start the estimates stay at
@@ -469,10 +559,18 @@ the same algorithms, and the block may fall short of the twin by at most 0.3 dB 
 polarization. ``make accuracy`` runs the two records of ``dv/tests/cases/accuracy.json`` through
 the memory build under Verilator in the normal case flow, one record at a time with the loop
 registers read after each (the sequence of ``loop_dgd``), so the outputs of every unit must first
-be bit-exact with the reference model. The twin then runs the same records.
+be bit-exact with the reference model. The twin is the staged acquisition of
+``dv/model/vn_twin_acq.py``, given the record's block-class settings (``twin_settings`` in
+``vn_targets.py``) and the record's own front end through the twin's timing pull-in. Both records
+run 100,000 symbols, and the SNR is measured over the symbols from 1,024 after the block's lock to
+64 before the end, which must be at least 16,384.
 
-Both records start from center taps with the timing loop closed, the frequency loop open and the
-adaptation engine in automatic mode, and one commit closes the frequency loop at vector 4,096. The channel of each is listed below. The frequency offset, linewidth and symbol rate are
+Both records start from center taps with the timing loop closed and the staged acquisition with
+the settings of the twin's study (the 64-QAM record with those of 64-QAM, which are those of the
+acquisition draws of its format). Until the staged acquisition the records ran with a short
+butterfly, a count-driven mode sequence and a commit that closed the frequency loop at vector
+4,096, and the figures below come from that tree. ``make accuracy`` has not been run on the
+present tree. The channel of each is listed below. The frequency offset, linewidth and symbol rate are
 those of the specification's point (2 GHz and 100 kHz at 64 GBd), expressed per symbol.
 
 .. list-table::
@@ -599,7 +697,9 @@ Acquisition
 -----------
 
 ``make acquisition`` draws seeded random cases, each one record of 100,000 symbols from center
-taps with the block settings of the accuracy records, and runs every case through the memory build
+taps with the block settings of the accuracy records (``block_settings`` of ``vn_targets.py``, the
+staged acquisition with the settings of the twin's study per format), and runs every case through
+the memory build
 under Verilator with the model comparison of every unit. A case passes when the simulation and the
 comparison pass and both polarizations are locked from a symbol before 100,000 to the record's
 end. The misses are printed as a list with their reason. The draws of case n depend on n alone.
@@ -646,7 +746,8 @@ with other runs.
 
 With the timing loop closed the testbench leaves the symbol count to the model comparison, which
 checks it against the channel's own clock (samples in divided by the sampled ratio, within one).
-That check fails in many cases: the count misses the channel's ratio by 1 to 31 symbols
+On the earlier tree, with the count-driven sequence and the determinant timing loop, that check
+failed in many cases: the count misses the channel's ratio by 1 to 31 symbols
 (median 2.6) while the timing loop is still acquiring, although every unit trace, both result
 regions and the PRBS counters are bit-exact with the model, so the model makes the same count. The
 specification does not say what the count invariant allows while the loop acquires.
@@ -659,7 +760,12 @@ specification does not say what the count invariant allows while the loop acquir
      - Target
      - Measured
      - Make target
-   * - Cases locked within 100,000 symbols, settings of the accuracy records
+   * - Cases locked within 100,000 symbols, staged acquisition (present tree)
+     - at least 196 of 200
+     - Not run
+     - ``make acquisition ACQ_CASES=200``
+   * - Cases locked within 100,000 symbols, count-driven sequence of the earlier tree with the
+       settings of the accuracy records of that tree
      - at least 196 of 200
      - 30 of 200, all of them 16-QAM (30 of the 100 16-QAM cases, none of the 100 64-QAM
        cases); 82 cases failed the comparison on the symbol count alone (5 of these locked), 88
@@ -1277,6 +1383,345 @@ The 64-QAM settings were chosen on draws 1 to 79, of which the full run locks 14
 other 60 64-QAM draws lock 10, so the choice carries some selection bias. Of the 24 64-QAM
 locks, 13 come after symbol 97,500 and 7 after symbol 99,800, so they hold with almost no margin
 in the record.
+
+Oracle runs
+^^^^^^^^^^^
+
+Three runs replace part of the chain with the draw's true values, to show what limits
+acquisition before any setting is tuned. The oracle ``cal`` loads the first stage with the exact
+inverse of the channel's I-Q skew, phase imbalance and gain imbalance at the start of every
+attempt and holds it while blind. It adapts in the decision-directed stage as usual. The oracle
+``freq`` holds the frequency word at the channel's offset for the whole record, so that neither
+the coarse estimate nor the tracking writes it. The oracle ``both`` does both. Every other
+setting is the default. The make variable ``ACQ_ORACLE`` selects the oracle, for example
+``make acquisition-twin ACQ_CASES=200 ACQ_JOBS=2 ACQ_ORACLE=cal`` (the twin's own option is
+``--oracle``).
+
+.. list-table:: Draws 0 to 199 with part of the chain at the channel's values
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Run
+     - 16-QAM
+     - 64-QAM
+     - Total
+   * - Defaults
+     - 89 of 100
+     - 24 of 100
+     - 113 of 200
+   * - First stage at the channel's inverse (``ACQ_ORACLE=cal``)
+     - 96 of 100
+     - 69 of 100
+     - 165 of 200
+   * - Frequency word at the channel's offset (``ACQ_ORACLE=freq``)
+     - 82 of 100
+     - 56 of 100
+     - 138 of 200
+   * - Both (``ACQ_ORACLE=both``)
+     - 99 of 100
+     - 72 of 100
+     - 171 of 200
+
+The first stage limits acquisition most. With its inverse loaded, 64-QAM locks 69 draws instead
+of 24, and all misses but one end with the frequency word within 1e-3 of the symbol rate. The
+exact frequency word adds 6 draws to that. On its own it raised 64-QAM to 56 but lost 7 16-QAM
+draws that the defaults lock, which was not traced further. With both oracles 28 64-QAM draws
+still miss, 25 of them with a closed eye at the record's end, and the 64-QAM locks come late
+(median symbol 93,758), because the blind stage of the defaults takes most of the record.
+
+First-stage calibration
+^^^^^^^^^^^^^^^^^^^^^^^
+
+Stage 0 of the plan is modelled in ``dv/model/vn_twin_cal.py`` and runs when the setting
+``cal`` is 1. It starts at the record's first vector, before the butterfly adapts, and reads the
+I-Q skew of each polarization from the baud-rate tones of its I and Q tributaries, which are the
+diagonal entries of the tone matrix of ``vn_twin_timing.py``. The tone sum of I over each block
+is multiplied by the conjugate of the tone sum of Q, and the products are summed over the
+stage's blocks. The angle of the total in turns is the skew in symbols (the channel's I skew
+minus its Q skew), modulo one symbol. The magnitude of the total over the summed products of the
+block powers is the tone's strength, and a polarization whose strength is below
+``cal_tone_min`` is flagged weak and loaded with zero skew. Over four blocks the strength of
+draws 0 to 39 lay between 0.0046 and 0.23, the weakest at a DGD of 0.48 symbol.
+
+The first stage is then loaded per polarization with fractional delays of plus and minus half
+the skew on the I and Q diagonal filters. At 2 samples per symbol that is a delay of the skew
+itself in samples. The taps come from a table at steps of 1/64 sample, each entry a 15-tap
+least-squares fit of the delay from 0 to 0.3 cycles per sample (the signal ends at 0.275).
+The Q filter is scaled by a gain factor, and the cross filter from I to Q is -c times the I
+filter, so that the I subtracted from Q is the deskewed I. The generator applies the phase
+error ahead of the tributary skew (the I that leaks into Q is taken at Q's skewed instant),
+which is the order this form inverts exactly. The imbalance step follows. Once per block it
+adds the zero-lag I-Q correlation of the first stage's own output to c and subtracts half the
+difference of the Q and I powers from the gain factor, each scaled by a power of two of the
+block's I power, so that no divide is needed. The read skews, the alias choice, c and the gain
+factor of both polarizations are stored, and every restart reloads the first stage from them.
+
+A read skew s of magnitude above ``alias_skew`` has a second candidate s -/+ 1 within the 0.8
+symbol of the draws. The alias schedule lists the combinations to try: none flipped, then the
+polarization whose read skew lies nearest half a symbol, then the other, then both. A timeout
+with the eye measure below ``alias_eye`` advances the schedule, any other restart the initial
+butterfly state. An alias restart reruns the imbalance step from the restart vector with the
+flipped polarization's cross factor at zero, and the butterfly holds its initial state until it
+ends. The frequency alias of the coarse estimate is unchanged.
+
+.. list-table:: Stage-0 settings (``DEFAULTS`` of ``vn_twin_acq.py`` and ``vn_twin_cal.py``)
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Setting
+     - Value
+   * - ``cal``
+     - 0 in ``DEFAULTS``, so that the twin without stage 0 still matches the settings that the
+       registers hold, and 1 for every run of this section
+   * - ``cal_block_log2``, ``cal_blocks``
+     - 2 tone blocks of 1,024 vectors
+   * - ``cal_tone_min``
+     - 0.002
+   * - ``cal_iq_log2``, ``cal_iq_blocks``, ``cal_iq_shift``
+     - 8 imbalance blocks of 128 vectors at step shift 1, so stage 0 ends at vector 3,072
+   * - ``cal_hold``
+     - 0, the first stage adapts while blind from its calibration as the defaults adapt it from
+       center taps (5 center taps of the filters within each polarization at shift 2). At 1 it
+       is held
+   * - ``alias_skew``
+     - 0.2 symbol
+   * - ``alias_zero``
+     - 1, a polarization whose read skew has a second candidate is loaded with zero skew until
+       the alias schedule flips it
+   * - ``alias_eye``
+     - 0.5. At 0 every timeout advances the alias schedule, and the initial state moves on
+       once all combinations have been tried
+
+On draws 0 to 39 the skew read over the two blocks was within 0.13 symbol of the channel's
+(0.038 rms), against 0.084 (0.025 rms) over four blocks and 0.064 (0.019 rms) over six. Over
+draws 0 to 19 with the channel's skew loaded, the imbalance step left the cross factor within
+0.051 of the channel's (0.026 rms) and the gain factor within 6.1% (3.3% rms). Longer blocks
+gained little, because the record's own I and Q powers differ by a few percent over such
+blocks. The self-tests of ``test_twin_cal.py`` check the delays, the exact inverse, the skew
+read with its alias and the nudges on generated records, and the staging of stage 0 on a short
+QPSK case.
+
+Stage 0 and the short blind loop on draws 0 to 19
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Each row ran draws 0 to 19 with the twin's own options, for example
+``python3 dv/model/vn_twin_acq.py --cases 20 --jobs 2 --cache build/targets/twin_channels
+--settings '{"cal": 1}'``. Rows with stage 0 name its blocks, and those without it use the
+oracle ``cal``. A row's 64-QAM settings replace the 64-QAM defaults where it names them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 64 12 12 12
+
+   * - Settings
+     - 16-QAM
+     - 64-QAM
+     - Total
+   * - Oracle ``cal`` at the defaults
+     - 10 of 10
+     - 4 of 10
+     - 14 of 20
+   * - Oracle ``cal``, CMA 100 updates (64-QAM 120, shift 3 from update 60 and 4 from 90)
+     - 8 of 10
+     - 2 of 10
+     - 10 of 20
+   * - Oracle ``cal``, blind interval 8 and delay 32, CMA shift 0 for 400 updates, or shift 1
+       for 600, or shift 2 for 1,000 (64-QAM the same, without step schedule)
+     - 3, 5 and 6 of 10
+     - 0 of 10 each
+     - 3, 5 and 6 of 20
+   * - The same at shift 1 for 600 updates with a restart after 40 updates without lock
+     - 6 of 10
+     - 0 of 10
+     - 6 of 20
+   * - Oracle ``cal``, blind interval 8 and delay 32, CMA shift 0, then 1 from update 100 and 2
+       from 200 over 400 updates (64-QAM then 3 from 450 and 4 from 700 over 900), restart after
+       60 updates
+     - 3 of 10
+     - 2 of 10
+     - 5 of 20
+   * - Stage 0 with 4 tone blocks of 128 vectors and 12 imbalance blocks at shift 2, blind
+       interval 8 and delay 32, CMA shift 0, 1 or 2 for 400 updates (64-QAM 600)
+     - 4, 5 and 6 of 10
+     - 0 of 10 each
+     - 4, 5 and 6 of 20
+   * - Stage 0 with 3 tone blocks of 1,024 vectors, blind interval 8 and delay 32, CMA 200 at shift 2 (64-QAM 300,
+       shift 3 from 150 and 4 from 225), 8 frequency blocks, restart after 30 updates, every
+       timeout advancing the alias schedule
+     - 6 of 10
+     - 0 of 10
+     - 6 of 20
+   * - Stage 0 (2 tone blocks of 1,024 vectors), first stage held while blind, CMA 130 (64-QAM 170, shift 3
+       from update 85 and 4 from 130), no zero skew for an ambiguous read
+     - 5 of 10
+     - 3 of 10
+     - 8 of 20
+   * - The same with the first stage adapting while blind
+     - 6 of 10
+     - 3 of 10
+     - 9 of 20
+   * - The same with zero skew for an ambiguous read
+     - 8 of 10
+     - 5 of 10
+     - 13 of 20
+   * - The same with CMA 160 and the 64-QAM defaults (stage-0 defaults)
+     - 9 of 10
+     - 3 of 10
+     - 12 of 20
+
+The short blind loop did not raise the count in any run, even with the first stage at
+the channel's inverse. It opens the eye quickly, but the decision-directed stage does not
+converge from there. On draw 0 with the oracle ``cal``, CMA at interval 8, delay 32 and shift 0
+to 2, both checkers locked during the frequency acquisition stage at vector 3,909 with an eye
+measure between 0.4 and 0.5, and lost lock about 1,000 vectors into the decision-directed stage.
+With the frequency word also held at the channel's offset, the eye measure rose from 0.46 to
+0.54 over the first 12 data-aided updates before the checker of Y lost lock. Decision-directed tracking then ran the word
+away to 6.6e-3 of the symbol rate. A slower tracking gain, a smaller decision-directed step, a
+frozen first stage or tracking that waits for the eye each left the draw unlocked. The stage-0
+runs therefore keep the blind stage at K = 88 and D = 96, where no restart fits in the record,
+so the alias schedule is built but not exercised by these runs.
+
+Results with stage 0
+^^^^^^^^^^^^^^^^^^^^
+
+The stage-0 defaults are the twin's ``DEFAULTS`` with ``cal`` set to 1. They were chosen on
+draws 0 to 199 and then run once on draws 200 to 399, which no setting was tuned on. Stage 0 took
+3,072 vectors and the blind stage 14,080 (64-QAM 17,600), so no attempt timed out before the
+record's end and every miss below ended in the decision-directed stage of its first attempt.
+The eye measure of the miss table is that of the record's last 8 updates.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 34 16
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
+   * - Draws 0 to 199 locked within 100,000 symbols in the twin, stage-0 defaults
+     - at least 196 of 200
+     - 134 of 200 (16-QAM 85 of 100, 64-QAM 49 of 100), target missed. Locks from symbol 62,356
+       (median 80,452), the 64-QAM locks from symbol 89,036 (median 98,024)
+     - ``make acquisition-twin ACQ_CASES=200 ACQ_JOBS=2 ACQ_TWIN_SETTINGS='{"cal": 1}'``
+   * - Draws 200 to 399, the same defaults
+     - at least 196 of 200
+     - 122 of 200 (16-QAM 87 of 100, 64-QAM 35 of 100), target missed. Locks from symbol
+       60,396 (median 83,536), the 64-QAM locks from symbol 88,072 (median 98,668)
+     - ``make acquisition-twin ACQ_CASES=200 ACQ_FIRST=200 ACQ_JOBS=2
+       ACQ_TWIN_SETTINGS='{"cal": 1}'``
+   * - Draws 0 to 199 without stage 0, on the same tree
+     - at least 196 of 200
+     - 134 of 200 (16-QAM 81 of 100, 64-QAM 53 of 100), target missed. The same count as
+       with stage 0, which gains 4 16-QAM draws and loses 4 64-QAM draws
+     - ``make acquisition-twin ACQ_CASES=200 ACQ_JOBS=2``
+   * - Draws 0 to 199, stage-0 defaults with ``alias_skew`` 0.3 and the 64-QAM CMA over 170
+       updates (shift 3 from update 85 and 4 from 130)
+     - at least 196 of 200
+     - 128 of 200 (16-QAM 83 of 100, 64-QAM 45 of 100)
+     - ``ACQ_TWIN_SETTINGS='{"cal": 1, "alias_skew": 0.3, "qam64": {"acq_taps": 11,
+       "mimo_acq_taps": 7, "cma_limit": 170, "cma_steps": [[85, 3], [130, 4]], "foe_blocks": 8,
+       "dd_shift": 8, "mimo_dd_shift": 8}}'``
+
+A miss is classed by the skew loaded at the record's end against the channel's I-Q skew. It is
+right when both polarizations lie within a quarter symbol of the channel's, zero when a
+polarization with an ambiguous read was loaded with zero skew and the other is right, and wrong
+otherwise. The frequency word counts as off beyond 1e-3 of the symbol rate, and the eye as open
+below 0.5.
+
+.. list-table:: Misses with the stage-0 defaults
+   :header-rows: 1
+   :widths: 16 16 16 13 13 13 13
+
+   * - Loaded skew
+     - Frequency word
+     - Eye
+     - 16-QAM, 0 to 199
+     - 64-QAM, 0 to 199
+     - 16-QAM, 200 to 399
+     - 64-QAM, 200 to 399
+   * - Right
+     - Within 1e-3
+     - Open
+     - 2
+     - 2
+     - 2
+     - 0
+   * - Right
+     - Within 1e-3
+     - Closed
+     - 0
+     - 8
+     - 0
+     - 20
+   * - Right
+     - Off
+     - Open
+     - 0
+     - 0
+     - 1
+     - 0
+   * - Right
+     - Off
+     - Closed
+     - 0
+     - 2
+     - 0
+     - 1
+   * - Zero
+     - Within 1e-3
+     - Open
+     - 5
+     - 1
+     - 4
+     - 0
+   * - Zero
+     - Within 1e-3
+     - Closed
+     - 4
+     - 23
+     - 2
+     - 41
+   * - Zero
+     - Off
+     - Closed
+     - 4
+     - 14
+     - 4
+     - 3
+   * - Wrong
+     - Off
+     - Closed
+     - 0
+     - 1
+     - 0
+     - 0
+   * - All
+     -
+     -
+     - 15
+     - 51
+     - 13
+     - 65
+
+Most misses carry a polarization loaded with zero skew for an ambiguous read (51 of 66 on
+draws 0 to 199 and 54 of 78 on draws 200 to 399). A read skew past 0.2 symbol is ambiguous for
+56% of the polarizations of these draws, because the I-Q skew of a draw is the difference of two
+uniform skews of up to 0.4 symbol. Loading zero for such a read leaves the pairing to the blind
+first stage, which locked 13 of draws 0 to 19 against 9 with the nearer candidate loaded. A
+schedule of alias restarts would resolve these draws only with a blind stage short enough for
+several attempts in the record, which the runs above did not reach. Stage 0 also moves every
+lock about 12,000 symbols later, so that the 64-QAM locks that remain sit at the record's end.
+On the present tree the twin without stage 0 locks as many of draws 0 to 199, so stage 0
+with these defaults brings no net gain. The twin now covers the steps of stage 0, but it does
+not meet the acquisition target, and its settings are not ready for the specification.
+
+The model files changed while this study ran. The frequency delay of ``vn_foe.py``, which the
+twin takes as its own, went from 24 to 48 vectors, and draws 0 to 19 without stage 0 then
+locked 11 instead of 10. The count of 113 above, the oracle run ``cal`` and, on draws 0 to 19,
+its row and the two stage-0 rows with the short blind loop were measured before the change (case
+0 of the oracle ``cal`` now locks at symbol 76,804 instead of 77,060). The oracle run ``freq``
+and the three short-loop rows with the oracle ``cal`` started about when it was made, and every
+other run followed it.
 
 Timing pull-in study in the twin
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
