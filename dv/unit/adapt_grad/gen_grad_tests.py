@@ -247,7 +247,7 @@ class Record:
         modes_seen = set()
         for v in range(self.vectors):
             settings = self.settings(v)
-            mode = vn_adapt.mode_in_use(settings, updates, self.modulation)
+            mode = vn_adapt.mode_in_use(settings, 1)
             slot = v % 4
             nvalid = 8 if v < self.vectors - 1 else self.last_valid
             if mode != FROZEN and 2 * slot < nvalid:
@@ -427,8 +427,8 @@ def random_run(outdir, seed, moved=False):
         ("qpsk", {"adapt_mode": DD, "adapt_interval": 97}),
         ("qam16", {"adapt_mode": DD, "adapt_interval": 255}),
         ("qam64", {"adapt_mode": DD}),
-        ("qam16", {"adapt_mode": 4, "adapt_cma_updates": 2, "adapt_rde_updates": 2}),
-        ("qpsk", {"adapt_mode": 4, "adapt_cma_updates": 1, "adapt_rde_updates": 3}),
+        ("qam16", {"adapt_mode": CMA, "adapt_interval": 90}),
+        ("qpsk", {"adapt_mode": RDE, "adapt_interval": 89}),
     ]
     for modulation, act in plans:
         shifts = {name: int(rng.integers(6, 24)) for name in

@@ -47,6 +47,23 @@ module tb_adapt_grad;
 
   always #1 clk_i = ~clk_i;
 
+  // decision unit stand-in: no checker locks, the reference arrives 4 clocks after the phase search
+  logic        [3:0] ref_valid_q;
+  vn_dec_ref_t       dec_ref;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_valid_q <= '0;
+    end else begin
+      ref_valid_q <= {ref_valid_q[2:0], bps_vec.valid};
+    end
+  end
+
+  always_comb begin
+    dec_ref       = '0;
+    dec_ref.valid = ref_valid_q[3];
+  end
+
   vn_adapt dut (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -60,6 +77,7 @@ module tb_adapt_grad;
       .foe_vec_i       (foe_vec),
       .foe_phase_i     (foe_phase),
       .bps_vec_i       (bps_vec),
+      .dec_ref_i       (dec_ref),
       .mimo_coef_i     (mimo_coef),
       .bfly_coef_i     (bfly_coef),
       .mimo_inc_valid_o(mimo_inc_valid),
@@ -68,11 +86,15 @@ module tb_adapt_grad;
       .bfly_inc_o      (bfly_inc),
       .bfly_wr_valid_o (bfly_wr_valid),
       .bfly_wr_o       (bfly_wr),
+      .mimo_acq_valid_o(),
+      .bfly_acq_valid_o(),
+      .acq_o           (),
       .coef_snap_req_i (1'b0),
       .win_req_i       ('0),
       .win_rsp_o       (win_rsp),
       .stat_o          (stat),
-      .guard_o         (guard)
+      .guard_o         (guard),
+      .acq_fail_o      ()
   );
 
   // stimulus positions
