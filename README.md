@@ -128,9 +128,12 @@ The test command, run by CI on a clean clone, is:
 make -j6 lint elab && make -j6 throughput test formal mutants coverage
 ```
 
-A run of `.ci/run` on a clean clone with an empty HOME took 28 minutes on an 8-core machine while
-layout jobs ran beside it. The command before, which built a second pair of Verilator models for
-coverage and ran the mutant rows one at a time, took 81 to 100 minutes.
+A run of `.ci/run` on a clean clone with an empty HOME took 28 minutes on an 8-core machine before
+the staged acquisition and the timing pull-in were built. On the present tree the C++ compile of
+each top level's Verilator model takes about 25 minutes on an idle 8-core machine, the two running
+side by side, so a clean-clone run takes longer than before; its full time has not been measured.
+The command before that, which built a second pair of Verilator models for coverage and ran the
+mutant rows one at a time, took 81 to 100 minutes.
 
 | Target | What it runs |
 | --- | --- |
