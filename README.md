@@ -284,8 +284,7 @@ Each line is a target not met, a check not run or a weakness found so far.
   measure on the smoothed matrix of the vector before, sub-blocks weighted alike) are candidates.
 - The weakest tone for which the pull-in is guaranteed rests on a sweep of 20 records per point.
   No test reads the per-tributary tone port, which only a later calibration stage will use.
-- `pull_low` and `pull_high` run in the memory build only, and the new top-level tests had run in
-  the memory build only before the last CI run.
+- `pull_low` and `pull_high` run in the memory build only.
 - A restart loads the guard counter when it is decided. When an initializing commit within the
   next 96 vectors voids that restart, the specification and the model undo the load, but the RTL
   keeps it, so the next updates can differ from the model (in a forced mode, and in the automatic
