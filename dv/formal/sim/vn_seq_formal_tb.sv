@@ -103,6 +103,12 @@ module vn_seq_formal_tb;
         blk_shadow.bps_window = BPS_WIN_W'($urandom_range(BPS_WINDOW_LO, BPS_WINDOW_HI) | 1);
         blk_shadow.adapt_mode = vn_adapt_mode_e'($urandom_range(ADAPT_MODE_HI));
         blk_shadow.adapt_interval[0] = 1'b1;
+        blk_shadow.acq_bfly_taps = BFLY_TAPS_W'($urandom_range(BFLY_TAPS_LO, 7) | 1);
+        blk_shadow.acq_mimo_taps[0] = 1'b1;
+        blk_shadow.acq_attempts = 4'($urandom_range(ACQ_ATTEMPTS_LO, ACQ_ATTEMPTS_HI));
+        blk_shadow.acq_measure_updates[0] = 1'b1;
+        blk_shadow.timing_pull_blocks = 4'($urandom_range(2, 12));
+        blk_shadow.timing_pull_lag = 4'($urandom_range(1, int'(blk_shadow.timing_pull_blocks) - 1));
       end
       commits += 32'(commit);
       srst = $urandom_range(999) < 2;

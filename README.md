@@ -263,7 +263,7 @@ Each line is a target not met, a check not run or a weakness found so far.
   adaptation reaches on many 64-QAM draws. `make acquisition ACQ_CASES=200` and `make accuracy`
   have not been run on the RTL of the present tree, so neither the block's count nor its SNR
   against the twin is known.
-- `queue8-mem` hangs: the eighth of its eight queued records delivers every vector to the output
+- `queue8-mem` and `queue8-stream` hang: the eighth of eight queued records delivers every vector to the output
   queue, but its end is never reported, and the testbench's cycle watchdog stops the run. Queues of
   the first two to five records and of the last one or two pass. The cause is not found, and the
   test is listed in `dv/tests/known_failures.txt`. This is a hang of the present tree.
