@@ -263,10 +263,11 @@ Each line is a target not met, a check not run or a weakness found so far.
   adaptation reaches on many 64-QAM draws. `make acquisition ACQ_CASES=200` and `make accuracy`
   have not been run on the RTL of the present tree, so neither the block's count nor its SNR
   against the twin is known.
-- `queue8-mem` and `queue8-stream` hang: the eighth of eight queued records delivers every vector to the output
-  queue, but its end is never reported, and the testbench's cycle watchdog stops the run. Queues of
-  the first two to five records and of the last one or two pass. The cause is not found, and the
-  test is listed in `dv/tests/known_failures.txt`. This is a hang of the present tree.
+- `queue8-mem` and `queue8-stream` hang: the eighth of eight queued records delivers every vector
+  to the output queue, but its end is never reported, and the testbench's cycle watchdog stops the
+  run. Queues of the first two to five records and of the last one or two pass in the memory
+  build. The cause is not found, and both runs are listed in `dv/tests/known_failures.txt`. This is
+  a hang of the present tree.
 - The first-stage calibration, the skew alias schedule and the short blind loop exist only in
   the twin, as settings of `vn_twin_acq.py`. With an interval of 88 and a delay of 96 vectors no
   attempt times out before the record's end, so the alias schedule has not run in any study.
