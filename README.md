@@ -159,7 +159,7 @@ Build products go to `build/`. The tools and the commands for them are described
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Throughput, memory build, 1,000,000 symbols, 2 samples per symbol, 8-bit samples, 200-clock read latency, 10% of R and W beats stalled | at least 3.8 symbols per clock per polarization | 3.99 with the loops open and 3.99 with the timing and frequency loops closed (1,000,000 symbols in 250,496 clocks each, results bit-exact with the model) | `make throughput` |
+| Throughput, memory build, 1,000,000 symbols, 2 samples per symbol, 8-bit samples, 200-clock read latency, 10% of R and W beats stalled | at least 3.8 symbols per clock per polarization | 3.99 with the loops open and 3.99 with the timing loop and the coarse frequency estimate closed (1,000,000 symbols in 250,496 clocks each, results bit-exact with the model), on the present tree | `make throughput` |
 | Accuracy: output SNR against the double-precision twin, 16-QAM at 18 dB and 64-QAM at 24 dB with the full impairment set | within 0.3 dB | Not run on the present tree (staged acquisition, 100,000-symbol records). On the earlier tree with the count-driven sequence: 16-QAM 0.32 dB below the twin over 4,516 symbols after the lock, 64-QAM no lock held in the RTL or the twin | `make accuracy` |
 | Acquisition: seeded random polarization states and impairment sets locked within 100,000 symbols from center taps | at least 196 of 200 | Not run on the present tree. On the earlier tree with the count-driven sequence: 30 of 200 (all 16-QAM) | `make acquisition ACQ_CASES=200` |
 | Acquisition of the same 200 draws by the staged sequence in the double-precision twin, with the present block constants (frequency delay of 48 vectors) | at least 196 of 200 | Not met: 134 of 200 (16-QAM 81 of 100, 64-QAM 53 of 100) with the register reset values and the 64-QAM settings; 134 of 200 (85, 49) with the first-stage calibration of the twin, and 122 of 200 (87, 35) with it on draws 200 to 399, which no setting was tuned on | `make acquisition-twin ACQ_CASES=200 ACQ_JOBS=2`, with `ACQ_TWIN_SETTINGS='{"cal": 1}'` and `ACQ_FIRST=200` |
