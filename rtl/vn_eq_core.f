@@ -67,6 +67,7 @@ rtl/stats/vn_stats_hist.sv
 rtl/stats/vn_stats.sv
 rtl/bus/vn_outq.sv
 rtl/adapt/vn_adapt_pkg.sv
+rtl/adapt/vn_adapt_cal_tab_pkg.sv
 rtl/adapt/vn_adapt_hist.sv
 rtl/adapt/vn_adapt_grad_scale.sv
 rtl/adapt/vn_adapt_grad_drain.sv
@@ -79,5 +80,8 @@ rtl/adapt/vn_adapt_ctl.sv
 rtl/adapt/vn_adapt_ctap.sv
 rtl/adapt/vn_adapt_sched.sv
 rtl/adapt/vn_adapt_snap.sv
+rtl/adapt/vn_adapt_cal_iq.sv
+rtl/adapt/vn_adapt_cal_image.sv
+rtl/adapt/vn_adapt_cal.sv
 rtl/adapt/vn_adapt.sv
 rtl/top/vn_eq_core.sv

@@ -69,6 +69,9 @@
 #define VN_EQ_BLK_ADAPT_LOCK   0x4Cu
 #define VN_EQ_BLK_TIMING_PULL  0x50u
 #define VN_EQ_BLK_TIMING_TARGET 0x54u
+#define VN_EQ_BLK_CAL          0x58u
+#define VN_EQ_BLK_CAL_ALIAS    0x5Cu
+#define VN_EQ_BLK_ACQ_BLIND    0x60u
 
 /* estimates and loops */
 #define VN_EQ_DC_EST0        0x00400u
@@ -86,6 +89,10 @@
 #define VN_EQ_ADAPT_STAGE_VIDX 0x00430u
 #define VN_EQ_ADAPT_MEASURE  0x00434u
 #define VN_EQ_TIMING_RATE    0x00438u
+#define VN_EQ_CAL_STATUS     0x0043Cu
+#define VN_EQ_CAL_SKEW       0x00440u
+#define VN_EQ_CAL_X          0x00444u
+#define VN_EQ_CAL_Y          0x00448u
 
 /* bit-error counters, pol is 0 for X and 1 for Y; read LO before HI */
 #define VN_EQ_BER_BASE(pol)   (0x00500u + 0x40u * (pol))
@@ -363,6 +370,49 @@
 #define VN_EQ_BLK_TIMING_TARGET_MASK       0xFFFFu
 #define VN_EQ_BLK_TIMING_TARGET_RAMP_SHIFT 16
 #define VN_EQ_BLK_TIMING_TARGET_RAMP_MASK  (0x1Fu << 16)
+
+/* BLK_CAL */
+#define VN_EQ_BLK_CAL_ENABLE            (1u << 0)
+#define VN_EQ_BLK_CAL_HOLD              (1u << 1)
+#define VN_EQ_BLK_CAL_ALIAS_ZERO        (1u << 2)
+#define VN_EQ_BLK_CAL_TONE_LOG2_SHIFT   4
+#define VN_EQ_BLK_CAL_TONE_BLOCKS_SHIFT 8
+#define VN_EQ_BLK_CAL_IQ_LOG2_SHIFT     12
+#define VN_EQ_BLK_CAL_IQ_BLOCKS_SHIFT   16
+#define VN_EQ_BLK_CAL_FIELD_MASK        0xFu
+#define VN_EQ_BLK_CAL_IQ_SHIFT_SHIFT    20
+#define VN_EQ_BLK_CAL_IQ_SHIFT_MASK     (0x7u << 20)
+#define VN_EQ_BLK_CAL_TONE_MIN_SHIFT    24
+#define VN_EQ_BLK_CAL_TONE_MIN_MASK     (0xFFu << 24)
+
+/* BLK_CAL_ALIAS */
+#define VN_EQ_BLK_CAL_ALIAS_SKEW_SHIFT 0
+#define VN_EQ_BLK_CAL_ALIAS_SKEW_MASK  (0xFFu << 0)
+#define VN_EQ_BLK_CAL_ALIAS_EYE_SHIFT  16
+#define VN_EQ_BLK_CAL_ALIAS_EYE_MASK   (0xFFFFu << 16)
+
+/* BLK_ACQ_BLIND */
+#define VN_EQ_BLK_ACQ_BLIND_INTERVAL_SHIFT 0
+#define VN_EQ_BLK_ACQ_BLIND_INTERVAL_MASK  (0xFFu << 0)
+#define VN_EQ_BLK_ACQ_BLIND_DELAY_SHIFT    8
+#define VN_EQ_BLK_ACQ_BLIND_DELAY_MASK     (0xFFu << 8)
+
+/* CAL_STATUS, CAL_SKEW, CAL_X and CAL_Y */
+#define VN_EQ_CAL_STATUS_DONE        (1u << 0)
+#define VN_EQ_CAL_STATUS_WEAK_X      (1u << 1)
+#define VN_EQ_CAL_STATUS_WEAK_Y      (1u << 2)
+#define VN_EQ_CAL_STATUS_CAND_X      (1u << 3)
+#define VN_EQ_CAL_STATUS_CAND_Y      (1u << 4)
+#define VN_EQ_CAL_STATUS_FLIP_X      (1u << 5)
+#define VN_EQ_CAL_STATUS_FLIP_Y      (1u << 6)
+#define VN_EQ_CAL_STATUS_ALIAS_SHIFT 8
+#define VN_EQ_CAL_STATUS_ALIAS_MASK  (0x3u << 8)
+#define VN_EQ_CAL_STATUS_STATE_SHIFT 12
+#define VN_EQ_CAL_STATUS_STATE_MASK  (0x7u << 12)
+#define VN_EQ_CAL_SKEW_X_SHIFT       0
+#define VN_EQ_CAL_SKEW_Y_SHIFT       16
+#define VN_EQ_CAL_CROSS_SHIFT        0
+#define VN_EQ_CAL_GAIN_SHIFT         16
 
 /* ADAPT_STATUS */
 #define VN_EQ_ADAPT_STATUS_MODE_SHIFT   0

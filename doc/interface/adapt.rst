@@ -2,17 +2,18 @@ Adaptation
 ----------
 
 The adaptation engine (``vn_adapt``) adapts the coefficient registers of the butterfly and of the
-MIMO filter from one symbol per polarization of every data vector. It forms an error for that
-symbol after the phase search, multiplies it with the filter inputs that produced the symbol, sums
-the products over an interval of K vectors and adds the scaled sums to the 32-bit coefficient
-registers a fixed number of vectors later. The butterfly adapts from the error itself. The MIMO
-filter adapts from the error mapped back through the butterfly center taps onto the four real
-tributaries, unless it is frozen. Errors follow the constant modulus algorithm (CMA), the
-radius-directed algorithm (RDE, 16- and 64-QAM) or decision-directed LMS (DD), chosen by the host or
-by update counts. A singularity guard keeps the Y filters a mirror of the X filters for the first
-updates of a record, and a determinant monitor on the center taps reports a collapse of both
-outputs onto one polarization. The host can take a snapshot of every coefficient register and read
-it while the record runs.
+MIMO filter from one symbol per polarization of every data vector. It forms an error for that symbol
+after the phase search, multiplies it with the filter inputs that produced the symbol, sums the
+products over an interval of K vectors and adds the scaled sums to the 32-bit coefficient registers
+a fixed number of vectors later. The butterfly adapts from the error itself. The MIMO filter adapts
+from the error mapped back through the butterfly center taps onto the four real tributaries, unless
+it is frozen. Errors follow the constant modulus algorithm (CMA), the radius-directed algorithm
+(RDE, 16- and 64-QAM) or decision-directed LMS (DD), chosen by the host or by update counts. In the
+automatic mode a first stage of calibration sets the MIMO filter from the tributaries' timing tones
+before the butterfly adapts. A singularity guard keeps the Y filters a mirror of the X filters for
+the first updates of a record, and a determinant monitor on the center taps reports a collapse of
+both outputs onto one polarization. The host can take a snapshot of every coefficient register and
+read it while the record runs.
 
 Everything happens in vector time. Which vectors contribute, when an interval ends and at which
 vector the increments take effect depend only on the record and the settings, so the reference
@@ -259,7 +260,8 @@ effect at m. A masked increment is zero.
      - All.
    * - MIMO
      - 1 to 3
-     - Taps k with ``|k - 7| <= floor(acq_mimo_taps / 2)`` of the filters ``4 o + i`` with
+     - None when ``cal_enable`` and ``cal_hold`` are both set. Otherwise taps k with
+       ``|k - 7| <= floor(acq_mimo_taps / 2)`` of the filters ``4 o + i`` with
        ``floor(o / 2) = floor(i / 2)``, and of every filter when ``acq_mimo_cross`` is 1.
    * - MIMO
      - 4
@@ -274,7 +276,10 @@ Intervals and updates
 
 An interval ends at data vector v when the number of data vectors since the previous interval end
 (or since the record start), v included, reaches ``K = max(adapt_interval, 88)`` with the
-``adapt_interval`` of vector v. The interval end makes an update when the mode in use at v is not
+``adapt_interval`` of vector v. In the automatic mode, while the controller's current stage after
+its latest decision (or after the latest record start, initializing commit or end of stage 0) is 0
+to 3, and ``acq_blind_interval`` of vector v is not zero, K is that value instead. The interval
+end makes an update when the mode in use at v is not
 frozen. Otherwise its sums are discarded and nothing else happens. Sums of an interval that the
 record ends before completing are discarded too.
 
@@ -319,6 +324,15 @@ so the next interval must not end before butterfly input vector ``m + 98`` has b
 sets the minimum interval of 88 vectors (D - 8), and smaller values of ``adapt_interval`` are
 applied as 88.
 
+The blind stages have an interval and a delay of their own, ``acq_blind_interval`` and
+``acq_blind_delay``. The engine forms the blind error at the same point as the decision-directed
+one, after the phase search, so the delay count above applies to it and the only blind delay it
+supports is 96. The increments of all taps of an update are scaled and retired in 8 clocks whatever
+the tap count, so the shortest interval at delay D is ``K_min(N) = D - 8`` for every active tap
+count N from 3 to 31, which is 88. A commit with ``acq_blind_delay`` other than 96, or with
+``acq_blind_interval`` neither zero nor at least ``K_min``, is rejected (REJ_ADAPT_INTERVAL, see
+Registers). The regressor histories hold 128 vectors, which covers D and the spans of both filters.
+
 Modes
 ~~~~~
 
@@ -342,6 +356,8 @@ mode from the stage in effect at the vector.
      - Radius-directed.
    * - 3
      - Decision-directed.
+   * - 4, stage 0
+     - CMA. No update is made (see Acquisition controller).
    * - 4, stage 1
      - CMA.
    * - 4, stage 2
@@ -355,6 +371,164 @@ A commit changes the mode from its own vector on. An interval whose vectors ran 
 sums their errors alike and takes the shift of its last vector. In a forced mode the controller
 keeps its stage and attempt and decides nothing, so every unit keeps its stage as well.
 
+First-stage calibration
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Stage 0 of the automatic mode sets the first stage from the record's own samples before the
+butterfly adapts. It reads the I-Q skew of each polarization from the baud-rate tones of its I and
+Q tributaries, loads the two diagonal filters of the polarization with fractional delays of plus
+and minus half that skew, and then removes the phase and gain imbalance from zero-lag moments of
+the first stage's own output. The results are stored, and every restart loads the first stage from
+them. The unit that does this (``vn_adapt_cal``) belongs to the engine and works in vector time
+like the rest of it.
+
+The calibration assumes that the receiver applies its phase error ahead of the tributary skew, so
+that the I that leaks into Q is taken at the skewed instant of Q. The channel generator of the
+verification environment applies the impairments in that order. The cross filter is then c times
+the deskewed I, which inverts the imbalance exactly at any skew.
+
+**Entry.** Every record start and initializing commit (vector e, which is 0 at a record start
+and c at an initializing commit c, see Record start and reset) resets the stored results to zero
+skew, no weak polarization, alias index 0, initial-state index 0, ``c = 0`` and ``g = 2**14`` for
+both polarizations, and the first-stage image to center taps. A restart load taken with MIMO
+input vector e (restart vector e - 1) still reads the image from before. Stage 0 is entered at e
+when the engine's settings copy taken at e has ``adapt_mode`` 4 and ``cal_enable`` set. A later
+record start or initializing commit cuts a running stage 0 short, and its pending loads are
+dropped. The fields ``cal_*`` are read from the copy taken at the entry for the whole run and its
+alias restarts, and ``cal_alias_eye`` and ``cal_hold`` from the copy at each update.
+
+**Tone blocks.** Stage 0 sums the diagonal tone entries ``T_k`` (k = 0 to 3, see Tones in the
+resampler section) and the sample power of every tributary over ``N_t = cal_tone_blocks`` blocks of
+``L_t = 2**cal_tone_log2`` data vectors, block b holding vectors ``e + b L_t`` to
+``e + (b + 1) L_t - 1``:
+
+* ``A_b,k = sum of T_k(n)``, each part exact in 41-bit two's complement,
+* ``P_b,k = sum over n and s = 0..7 of x_k(8n + s)**2`` with the MIMO input ``x_k``, exact in 38
+  bits.
+
+For polarization p, with I tributary ``2p`` and Q tributary ``2p + 1``, the six values
+``A_b,2p.re``, ``A_b,2p.im``, ``A_b,2p+1.re``, ``A_b,2p+1.im``, ``P_b,2p`` and ``P_b,2p+1`` are
+taken through ``norm16`` as one set (see Pull-in in the resampler section), giving ``a``, ``q``,
+``pi`` and ``pq``. Each block then adds to two sums per polarization:
+
+* ``S_p += a conj(q)``, that is ``S.re += a.re q.re + a.im q.im`` and
+  ``S.im += a.im q.re - a.re q.im``, exact in 37-bit two's complement,
+* ``Q_p += pi pq``, exact in 35 bits.
+
+Every block takes its own shift, so the blocks weigh alike.
+
+**Skew.** After the last tone block, which ends at vector ``n_t = e + N_t L_t - 1``, the engine
+forms for each polarization
+
+* ``phi = atan(norm16(S.re, S.im))`` with the arctangent of the resampler section, a full turn
+  being 2**16. One turn of tone phase is one symbol of skew, and a delayed tributary's tone lags,
+  so ``phi / 2**16`` is the delay of Q less the delay of I in symbols, modulo one symbol.
+* ``mag = max(|S.re|, |S.im|) + floor(min(|S.re|, |S.im|) / 2)``.
+* The polarization is weak when ``mag * 2**12 <= cal_tone_min * Q``. A weak polarization reads
+  ``phi = 0``.
+* The polarization is an alias candidate when it is not weak and ``|phi| > 256 * cal_alias_skew``.
+
+``phi`` and the weak flag are stored per polarization. The strength ``mag / Q`` of the tone is about
+the square of the tone's amplitude relative to the signal, so ``cal_tone_min`` is in units of
+2**-12 of that.
+
+**Alias list.** A read skew past ``cal_alias_skew`` can also be the value a whole symbol away. The
+candidates give the list of flip sets that attempts try in order:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Candidates
+     - Flip sets, index 0 first
+   * - none
+     - {}
+   * - one, p
+     - {}, {p}
+   * - both
+     - {}, {f}, {o}, {X, Y}
+
+where f is the polarization with the larger ``|phi|`` (X when they are equal), which is the one
+nearer half a symbol, and o the other. The alias index j points into the list.
+
+**Loaded skew.** For the flip set of index j, polarization p loads
+
+* ``lam = phi - 65536`` for ``phi > 0`` and ``phi + 65536`` for ``phi < 0`` when p is in the set,
+* ``lam = 0`` when p is not in the set, is a candidate and ``cal_alias_zero`` is set,
+* ``lam = phi`` otherwise,
+
+and its table index is ``d = rnd(lam, 10)``, from -64 to 64. The I filter delays I by d/64 sample
+and the Q filter delays Q by -d/64 sample, which at 2 samples per symbol removes ``lam / 2**16``
+symbols of skew. The table ``FD[d][k]`` (``vn_adapt_cal_tab_pkg``) holds for d from -64 to 64
+and k from 0 to 14 the 16-bit taps of a delay of d/64 sample, 1.0 being 2**14, such that
+``sum of FD[d][k] x[n - k + 7]`` delays x by d/64 sample. Each entry is the least-squares fit of
+that delay over 0 to 0.3 cycles per sample with a weight of 1e-3 above, rounded to nearest. The
+entry of d = 0 is the unit tap on tap 7. The table is generated by
+``rtl/adapt/gen_cal_table.py``, the only generated file of the block.
+
+**First-stage image.** From the stored results the engine keeps an image of the 16 MIMO filters.
+For polarization p with ``i = 2p``, ``q = 2p + 1``, table index d, cross factor c and gain factor
+g (16-bit two's complement, 1.0 being 2**14):
+
+* ``a[4i + i][k] = FD[d][k] * 2**16``
+* ``a[4q + q][k] = sat(FD[-d][k] * g * 4, 32)``
+* ``a[4q + i][k] = sat(-FD[d][k] * c * 4, 32)``
+
+and every other register of the image is zero. With d = 0, c = 0 and g = 2**14 the image is
+center taps. A load sets the MIMO registers to the image (see the equalizer section).
+
+**Skew load.** The first stage loads the image with the loaded skews, ``c = 0`` and ``g = 2**14``
+at MIMO output vector ``w_0 = n_t + 32``.
+
+**Imbalance blocks.** ``N_q = cal_iq_blocks`` blocks of ``L_q = 2**cal_iq_log2`` data vectors
+follow. Block b holds MIMO output vectors ``w_b`` to ``w_b + L_q - 1``, and its sums over the 8
+samples of each of these vectors are, for each polarization with the MIMO outputs ``y_i`` and
+``y_q``,
+
+* ``R = sum of y_i y_q``, ``PI = sum of y_i**2``, ``PQ = sum of y_q**2``, exact in 41 bits.
+
+When ``PI >= 2**14``, with ``t = bitlen(PI) - 1`` the position of the leading one,
+``E = t + 1`` if ``PI >= 182 * 2**(t - 7)`` and ``E = t`` otherwise (E is log2 PI rounded), and
+``s = cal_iq_shift + E - 14``, the factors become
+
+* ``c = sat(c + rnd(R, s), 16)``
+* ``g = min(max(g - rnd(PQ - PI, s + 1), 0), 32767)``
+
+A block with ``PI < 2**14`` leaves them. The first stage loads the image with the new factors at
+``w_(b+1) = w_b + L_q + 31``, 32 vectors after the block's last one, and the next block starts
+there. The nudge is one step of ``c += mean(y_i y_q) / mean(y_i**2)`` and
+``g -= (mean(y_q**2) - mean(y_i**2)) / (2 mean(y_i**2))`` scaled by ``2**-cal_iq_shift``, with the
+divide replaced by the rounded power of two.
+
+**End.** Stage 1 takes effect at ``w_end = w_(N_q)`` (``w_0`` when ``N_q`` is 0). Between the entry
+and ``w_end`` stage 0 is in effect. A record that ends first leaves the run unfinished, and the next
+record enters afresh.
+
+**Alias restart.** At a restart that advances the alias index (see Acquisition controller) from j
+to j', the cross factor of every polarization that is in exactly one of the two flip sets is set to
+0, and the image is formed with the loaded skews of j'. The restart load at w (equalizer section)
+loads that image, and the imbalance blocks run again with ``w_0 = w``, so stage 0 is in effect from
+w to the new ``w_end``. The gain factors and the read skews are kept. Every other restart loads the
+image as it stands.
+
+**Timing.** The tones of vector n leave the resampler 4 clocks after the vector. The image of the
+skew load is ready 18 clocks after the tones of ``n_t``, and that of an imbalance load 9 clocks
+after MIMO output vector ``w_b + L_q - 1``. The 32-vector gap covers both with vectors arriving one
+per clock, because the load is taken with MIMO input vector ``w + 1``, which arrives at least 33
+clocks after vector ``n_t`` and at least 24 clocks after MIMO output vector ``w_b + L_q - 1``.
+
+**Guaranteed range.** An I-Q skew s is calibrated when its read skew lies within
+``cal_alias_skew`` of s (no alias needed), or when the read lies beyond ``cal_alias_skew`` so that
+the alias schedule can reach the flip set that loads s. Near 0.8 symbol the read is biased towards
+zero by 0.01 to 0.02 symbol (a skew of 0.8 reads 0.18 to 0.19 symbol). With the reset value of
+``cal_alias_skew`` (51, 0.199 symbol) the guaranteed range is therefore 0.75 symbol in magnitude
+per polarization, and 0.8 symbol needs ``cal_alias_skew`` of 44 or less. A skew of up to 1 symbol
+can be loaded. The tone strength at which a skew is read is ``cal_tone_min / 2**12`` (0.00195 at the reset
+value), and the weakest strength seen in the acquisition draws was 0.0046 at a DGD of 0.48 symbol.
+Phase and gain imbalance move the read skew by a small amount that has not yet been measured. The
+twin's figures for the skew read and the imbalance step are in the verification section (First-stage
+calibration).
+
 Acquisition controller
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -367,7 +541,8 @@ In the automatic mode the controller leads each record through the stages of ``v
    * - Stage
      - Operation
    * - 0
-     - Calibration. Reserved, never entered.
+     - First-stage calibration (see First-stage calibration). The butterfly holds the initial
+       state that the entry or restart loaded, and the other units are in stage 1.
    * - 1
      - Blind CMA. The butterfly runs on its acquisition tap count, and the frequency unit holds its
        start word (when it follows the stage).
@@ -380,21 +555,30 @@ In the automatic mode the controller leads each record through the stages of ``v
      - Decision-directed. An output polarization whose PRBS checker is locked is data-aided. The
        butterfly runs on its programmed tap count, and the frequency unit tracks.
 
-Every attempt starts in stage 1 from an initial butterfly state (see the equalizer section) and
-the MIMO center taps. The controller acts only at updates. The decision made at the update of the
-interval that ends at vector m takes effect from vector ``w = m + D`` on, together with the
-increments of that update, and every unit applies it when its own vector w passes. The stage and
-attempt in effect at a vector are therefore those of the latest decision whose w the vector has
-reached, or those set by the latest record start or initializing commit.
+Every attempt starts in stage 1 from an initial butterfly state (see the equalizer section) and the
+first-stage image, which is center taps unless stage 0 has run (see First-stage calibration). An
+attempt whose restart advances the alias index starts in stage 0 instead. The controller acts only
+at updates. The decision made at the update of the interval that ends at vector m takes effect from
+vector ``w = m + D`` on, together with the increments of that update, and every unit applies it when
+its own vector w passes. The stage and attempt in effect at a vector are therefore those of the
+latest decision whose w the vector has reached, or those set by the latest record start or
+initializing commit.
+
+**Stage 0.** Stage 0 is in effect at vector v when the latest entry of stage 0 or alias restart
+at or before v has its ``w_end`` above v, a run that a later entry cuts short ending at that entry.
+An interval end m at which stage 0 is in effect makes no update. It forms no increments, no guard
+write, no decision and no measure entry, and U, n, B and the guard counter keep their values. The
+end of stage 0 is a change to stage 1 at ``w_end``, which sets n to 0, clears the measure history
+and sets r to ``w_end - 1``. It sends no decision to the filters, whose stage is already 1.
 
 **Vectors used.** An update uses only vectors of the stage and attempt that it runs in. The
-restart point r is the largest of w - 1 over the changes (stage changes and restarts) that the
-record has decided and not voided, and of c over its initializing commits with ``adapt_mode`` 4
-(see Record start and reset), and -1 without either. The gradient sums and the update values
-below restart after r, so the update at m uses the vectors of its interval that lie after r and
-whose slot contributes. An update with ``m <= r`` uses no vector. Its increments are zero, it makes
-no guard write and it adds no measure entry, but it counts as an update everywhere else. With K
-below 96 the first update after a change is such an update.
+restart point r is the largest of w - 1 over the changes (stage changes, ends of stage 0 and
+restarts) that the record has decided and not voided, and of c over its initializing commits with
+``adapt_mode`` 4 (see Record start and reset), and -1 without either. The gradient sums and the
+update values below restart after r, so the update at m uses the vectors of its interval that lie
+after r and whose slot contributes. An update with ``m <= r`` uses no vector. Its increments are
+zero, it makes no guard write and it adds no measure entry, but it counts as an update everywhere
+else. With K below 96 the first update after a change is such an update.
 
 **Update values.** For the vectors v that the update uses, the engine forms
 
@@ -416,7 +600,8 @@ which compares the mean per symbol, ``S_L / (2 C_L)``, with ``T * 2**8`` and nee
 threshold of 0 is therefore never reached.
 
 **State.** The controller keeps its current stage (that of its latest decision, which can be ahead
-of the stage in effect at m), the attempt a, the number n of updates since the current stage was
+of the stage in effect at m), the attempt a, the initial-state index i, the alias index j, the
+number n of updates since the current stage was
 decided, the number B of updates of the attempt made in stages 1 to 3, the frequency blocks F,
 ACQUIRED and ACQ_FAILED. F counts the frequency blocks of N vectors (the block length of the
 carrier section, from the settings at m), aligned to the record start, that lie wholly between the
@@ -456,10 +641,20 @@ vector ``w3`` at which the current stage 3 took effect and m:
 Stage 4 is left only by a restart. A change sets n to 0, clears the measure history and sets r
 to ``w - 1``. A change to stage 3 sets ``w3 = w``. A restart adds 1 to a, enters stage 1 and
 sets n and B to 0. It also clears ACQUIRED and the measure history, sets r to ``w - 1`` and loads
-the guard counter with ``adapt_guard_updates``, so the following updates are guarded. At vector w
-the butterfly loads the initial state ``acq_initial[a]`` of the new attempt and the MIMO its center
-taps. The loads replace the increments and the guard write of the restarting update. Settings are
-those of the engine's copy at m throughout.
+the guard counter with ``adapt_guard_updates``, so the following updates are guarded.
+
+A restart chooses between the two schedules of the next attempt. With J the length of the alias
+list of the latest stage 0 (1 when stage 0 has not run since the record start or initializing
+commit), a restart for the lock timeout advances the alias index, ``j = (j + 1) mod J``, when J is
+above 1 and the smoothed measure exists and is below ``cal_alias_eye``. That is an eye that opened
+without a lock, which a wrong I-Q pairing produces. Every other restart adds 1 to i. An alias
+restart enters stage 0 at w and reruns its imbalance blocks with the new flip set (see
+First-stage calibration), and stage 1 follows at its ``w_end``.
+
+At vector w the butterfly loads the initial state ``acq_initial[i]`` of the new attempt and the
+MIMO the first-stage image. Without stage 0, i equals a and the image is center taps. The loads
+replace the increments and the guard write of the restarting update. Settings are those of the
+engine's copy at m throughout.
 
 The decision leaves the engine on ``acq_o`` (``vn_acq_event_t``) with w, the new stage and attempt,
 whether it is a restart and why (lock timeout or monitor), and the initial state code. The filters
@@ -583,7 +778,40 @@ Host view
      - bits 31:12 SUM
      - ``min(floor(S_L / 2**16), 2**20 - 1)`` of the last smoothed measure.
 
+   * - CAL_STATUS
+     - bit 0 DONE
+     - The first stage holds a calibration: the skew load of the latest entry has taken effect.
+   * - CAL_STATUS
+     - bits 1, 2 WEAK_X, WEAK_Y
+     - Weak flag of the polarization's tone.
+   * - CAL_STATUS
+     - bits 3, 4 CAND_X, CAND_Y
+     - The polarization is an alias candidate.
+   * - CAL_STATUS
+     - bits 5, 6 FLIP_X, FLIP_Y
+     - The polarization is in the flip set of index j.
+   * - CAL_STATUS
+     - bits 9:8 ALIAS
+     - Alias index j.
+   * - CAL_STATUS
+     - bits 14:12 STATE
+     - Initial-state index i.
+   * - CAL_SKEW
+     - bits 15:0, 31:16
+     - Read skew ``phi`` of X and Y (a symbol is 2**16).
+   * - CAL_X, CAL_Y
+     - bits 15:0 CROSS, bits 31:16 GAIN
+     - Factors c and g of the polarization (1.0 is 2**14).
+
 The host estimates the mean per symbol of the last smoothed measure as ``SUM * 2**15 / COUNT``.
+The loaded skew of a polarization follows from CAL_SKEW, its flip and candidate bits and
+``cal_alias_zero``. WEAK, CAND, CAL_SKEW, CAL_X and CAL_Y show the stored results as the latest
+load that the MIMO filter has taken used them (a skew load, an imbalance load or a restart load),
+from the clock after that load. A read or a nudge whose load is not taken is therefore never shown,
+and the record start or initializing commit that prevented the load resets the results anyway.
+DONE changes in the clock after the skew load is taken, FLIP, ALIAS and STATE in the clock after
+the restart's decision, and every field one clock after a record start or initializing commit
+reaches the MIMO input.
 
 MODE, STAGE, ATTEMPT, ADAPT_STAGE_VIDX, GUARD, SINGULAR, ADAPT_UPDATES, ADAPT_DET and the guard
 event change in the clock after the vector that changes them leaves the phase search. AIDED_X and
@@ -597,11 +825,12 @@ Record start and reset
 ~~~~~~~~~~~~~~~~~~~~~~
 
 The first data vector of a record clears U, the interval count, SINGULAR and ADAPT_DET, loads the
-guard counter and starts new sums. Updates and decisions still pending from the previous record
-are dropped. The controller enters stage 1 with attempt 0, sets n and B to 0, sets r to -1 and
-clears ACQUIRED, ACQ_FAILED, ADAPT_MEASURE, the aided flags and the measure history. Every other
-unit enters stage 1, attempt 0 at its own ``sor`` vector. The coefficient registers themselves
-follow ``coef_init`` of the record in the filters, so ``COEF_KEEP`` carries the adapted
+guard counter and starts new sums. Updates and decisions still pending from the previous record are
+dropped. The controller enters stage 1 with attempt 0, sets n and B to 0, sets r to -1 and clears
+ACQUIRED, ACQ_FAILED, ADAPT_MEASURE, the aided flags and the measure history. It sets i and j to 0
+and enters stage 0 instead of stage 1 when the settings enable it (see First-stage calibration).
+Every other unit enters stage 1, attempt 0 at its own ``sor`` vector. The coefficient registers
+themselves follow ``coef_init`` of the record in the filters, so ``COEF_KEEP`` carries the adapted
 coefficients into the next record and adaptation continues from them.
 
 A commit vector c with ``blk_pend_i.coef_load`` = 1 is an initializing commit. It returns the
@@ -613,13 +842,15 @@ before it, so their decisions are dropped. When ``blk_pend_i.adapt_mode`` is 4 t
 
 * drops the increments and guard writes of those updates, which still count in U,
 * sets r to c, so that the sums restart after the commit vector,
-* loads the guard counter.
+* loads the guard counter,
+* sets i and j to 0 and enters stage 0 when ``cal_enable`` is set in the pending set.
 
 In a forced mode an initializing commit leaves the sums, the increments and the guard alone.
 
 ``rst_ni`` and ``clear_i`` drop every error, sum, update and decision in flight and a pending
 snapshot request, clear MODE, GUARD, SINGULAR, U, ADAPT_DET and the controller's fields, and return
-the controller to stage 1 with attempt 0. ``rst_ni`` also clears SNAP_VALID and ADAPT_SNAP_VIDX.
+the controller to stage 1 with attempt 0. They also stop a running stage 0 and reset the stored
+calibration and the image as an entry does. ``rst_ni`` also clears SNAP_VALID and ADAPT_SNAP_VIDX.
 ``clear_i`` keeps a completed snapshot, which the host can still read. The next record must start
 with its ``sor`` vector, as for the other units.
 
@@ -653,7 +884,7 @@ Ports
    * - ``blk_act_i``, ``blk_pend_i``
      - in
      - ``vn_blk_cfg_t``
-     - Active and pending block-class sets. The ``adapt_*`` and ``acq_*`` fields,
+     - Active and pending block-class sets. The ``adapt_*``, ``acq_*`` and ``cal_*`` fields,
        ``foe_block_log2`` and ``coef_load`` are used.
    * - ``rs_vec_i``
      - in
@@ -675,10 +906,23 @@ Ports
      - in
      - ``vn_vec_bps_t``
      - Phase-search output vector.
+   * - ``tones_i``
+     - in
+     - ``vn_rs_tones_t``
+     - Timing tones of the resampler, 4 clocks after their vector on ``rs_vec_i``. Entries 0 to 3
+       are used.
    * - ``mimo_coef_i``, ``bfly_coef_i``
      - in
      - ``vn_mimo_acc_t``, ``vn_bfly_acc_t``
      - Live coefficient registers (``coef_o`` of the filters).
+   * - ``cal_load_valid_o``
+     - out
+     - 1
+     - First-stage load, with MIMO input vector ``w + 1`` of a skew or imbalance load.
+   * - ``cal_coef_o``
+     - out
+     - ``vn_mimo_acc_t``
+     - First-stage image, read by the MIMO filter at a load and at a restart.
    * - ``mimo_inc_valid_o``, ``mimo_inc_o``
      - out
      - 1, ``vn_mimo_acc_t``

@@ -90,9 +90,10 @@ its tap count depends on it. A vector carrying ``sor``, or ``commit`` with ``blk
 changes only through the controller's decisions, which arrive with the increments (see Adaptation
 interface). The MIMO filter uses a decision only for its restart load.
 
-A restart decision loads the MIMO with center taps and the butterfly with the initial state of the
-new attempt a, whose code is ``acq_initial[a]``. Every butterfly register is zero except tap 15 of
-the four filters, which holds the values of the table (1.0 is ``2**30``, and
+A restart decision loads the MIMO with the first-stage image on ``cal_coef_i`` and the butterfly
+with the initial state of the new attempt, whose code the decision carries. The image is center taps
+unless stage 0 of the adaptation engine has calibrated the first stage. Every butterfly register is
+zero except tap 15 of the four filters, which holds the values of the table (1.0 is ``2**30``, and
 ``c = 759,250,125 = 0x2D413CCD`` is ``rnd(2**30 / sqrt(2))``). Codes 5 to 7 act as 0.
 
 .. list-table:: Initial butterfly states at tap 15 (real part, imaginary part)
@@ -323,6 +324,16 @@ index at which it took effect.
      - ``vn_acq_event_t``
      - Stage, attempt, restart flag and initial state code of the decision, read with the strobe.
        ``valid`` and ``vidx`` are ignored.
+   * - ``cal_load_valid_i``
+     - in
+     - 1
+     - First-stage load strobe (MIMO only). It must be asserted only in a clock with a valid
+       ``vec_i``.
+   * - ``cal_coef_i``
+     - in
+     - ``vn_mimo_acc_t``
+     - First-stage image (MIMO only), read in the clock after a load strobe or a restart
+       decision, in which it must not change.
    * - ``coef_o``
      - out
      - ``vn_mimo_acc_t``, ``vn_bfly_acc_t``
@@ -337,8 +348,10 @@ unit applies, in this order:
 2. the decision, which sets the butterfly's stage to that of ``acq_i``. A restart also loads the
    registers as stated under Acquisition stage and initial states, and the vector then takes no
    write and no increment,
-3. the direct write, which sets every tap of ``h_yx`` and ``h_yy`` to ``coef_wr_i``, active or not,
-4. the increments. The register ``a`` of an active tap becomes ``sat(a + d, 32)`` with its
+3. the first-stage load (MIMO only), which sets every register to ``cal_coef_i``, and the vector
+   then takes no increment,
+4. the direct write, which sets every tap of ``h_yx`` and ``h_yy`` to ``coef_wr_i``, active or not,
+5. the increments. The register ``a`` of an active tap becomes ``sat(a + d, 32)`` with its
    increment ``d``.
 
 A tap is active under the tap count of that output vector, after the load and the decision, so a
@@ -350,3 +363,13 @@ reported by an assertion. A vector that ``clear_i`` drops takes its increments a
 
 ``coef_o`` shows the registers after the latest accepted input vector from the second clock after
 the clock in which that vector was on ``vec_i``.
+
+The first stage is loaded by stage 0 of the adaptation engine at its skew load and after each of
+its imbalance blocks, and at every restart, in each case on a vector boundary through the load
+above. The loads replace all 16 filters, including taps outside the tap count, and the calibrated
+image has non-zero taps only in the filters ``h[4i + i]``, ``h[4q + q]`` and ``h[4q + i]`` of each
+polarization (I input i, Q input q). Between loads the first stage holds its registers when the
+engine sends it no increments, which is the case while stage 0 runs, in stages 1 to 3 when
+``cal_hold`` is set with ``cal_enable``, and whenever the host freezes it with
+``adapt_mimo_frozen``. The freeze stops the increments only, so stage 0 and restarts still load
+the first stage.

@@ -424,13 +424,35 @@ the 64-QAM values).
      - BLK_TIMING_TARGET
      - 0x00008000
      - Bits 15:0 TARGET, bits 20:16 RAMP_SHIFT of the timing loop (see Resampler).
+   * - 0x58
+     - BLK_CAL
+     - 0x081872A4
+     - First-stage calibration (see Adaptation): bit 0 ENABLE, bit 1 HOLD (first stage held in
+       the blind and frequency stages), bit 2 ALIAS_ZERO, bits 7:4 TONE_LOG2 (tone block of
+       2**TONE_LOG2 vectors), bits 11:8 TONE_BLOCKS, bits 15:12 IQ_LOG2 (imbalance block of
+       2**IQ_LOG2 vectors), bits 19:16 IQ_BLOCKS, bits 22:20 IQ_SHIFT, bits 31:24 TONE_MIN
+       (weak-tone strength in units of 2**-12).
+   * - 0x5C
+     - BLK_CAL_ALIAS
+     - 0x06670033
+     - Bits 7:0 ALIAS_SKEW (read skew beyond which a second candidate exists, in units of 1/256
+       symbol), bits 31:16 ALIAS_EYE (measure threshold below which a lock timeout advances the
+       alias schedule, in the units of EYE_THRESH, 0 never). The reset value of ALIAS_EYE is half
+       a squared level unit for 16-QAM, ``0.5 * 916**2 / 2**8``.
+   * - 0x60
+     - BLK_ACQ_BLIND
+     - 0x00006000
+     - Bits 7:0 INTERVAL of the blind stages (0 takes BLK_ADAPT.INTERVAL), bits 15:8 DELAY of the
+       blind stages.
 
 A COMMIT is rejected when MIMO_TAPS is not odd in 1 to 15, BFLY_TAPS is not odd in 3 to 31,
 WINDOW is not odd in 9 to 65, MODE is above 4, INTERVAL is zero (REJ_ADAPT_INTERVAL),
 ACQ_BFLY_TAPS is not odd in 3 to 31, ACQ_MIMO_TAPS is not odd, ATTEMPTS is outside 1 to 8 or
 MEASURE_UPDATES is zero (REJ_ACQ), or LAG is zero or not below BLOCKS, or BLOCKS is above 12
-(REJ_TIMING_PULL). Offsets 0x58 to 0x7C of each copy (0x00718 to 0x0073C of the shadow's second
-bank) answer SLVERR.
+(REJ_TIMING_PULL). A COMMIT is also rejected when the blind DELAY is not 96 or the blind
+INTERVAL is neither 0 nor at least 88 (REJ_ADAPT_INTERVAL), and when TONE_LOG2 is outside 6 to
+12, TONE_BLOCKS is zero or IQ_LOG2 is outside 4 to 10 (REJ_ACQ). Offsets 0x64 to 0x7C of each
+copy (0x00724 to 0x0073C of the shadow's second bank) answer SLVERR.
 
 Estimates and loops
 ~~~~~~~~~~~~~~~~~~~
@@ -507,6 +529,24 @@ Estimates and loops
      - TIMING_RATE
      - RO
      - Rate estimate of the timing pull-in (see Resampler).
+   * - 0x0043C
+     - CAL_STATUS
+     - RO
+     - Bit 0 DONE, bits 1 and 2 WEAK_X and WEAK_Y, bits 3 and 4 CAND_X and CAND_Y, bits 5 and 6
+       FLIP_X and FLIP_Y, bits 9:8 ALIAS (alias index), bits 14:12 STATE (initial-state index) of
+       the first-stage calibration (see Adaptation).
+   * - 0x00440
+     - CAL_SKEW
+     - RO
+     - Read I-Q skew, bits 15:0 X and 31:16 Y (a symbol is 2**16).
+   * - 0x00444
+     - CAL_X
+     - RO
+     - Calibrated factors of X, bits 15:0 CROSS and bits 31:16 GAIN (1.0 is 2**14).
+   * - 0x00448
+     - CAL_Y
+     - RO
+     - Calibrated factors of Y, as CAL_X.
 
 Decision and bit-error counters
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -101,7 +101,7 @@ Ports
    * - ``tones_o``
      - out
      - ``vn_rs_tones_t``
-     - Timing tones of every data vector, for a calibration stage (see Tones).
+     - Timing tones of every data vector, for the first-stage calibration (see Tones).
 
 Input groups
 ------------
@@ -437,7 +437,8 @@ the matrix that entry e stands for. With ``timing_diagonal`` set, ``w_e`` is 0 f
 
 The tones are formed for every data vector, the last one included, and leave on ``tones_o`` 4
 clocks after the vector leaves on ``vec_o``, with the vector's ``sor``, ``eor`` and ``commit``
-marks. They serve a later calibration stage and nothing in the block reads them yet.
+marks. Stage 0 of the adaptation engine reads entries 0 to 3 (see First-stage calibration in the
+adaptation section).
 
 ``norm16`` applied to a set of integers shifts all of them by the same amount, so that the largest
 two's complement width among them becomes 16. With b that largest width (the width of v is

@@ -34,7 +34,7 @@ package vn_tb_env_pkg;
   localparam addr_t REG_MIMO_COEF = 20'h01000;
   localparam addr_t REG_BFLY_COEF = 20'h02000;
 
-  localparam int BLK_WORDS = 22;
+  localparam int BLK_WORDS = 25;
   localparam int BLK_BANK_WORDS = 16;
   localparam addr_t BLK_BANK2_OFFSET = 20'h00400;
   localparam word_t BLK_RESET[BLK_WORDS] = '{
@@ -59,7 +59,10 @@ package vn_tb_env_pkg;
       32'h028F_5C29,
       32'h0000_00C8,
       32'h2608_0406,
-      32'h0000_8000
+      32'h0000_8000,
+      32'h0818_72A4,
+      32'h0667_0033,
+      32'h0000_6000
   };
   localparam word_t BLK_MASK[BLK_WORDS] = '{
       32'h001F_1F01,
@@ -83,7 +86,10 @@ package vn_tb_env_pkg;
       32'hFFFF_FFFF,
       32'h0000_FFFF,
       32'h3F0F_0F0F,
-      32'h001F_FFFF
+      32'h001F_FFFF,
+      32'hFF7F_FFF7,
+      32'hFFFF_00FF,
+      32'h0000_FFFF
   };
 
   // address of block-class word i in the copy that starts at base

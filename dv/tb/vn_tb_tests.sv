@@ -85,7 +85,10 @@ package vn_tb_tests_pkg;
           "FOE_ALIAS",
           "ADAPT_LOCK",
           "TIMING_PULL",
-          "TIMING_TARGET"
+          "TIMING_TARGET",
+          "CAL",
+          "CAL_ALIAS",
+          "ACQ_BLIND"
       };
       string ber_names[11] = '{
           "BER_STATUS",
@@ -156,6 +159,10 @@ package vn_tb_tests_pkg;
       add(20'h00430, "ADAPT_STAGE_VIDX", ACC_RO);
       add(20'h00434, "ADAPT_MEASURE", ACC_RO);
       add(20'h00438, "TIMING_RATE", ACC_RO);
+      add(20'h0043C, "CAL_STATUS", ACC_RO);
+      add(20'h00440, "CAL_SKEW", ACC_RO);
+      add(20'h00444, "CAL_X", ACC_RO, 32'h4000_0000);
+      add(20'h00448, "CAL_Y", ACC_RO, 32'h4000_0000);
 
       for (int pol = 0; pol < NUM_POL; pol++) begin
         addr_t base = pol == 0 ? REG_BER_X : REG_BER_Y;
@@ -176,11 +183,11 @@ package vn_tb_tests_pkg;
           20'h001FC,
           20'h00224,
           20'h003C0,
-          20'h0043C,
-          20'h00718,
+          20'h0044C,
+          20'h00724,
           20'h0073C,
-          20'h00758,
-          20'h00798,
+          20'h00764,
+          20'h007A4,
           20'h007C0,
           20'h00504,
           20'h00530,
@@ -1075,6 +1082,8 @@ package vn_tb_tests_pkg;
     localparam addr_t REG_STAGE_VIDX = 20'h00430;
     localparam addr_t REG_MEASURE = 20'h00434;
     localparam word_t IRQ_ACQ_FAIL = 32'h0100_0000;
+    localparam addr_t REG_CAL = 20'h0043C;
+    localparam string CAL_NAMES[4] = '{"cal_status", "cal_skew", "cal_x", "cal_y"};
 
     task automatic acq_test();
       run_opts_t opt = options();
@@ -1117,6 +1126,10 @@ package vn_tb_tests_pkg;
         $fdisplay(fd, "adapt_measure %0d", value);
         env.rd(REG_FOE_COARSE, value);
         $fdisplay(fd, "foe_coarse 0x%08h", value);
+        for (int i = 0; i < 4; i++) begin
+          env.rd(REG_CAL + addr_t'(4 * i), value);
+          $fdisplay(fd, "%s 0x%08h", CAL_NAMES[i], value);
+        end
         $fclose(fd);
         write_loops(k);
       end

@@ -25,6 +25,7 @@ module vn_adapt
     input logic         [VEC_SYMBOLS-1:0][PHASE_W-1:0] foe_phase_i,
     input vn_vec_bps_t                                 bps_vec_i,
     input vn_dec_ref_t                                 dec_ref_i,
+    input vn_rs_tones_t                                tones_i,
 
     // filter coefficients
     input  vn_mimo_acc_t mimo_coef_i,
@@ -35,6 +36,8 @@ module vn_adapt
     output vn_bfly_acc_t bfly_inc_o,
     output logic         bfly_wr_valid_o,
     output vn_bfly_acc_t bfly_wr_o,
+    output logic         cal_load_valid_o,
+    output vn_mimo_acc_t cal_coef_o,
 
     // controller decisions
     output logic          mimo_acq_valid_o,
@@ -132,6 +135,7 @@ module vn_adapt
   vn_adapt_upd_t                          seq_upd;
   logic                                   seq_init;
   logic                                   seq_init_sor;
+  logic                                   seq_cal_end;
   logic           [ GEN_W-1:0]            seq_gen;
   logic           [       1:0][DET_W-1:0] det_mag;
   vn_adapt_mode_e                         stat_mode;
@@ -146,6 +150,16 @@ module vn_adapt
   vn_acq_event_t                          ctl_event;
   logic           [      15:0]            ctl_guard;
   logic           [      15:0]            ctl_blind;
+  logic                                   ctl_alias;
+  logic           [ GEN_W-1:0]            ctl_alias_gen;
+  logic                                   ctl_cal;
+  vn_acq_stage_e                          ctl_stage;
+  logic           [       2:0]            ctl_attempt;
+  logic           [       2:0]            ctl_state;
+  logic                                   cal_end_valid;
+  logic           [VIDX_W-1:0]            cal_end_vidx;
+  logic           [       2:0]            cal_alias_count;
+  logic                                   cal_rerun;
 
   vn_adapt_seq u_seq (
       .clk_i            (clk_i),
@@ -162,6 +176,11 @@ module vn_adapt
       .ctl_i            (ctl_event),
       .ctl_guard_i      (ctl_guard),
       .blind_i          (ctl_blind),
+      .ctl_cal_i        (ctl_cal),
+      .ctl_stage_i      (ctl_stage),
+      .ctl_attempt_i    (ctl_attempt),
+      .cal_end_valid_i  (cal_end_valid),
+      .cal_end_vidx_i   (cal_end_vidx),
       .valid_o          (seq_valid),
       .mode_o           (seq_mode),
       .aid_o            (seq_aid),
@@ -171,6 +190,7 @@ module vn_adapt
       .upd_o            (seq_upd),
       .init_o           (seq_init),
       .init_sor_o       (seq_init_sor),
+      .cal_end_o        (seq_cal_end),
       .gen_o            (seq_gen),
       .stat_mode_o      (stat_mode),
       .stat_stage_o     (stat_stage),
@@ -209,6 +229,7 @@ module vn_adapt
       .upd_i          (seq_upd),
       .init_i         (seq_init),
       .init_sor_i     (seq_init_sor),
+      .cal_end_i      (seq_cal_end),
       .gen_i          (seq_gen),
       .err_valid_i    (err_valid),
       .err_first_i    (err_first),
@@ -218,11 +239,19 @@ module vn_adapt
       .err_aided_i    (err_aided),
       .err_eye_i      (err_eye),
       .err_disp_i     (err_disp),
+      .alias_count_i  (cal_alias_count),
+      .rerun_i        (cal_rerun),
       .bfly_shift_o   (bfly_shift),
       .acq_valid_o    (ctl_valid),
       .acq_o          (ctl_event),
       .guard_updates_o(ctl_guard),
       .blind_o        (ctl_blind),
+      .alias_o        (ctl_alias),
+      .alias_gen_o    (ctl_alias_gen),
+      .cal_o          (ctl_cal),
+      .stage_o        (ctl_stage),
+      .attempt_o      (ctl_attempt),
+      .state_o        (ctl_state),
       .acquired_o     (ctl_acquired),
       .failed_o       (ctl_failed),
       .fail_o         (acq_fail_o),
@@ -310,6 +339,49 @@ module vn_adapt
       .bfly_acq_valid_o(bfly_acq_valid_o)
   );
 
+  // first-stage calibration
+  logic                           cal_done;
+  logic [NUM_POL-1:0]             cal_weak;
+  logic [NUM_POL-1:0]             cal_cand;
+  logic [NUM_POL-1:0]             cal_flip;
+  logic [        1:0]             cal_alias;
+  logic [NUM_POL-1:0][      15:0] cal_skew;
+  logic [NUM_POL-1:0][COEF_W-1:0] cal_cross;
+  logic [NUM_POL-1:0][COEF_W-1:0] cal_gain;
+
+  vn_adapt_cal u_cal (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (clear_i),
+      .blk_act_i    (blk_act_i),
+      .blk_pend_i   (blk_pend_i),
+      .rs_valid_i   (rs_valid),
+      .rs_vec_i     (rs_vec_i),
+      .tones_i      (tones_i),
+      .rs_idx_i     (rs_idx),
+      .bf_valid_i   (bf_valid),
+      .mimo_vec_i   (mimo_vec_i),
+      .bf_idx_i     (bf_idx),
+      .alias_valid_i(ctl_alias),
+      .alias_gen_i  (ctl_alias_gen),
+      .alias_vidx_i (ctl_event.vidx),
+      .restart_load_i(mimo_acq_valid_o && acq_o.restart),
+      .load_valid_o (cal_load_valid_o),
+      .image_o      (cal_coef_o),
+      .end_valid_o  (cal_end_valid),
+      .end_vidx_o   (cal_end_vidx),
+      .alias_count_o(cal_alias_count),
+      .rerun_o      (cal_rerun),
+      .done_o       (cal_done),
+      .weak_o       (cal_weak),
+      .cand_o       (cal_cand),
+      .flip_o       (cal_flip),
+      .alias_o      (cal_alias),
+      .skew_o       (cal_skew),
+      .cross_o      (cal_cross),
+      .gain_o       (cal_gain)
+  );
+
   // snapshot and readout windows
   logic              snap_valid;
   logic [VIDX_W-1:0] snap_vidx;
@@ -349,6 +421,15 @@ module vn_adapt
     stat_o.acquired     = ctl_acquired;
     stat_o.stage_vidx   = stat_stage_vidx;
     stat_o.measure      = ctl_measure;
+    stat_o.cal_done     = cal_done;
+    stat_o.cal_weak     = cal_weak;
+    stat_o.cal_cand     = cal_cand;
+    stat_o.cal_flip     = cal_flip;
+    stat_o.cal_alias    = cal_alias;
+    stat_o.cal_state    = ctl_state;
+    stat_o.cal_skew     = cal_skew;
+    stat_o.cal_cross    = cal_cross;
+    stat_o.cal_gain     = cal_gain;
   end
 
   assign guard_o = seq_fire;
@@ -359,5 +440,6 @@ module vn_adapt
   `VN_ASSERT(adapt_bfly_with_vector, bfly_inc_valid_o |-> mimo_vec_i.valid)
   `VN_ASSERT(adapt_write_with_update, bfly_wr_valid_o |-> bfly_inc_valid_o)
   `VN_ASSERT(adapt_acq_with_vector, bfly_acq_valid_o |-> mimo_vec_i.valid)
+  `VN_ASSERT(adapt_cal_load_with_vector, cal_load_valid_o |-> rs_vec_i.valid)
 
 endmodule

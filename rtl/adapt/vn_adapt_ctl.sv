@@ -17,6 +17,7 @@ module vn_adapt_ctl
     input vn_adapt_upd_t             upd_i,
     input logic                      init_i,
     input logic                      init_sor_i,
+    input logic                      cal_end_i,
     input logic          [GEN_W-1:0] gen_i,
 
     // error of each data vector with its sequencer decisions
@@ -32,6 +33,10 @@ module vn_adapt_ctl
     input logic          [NUM_POL-1:0][ EYE_W-1:0] err_eye_i,
     input logic          [NUM_POL-1:0][DISP_W-1:0] err_disp_i,
 
+    // alias list of stage 0 and whether an alias restart reruns its imbalance step
+    input logic [2:0] alias_count_i,
+    input logic       rerun_i,
+
     // butterfly step shift of the update ending with this error
     output logic [SHIFT_W-1:0] bfly_shift_o,
 
@@ -40,6 +45,12 @@ module vn_adapt_ctl
     output vn_acq_event_t        acq_o,
     output logic          [15:0] guard_updates_o,
     output logic          [15:0] blind_o,
+    output logic                 alias_o,
+    output logic [    GEN_W-1:0] alias_gen_o,
+    output logic                 cal_o,
+    output vn_acq_stage_e        stage_o,
+    output logic          [ 2:0] attempt_o,
+    output logic          [ 2:0] state_o,
 
     // host view
     output logic               acquired_o,
@@ -112,6 +123,7 @@ module vn_adapt_ctl
   // controller state
   vn_acq_stage_e               stage_q;
   logic          [        2:0] attempt_q;
+  logic          [        2:0] state_q;
   logic          [       15:0] n_q;
   logic          [       15:0] blind_q;
   logic                        acquired_q;
@@ -160,7 +172,7 @@ module vn_adapt_ctl
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hist_count_q <= '0;
-    end else if (clear_i || init_i || clear_history) begin
+    end else if (clear_i || init_i || clear_history || cal_end_i) begin
       hist_count_q <= '0;
     end else if (push && hist_count_q != 4'(HIST_ENTRIES)) begin
       hist_count_q <= hist_count_q + 1'b1;
@@ -246,6 +258,7 @@ module vn_adapt_ctl
       STAGE_CMA: thresh = upd_q.cfg.cma_thresh;
       STAGE_RDE: thresh = upd_q.cfg.rde_thresh;
       STAGE_FOE: thresh = upd_q.cfg.eye_thresh;
+      STAGE_DD:  thresh = upd_q.cfg.alias_eye;
       default:   thresh = '0;
     endcase
   end
@@ -308,6 +321,8 @@ module vn_adapt_ctl
   logic                       change;
   vn_acq_stage_e              next_stage;
   logic          [       2:0] next_attempt;
+  logic                       alias_advance;
+  logic          [       2:0] next_state;
   logic          [VIDX_W-1:0] w;
 
   assign decide       = valid6_q && live;
@@ -317,6 +332,11 @@ module vn_adapt_ctl
   assign due          = !acquired && (timeout || upd_q.fire);
   assign restart      = due && 4'(attempt_q) + 1'b1 < upd_q.cfg.attempts;
   assign next_attempt = restart ? attempt_q + 1'b1 : attempt_q;
+
+  // an open eye without a lock at the timeout moves the alias schedule on, anything else the
+  // initial state
+  assign alias_advance = restart && !upd_q.fire && alias_count_i > 3'd1 && below6_q;
+  assign next_state    = (restart && !alias_advance) ? state_q + 1'b1 : state_q;
   assign w            = upd_q.vidx + VIDX_W'(ADAPT_D);
 
   always_comb begin
@@ -350,27 +370,35 @@ module vn_adapt_ctl
     if (!rst_ni) begin
       stage_q         <= STAGE_CMA;
       attempt_q       <= '0;
+      state_q         <= '0;
       n_q             <= '0;
       blind_q         <= '0;
       acquired_q      <= 1'b0;
       failed_q        <= 1'b0;
       w3_q            <= '0;
       acq_valid_o     <= 1'b0;
+      alias_o         <= 1'b0;
+      cal_o           <= 1'b0;
       acq_o           <= '0;
       fail_o          <= 1'b0;
       guard_updates_o <= '0;
     end else if (clear_i || init_i) begin
       stage_q     <= STAGE_CMA;
       attempt_q   <= '0;
+      state_q     <= '0;
       n_q         <= '0;
       blind_q     <= '0;
       acquired_q  <= 1'b0;
       failed_q    <= 1'b0;
       w3_q        <= '0;
       acq_valid_o <= 1'b0;
+      alias_o     <= 1'b0;
+      cal_o       <= 1'b0;
       fail_o      <= 1'b0;
     end else begin
       acq_valid_o <= 1'b0;
+      alias_o     <= 1'b0;
+      cal_o       <= 1'b0;
       fail_o      <= 1'b0;
       if (decide) begin
         if (stage_q != STAGE_DD && blind_q != '1) blind_q <= blind_q + 1'b1;
@@ -383,8 +411,11 @@ module vn_adapt_ctl
         if (restart || change) begin
           stage_q <= next_stage;
           attempt_q <= next_attempt;
+          state_q <= next_state;
           n_q <= '0;
           acq_valid_o <= 1'b1;
+          alias_o <= alias_advance;
+          cal_o <= alias_advance && rerun_i;
           acq_o <= '{
               valid: 1'b1,
               vidx: w,
@@ -392,7 +423,7 @@ module vn_adapt_ctl
               attempt: next_attempt,
               restart: restart,
               timeout: restart && !upd_q.fire,
-              initial_state: upd_q.cfg.acq_initial[next_attempt]
+              initial_state: upd_q.cfg.acq_initial[next_state]
           };
           guard_updates_o <= upd_q.cfg.guard_updates;
         end
@@ -402,6 +433,9 @@ module vn_adapt_ctl
           acquired_q <= 1'b0;
         end
       end
+
+      // the end of stage 0 is a change to stage 1, which restarts the count of the stage
+      if (cal_end_i) n_q <= '0;
     end
   end
 
@@ -425,7 +459,11 @@ module vn_adapt_ctl
     end
   end
 
-  assign blind_o    = blind_q;
+  assign blind_o     = blind_q;
+  assign alias_gen_o = upd_q.gen;
+  assign stage_o    = stage_q;
+  assign attempt_o  = attempt_q;
+  assign state_o    = state_q;
   assign acquired_o = acquired_q;
   assign failed_o   = failed_q;
   assign aided_o    = aided_q;
@@ -437,6 +475,10 @@ module vn_adapt_ctl
       upd_valid_i |-> !valid1_q && !valid2_q && !valid3_q && !valid4_q && !valid5_q && !valid6_q)
   `VN_ASSERT(ctl_event_is_change, acq_valid_o |-> acq_o.restart || acq_o.stage != STAGE_CMA)
   `VN_ASSERT(ctl_stage_in_range, stage_q inside {STAGE_CMA, STAGE_RDE, STAGE_FOE, STAGE_DD})
+  `VN_ASSERT(ctl_state_behind_attempt, state_q <= attempt_q)
+  `VN_ASSERT(ctl_alias_on_restart, alias_o |-> acq_valid_o && acq_o.restart && acq_o.timeout)
+  `VN_COVER(ctl_alias_c, alias_o)
+  `VN_ASSERT(ctl_cal_end_alone, cal_end_i |-> !decide)
   `VN_COVER(ctl_restart_c, acq_valid_o && acq_o.restart)
   `VN_COVER(ctl_change_c, acq_valid_o && !acq_o.restart)
   `VN_COVER(ctl_failed_c, fail_o)

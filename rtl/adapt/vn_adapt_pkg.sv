@@ -71,6 +71,10 @@ package vn_adapt_pkg;
     logic [15:0]            cma_step1_updates;
     logic [15:0]            cma_step2_updates;
     logic [7:0][2:0]        acq_initial;
+    logic                   cal_enable;
+    logic                   cal_hold;
+    logic [15:0]            alias_eye;
+    logic [7:0]             blind_interval;
   } vn_adapt_cfg_t;
 
   // verilator lint_off UNUSEDSIGNAL
@@ -107,6 +111,10 @@ package vn_adapt_pkg;
     cfg.cma_step1_updates  = blk.adapt_cma_step1_updates;
     cfg.cma_step2_updates  = blk.adapt_cma_step2_updates;
     cfg.acq_initial        = blk.acq_initial;
+    cfg.cal_enable         = blk.cal_enable;
+    cfg.cal_hold           = blk.cal_hold;
+    cfg.alias_eye          = blk.cal_alias_eye;
+    cfg.blind_interval     = blk.acq_blind_interval;
     return cfg;
   endfunction
   // verilator lint_on UNUSEDSIGNAL

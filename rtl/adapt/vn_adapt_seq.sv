@@ -33,6 +33,14 @@ module vn_adapt_seq
     // verilator lint_on UNUSEDSIGNAL
     input logic          [15:0] ctl_guard_i,
     input logic          [15:0] blind_i,
+    // a restart that enters stage 0, the controller's current stage and attempt
+    input logic                 ctl_cal_i,
+    input vn_acq_stage_e        ctl_stage_i,
+    input logic          [ 2:0] ctl_attempt_i,
+
+    // end of stage 0, from that vector on
+    input logic                    cal_end_valid_i,
+    input logic       [VIDX_W-1:0] cal_end_vidx_i,
 
     // decisions for that vector, one clock later
     output logic           valid_o,
@@ -44,6 +52,9 @@ module vn_adapt_seq
     // update summary for the controller, with valid_o
     output logic          upd_valid_o,
     output vn_adapt_upd_t upd_o,
+
+    // end of stage 0 reached by its vector, one clock ago
+    output logic             cal_end_o,
 
     // record start or initializing commit one clock ago, and the generation after this clock
     output logic             init_o,
@@ -70,6 +81,7 @@ module vn_adapt_seq
     logic [VIDX_W-1:0] vidx;
     vn_acq_stage_e     stage;
     logic [2:0]        attempt;
+    logic              cal_end;
   } vn_pending_t;
 
   vn_adapt_cfg_t                            cfg_q;
@@ -125,7 +137,7 @@ module vn_adapt_seq
     attempt    = attempt_q;
     stage_vidx = stage_vidx_q;
     if (init) begin
-      stage      = STAGE_CMA;
+      stage      = (cfg.mode == ADAPT_AUTO && cfg.cal_enable) ? STAGE_CAL : STAGE_CMA;
       attempt    = '0;
       stage_vidx = vec_idx_i;
     end else if (apply) begin
@@ -196,10 +208,20 @@ module vn_adapt_seq
   logic               discard;
   logic [  DET_W-1:0] mag;
 
-  assign interval   = (COUNT_W'(cfg.interval) < K_MIN) ? K_MIN : COUNT_W'(cfg.interval);
+  // the blind interval follows the controller's current stage, which a record start or an
+  // initializing commit of this vector sets to a blind one
+  logic blind_interval;
+  logic hold;
+
+  assign blind_interval = auto_mode && cfg.blind_interval != '0 &&
+      (init || ctl_stage_i != STAGE_DD);
+  assign interval   = blind_interval ? COUNT_W'(cfg.blind_interval) :
+      (COUNT_W'(cfg.interval) < K_MIN) ? K_MIN : COUNT_W'(cfg.interval);
   assign count_next = count + 1'b1;
   assign int_end    = count_next >= interval;
-  assign upd        = int_end && mode != ADAPT_FROZEN;
+  assign upd        = int_end && mode != ADAPT_FROZEN && stage != STAGE_CAL;
+  assign hold       = auto_mode && cfg.cal_enable && cfg.cal_hold &&
+      stage inside {STAGE_CMA, STAGE_RDE, STAGE_FOE};
   assign guarded    = upd && guard != '0;
   assign mag        = det_mag_i[vec_idx_i[CTAP_BLOCK_LOG2]];
   assign fire       = upd && !guarded && mag < cfg.det_thresh;
@@ -227,6 +249,17 @@ module vn_adapt_seq
       ADAPT_DD:  bfly_shift = cfg.mu_dd_shift;
       default:   bfly_shift = cma_shift;
     endcase
+  end
+
+  // decisions of the controller and ends of stage 0 share the queue, and never come together
+  logic        push;
+  vn_pending_t pushed;
+
+  assign push = ctl_valid_i || cal_end_valid_i;
+
+  always_comb begin
+    if (ctl_valid_i) pushed = '{ctl_i.vidx, ctl_cal_i ? STAGE_CAL : ctl_i.stage, ctl_i.attempt, 1'b0};
+    else pushed = '{cal_end_vidx_i, STAGE_CMA, ctl_attempt_i, 1'b1};
   end
 
   // state
@@ -297,20 +330,20 @@ module vn_adapt_seq
         point_q       <= points;
         queue_valid_q <= '0;
       end else begin
-        if (ctl_valid_i) begin
+        if (push) begin
           point_valid_q <= {point_valid_q[POINTS-2:0], 1'b1};
-          point_q       <= {point_q[POINTS-2:0], ctl_i.vidx - 1'b1};
+          point_q       <= {point_q[POINTS-2:0], pushed.vidx - 1'b1};
         end
         if (vec_valid_i && apply) begin
           queue_valid_q <= {1'b0, queue_valid_q[QUEUE-1]};
           queue_q[0]    <= queue_q[QUEUE-1];
-          if (ctl_valid_i) begin
+          if (push) begin
             queue_valid_q[queue_valid_q[QUEUE-1]] <= 1'b1;
-            queue_q[queue_valid_q[QUEUE-1]]       <= '{ctl_i.vidx, ctl_i.stage, ctl_i.attempt};
+            queue_q[queue_valid_q[QUEUE-1]]       <= pushed;
           end
-        end else if (ctl_valid_i) begin
+        end else if (push) begin
           queue_valid_q[queue_valid_q[0]] <= 1'b1;
-          queue_q[queue_valid_q[0]]       <= '{ctl_i.vidx, ctl_i.stage, ctl_i.attempt};
+          queue_q[queue_valid_q[0]]       <= pushed;
         end
       end
     end
@@ -319,6 +352,7 @@ module vn_adapt_seq
   // per-vector decisions
   logic init_q;
   logic init_sor_q;
+  logic cal_end_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -327,12 +361,14 @@ module vn_adapt_seq
       upd_valid_o <= 1'b0;
       init_q      <= 1'b0;
       init_sor_q  <= 1'b0;
+      cal_end_q   <= 1'b0;
     end else begin
       valid_o     <= vec_valid_i && !clear_i;
       fire_o      <= vec_valid_i && !clear_i && fire;
       upd_valid_o <= vec_valid_i && !clear_i && upd;
       init_q      <= vec_valid_i && !clear_i && init;
       init_sor_q  <= vec_valid_i && !clear_i && vec_sor_i;
+      cal_end_q   <= vec_valid_i && !clear_i && apply && queue_q[0].cal_end;
     end
   end
 
@@ -351,7 +387,7 @@ module vn_adapt_seq
         da_shift: cfg.mu_da_shift,
         da_allowed: auto_mode && !blind_stage,
         mimo_shift: (auto_mode && !blind_stage) ? cfg.mu_mimo_dd_shift : cfg.mu_mimo_shift,
-        mimo_frozen: cfg.mimo_frozen,
+        mimo_frozen: cfg.mimo_frozen || hold,
         acq_bfly_taps: cfg.acq_bfly_taps,
         acq_mimo_taps: cfg.acq_mimo_taps,
         acq_mimo_cross: cfg.acq_mimo_cross,
@@ -368,6 +404,7 @@ module vn_adapt_seq
   end
 
   assign init_o            = init_q;
+  assign cal_end_o         = cal_end_q;
   assign init_sor_o        = init_sor_q;
   assign gen_o             = gen_q + GEN_W'(vec_valid_i && init);
 
@@ -384,7 +421,9 @@ module vn_adapt_seq
   `VN_ASSERT(seq_count_below_interval, count_q < 9'(256))
   `VN_ASSERT(seq_mode_in_use, valid_o |-> mode_o != ADAPT_AUTO)
   `VN_ASSERT(seq_fire_unguarded, fire_o |-> dec_o.upd && !dec_o.guarded)
-  `VN_ASSERT(seq_queue_room, ctl_valid_i |-> !queue_valid_q[QUEUE-1] || (vec_valid_i && apply))
+  `VN_ASSERT(seq_queue_room, push |-> !queue_valid_q[QUEUE-1] || (vec_valid_i && apply))
+  `VN_ASSERT(seq_push_alone, !(ctl_valid_i && cal_end_valid_i))
+  `VN_ASSERT(seq_cal_end_ahead, cal_end_valid_i && vec_valid_i |-> vec_idx_i < cal_end_vidx_i - 1'b1)
   `VN_ASSERT(seq_queue_ahead,
              vec_valid_i && queue_valid_q[0] && !init |-> vec_idx_i <= queue_q[0].vidx)
   `VN_ASSERT(seq_decision_ahead, ctl_valid_i && vec_valid_i |-> vec_idx_i < ctl_i.vidx - 1'b1)

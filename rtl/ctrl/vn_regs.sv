@@ -106,6 +106,9 @@ module vn_regs
     T_ADAPT_STAGE_VIDX,
     T_ADAPT_MEASURE,
     T_TIMING_RATE,
+    T_CAL_STATUS,
+    T_CAL_SKEW,
+    T_CAL_FACTOR,
     T_STATS_LO,
     T_STATS_HI,
     T_STATS_STATUS,
@@ -181,6 +184,12 @@ module vn_regs
         dec.index  = word_index(a, REG_TIMING_STEP);
       end
       REG_TIMING_RATE:      dec.target = T_TIMING_RATE;
+      REG_CAL_STATUS:       dec.target = T_CAL_STATUS;
+      REG_CAL_SKEW:         dec.target = T_CAL_SKEW;
+      REG_CAL_X, REG_CAL_Y: begin
+        dec.target = T_CAL_FACTOR;
+        dec.index  = word_index(a, REG_CAL_X);
+      end
       REG_ADAPT_STAGE_VIDX: dec.target = T_ADAPT_STAGE_VIDX;
       REG_ADAPT_MEASURE:    dec.target = T_ADAPT_MEASURE;
       REG_ADAPT_STATUS:    dec.target = T_ADAPT_STATUS;
@@ -542,6 +551,19 @@ module vn_regs
       T_ADAPT_STAGE_VIDX: rd_word = adapt_stat_i.stage_vidx;
       T_ADAPT_MEASURE: rd_word = adapt_stat_i.measure;
       T_TIMING_RATE: rd_word = loop_stat_i.timing_rate;
+      T_CAL_STATUS: begin
+        rd_word[CAL_STATUS_DONE]              = adapt_stat_i.cal_done;
+        rd_word[CAL_STATUS_WEAK_LSB+:NUM_POL] = adapt_stat_i.cal_weak;
+        rd_word[CAL_STATUS_CAND_LSB+:NUM_POL] = adapt_stat_i.cal_cand;
+        rd_word[CAL_STATUS_FLIP_LSB+:NUM_POL] = adapt_stat_i.cal_flip;
+        rd_word[CAL_STATUS_ALIAS_LSB+:2]      = adapt_stat_i.cal_alias;
+        rd_word[CAL_STATUS_STATE_LSB+:3]      = adapt_stat_i.cal_state;
+      end
+      T_CAL_SKEW: rd_word = adapt_stat_i.cal_skew;
+      T_CAL_FACTOR: begin
+        rd_word[CAL_FACTOR_CROSS_LSB+:16] = adapt_stat_i.cal_cross[rd_dec_q.index[0]];
+        rd_word[CAL_FACTOR_GAIN_LSB+:16]  = adapt_stat_i.cal_gain[rd_dec_q.index[0]];
+      end
       T_ADAPT_UPDATES: rd_word = adapt_stat_i.updates;
       T_ADAPT_DET: rd_word = adapt_stat_i.det;
       T_ADAPT_SNAP_VIDX: rd_word = adapt_stat_i.snap_vidx;

@@ -145,6 +145,16 @@ package vn_regs_fields_pkg;
     cfg.timing_smooth_shift      = TIMING_SMOOTH_RESET;
     cfg.timing_pull_enable       = 1'b1;
     cfg.timing_target            = TIMING_TARGET_RESET;
+    cfg.cal_alias_zero           = CAL_ALIAS_ZERO_RESET;
+    cfg.cal_tone_log2            = CAL_TONE_LOG2_RESET;
+    cfg.cal_tone_blocks          = CAL_TONE_BLOCKS_RESET;
+    cfg.cal_iq_log2              = CAL_IQ_LOG2_RESET;
+    cfg.cal_iq_blocks            = CAL_IQ_BLOCKS_RESET;
+    cfg.cal_iq_shift             = CAL_IQ_SHIFT_RESET;
+    cfg.cal_tone_min             = CAL_TONE_MIN_RESET;
+    cfg.cal_alias_skew           = CAL_ALIAS_SKEW_RESET;
+    cfg.cal_alias_eye            = CAL_ALIAS_EYE_RESET;
+    cfg.acq_blind_delay          = ACQ_BLIND_DELAY_RESET;
     return cfg;
   endfunction
 
@@ -236,6 +246,25 @@ package vn_regs_fields_pkg;
       5'(BLK_TIMING_TARGET): begin
         value[BLK_TIMING_TARGET_LSB+:16]     = cfg.timing_target;
         value[BLK_TIMING_TARGET_RAMP_LSB+:5] = cfg.timing_ramp_shift;
+      end
+      5'(BLK_CAL): begin
+        value[BLK_CAL_ENABLE]             = cfg.cal_enable;
+        value[BLK_CAL_HOLD]               = cfg.cal_hold;
+        value[BLK_CAL_ALIAS_ZERO]         = cfg.cal_alias_zero;
+        value[BLK_CAL_TONE_LOG2_LSB+:4]   = cfg.cal_tone_log2;
+        value[BLK_CAL_TONE_BLOCKS_LSB+:4] = cfg.cal_tone_blocks;
+        value[BLK_CAL_IQ_LOG2_LSB+:4]     = cfg.cal_iq_log2;
+        value[BLK_CAL_IQ_BLOCKS_LSB+:4]   = cfg.cal_iq_blocks;
+        value[BLK_CAL_IQ_SHIFT_LSB+:3]    = cfg.cal_iq_shift;
+        value[BLK_CAL_TONE_MIN_LSB+:8]    = cfg.cal_tone_min;
+      end
+      5'(BLK_CAL_ALIAS): begin
+        value[BLK_CAL_ALIAS_SKEW_LSB+:8] = cfg.cal_alias_skew;
+        value[BLK_CAL_ALIAS_EYE_LSB+:16] = cfg.cal_alias_eye;
+      end
+      5'(BLK_ACQ_BLIND): begin
+        value[BLK_ACQ_BLIND_INTERVAL_LSB+:8] = cfg.acq_blind_interval;
+        value[BLK_ACQ_BLIND_DELAY_LSB+:8]    = cfg.acq_blind_delay;
       end
       default:              value = '0;
     endcase
@@ -330,6 +359,25 @@ package vn_regs_fields_pkg;
       5'(BLK_TIMING_TARGET): begin
         next.timing_target     = value[BLK_TIMING_TARGET_LSB+:16];
         next.timing_ramp_shift = value[BLK_TIMING_TARGET_RAMP_LSB+:5];
+      end
+      5'(BLK_CAL): begin
+        next.cal_enable      = value[BLK_CAL_ENABLE];
+        next.cal_hold        = value[BLK_CAL_HOLD];
+        next.cal_alias_zero  = value[BLK_CAL_ALIAS_ZERO];
+        next.cal_tone_log2   = value[BLK_CAL_TONE_LOG2_LSB+:4];
+        next.cal_tone_blocks = value[BLK_CAL_TONE_BLOCKS_LSB+:4];
+        next.cal_iq_log2     = value[BLK_CAL_IQ_LOG2_LSB+:4];
+        next.cal_iq_blocks   = value[BLK_CAL_IQ_BLOCKS_LSB+:4];
+        next.cal_iq_shift    = value[BLK_CAL_IQ_SHIFT_LSB+:3];
+        next.cal_tone_min    = value[BLK_CAL_TONE_MIN_LSB+:8];
+      end
+      5'(BLK_CAL_ALIAS): begin
+        next.cal_alias_skew = value[BLK_CAL_ALIAS_SKEW_LSB+:8];
+        next.cal_alias_eye  = value[BLK_CAL_ALIAS_EYE_LSB+:16];
+      end
+      5'(BLK_ACQ_BLIND): begin
+        next.acq_blind_interval = value[BLK_ACQ_BLIND_INTERVAL_LSB+:8];
+        next.acq_blind_delay    = value[BLK_ACQ_BLIND_DELAY_LSB+:8];
       end
       default:              next = cfg;
     endcase

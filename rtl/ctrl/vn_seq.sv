@@ -262,13 +262,22 @@ module vn_seq
                                (blk_shadow_i.bps_window < BPS_WIN_W'(BPS_WINDOW_LO)) ||
                                (blk_shadow_i.bps_window > BPS_WIN_W'(BPS_WINDOW_HI));
     commit_rej[REJ_MODE] = blk_shadow_i.adapt_mode > vn_adapt_mode_e'(ADAPT_MODE_HI);
-    commit_rej[REJ_INTERVAL] = blk_shadow_i.adapt_interval == '0;
+    // the blind stages support only the delay of the decision-directed error and K_min = D - 8
+    commit_rej[REJ_INTERVAL] = (blk_shadow_i.adapt_interval == '0) ||
+                               (blk_shadow_i.acq_blind_delay != 8'(ACQ_BLIND_DELAY)) ||
+                               ((blk_shadow_i.acq_blind_interval != '0) &&
+                                (blk_shadow_i.acq_blind_interval < 8'(ACQ_BLIND_INTERVAL_MIN)));
     commit_rej[REJ_ACQ]      = !blk_shadow_i.acq_bfly_taps[0] ||
                                (blk_shadow_i.acq_bfly_taps < BFLY_TAPS_W'(BFLY_TAPS_LO)) ||
                                !blk_shadow_i.acq_mimo_taps[0] ||
                                (blk_shadow_i.acq_attempts < 4'(ACQ_ATTEMPTS_LO)) ||
                                (blk_shadow_i.acq_attempts > 4'(ACQ_ATTEMPTS_HI)) ||
-                               (blk_shadow_i.acq_measure_updates < 4'(ACQ_MEASURE_LO));
+                               (blk_shadow_i.acq_measure_updates < 4'(ACQ_MEASURE_LO)) ||
+                               (blk_shadow_i.cal_tone_log2 < 4'(CAL_TONE_LOG2_LO)) ||
+                               (blk_shadow_i.cal_tone_log2 > 4'(CAL_TONE_LOG2_HI)) ||
+                               (blk_shadow_i.cal_tone_blocks == '0) ||
+                               (blk_shadow_i.cal_iq_log2 < 4'(CAL_IQ_LOG2_LO)) ||
+                               (blk_shadow_i.cal_iq_log2 > 4'(CAL_IQ_LOG2_HI));
     commit_rej[REJ_TIMING_PULL] = (blk_shadow_i.timing_pull_lag == '0) ||
                                   (blk_shadow_i.timing_pull_lag >= blk_shadow_i.timing_pull_blocks) ||
                                   (blk_shadow_i.timing_pull_blocks > 4'd12);

@@ -25,6 +25,8 @@ module vn_mimo
     // only a restart concerns this unit
     input  vn_acq_event_t acq_i,
     // verilator lint_on UNUSEDSIGNAL
+    input  logic          cal_load_valid_i,
+    input  vn_mimo_acc_t  cal_coef_i,
     output vn_mimo_acc_t  coef_o
 );
 
@@ -203,18 +205,22 @@ module vn_mimo
       .side_o (side_out)
   );
 
-  // increments and restarts, registered with their vector
+  // increments, restarts and first-stage loads, registered with their vector; the image is held
+  // by the adaptation engine, which keeps it stable in the clock after the strobe
   logic         inc_valid_q;
   logic         restart_q;
+  logic         cal_load_q;
   vn_mimo_acc_t inc_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       inc_valid_q <= 1'b0;
       restart_q   <= 1'b0;
+      cal_load_q  <= 1'b0;
     end else begin
       inc_valid_q <= vec_i.valid && coef_inc_valid_i && !clear_i;
       restart_q   <= vec_i.valid && acq_valid_i && acq_i.restart && !clear_i;
+      cal_load_q  <= vec_i.valid && cal_load_valid_i && !clear_i;
     end
   end
 
@@ -263,12 +269,13 @@ module vn_mimo
   end
 
   // The increment is added to each of the three bases and the load picks one sum afterwards,
-  // so that the late load select does not precede the adders. A restart replaces the sum.
+  // so that the late load select does not precede the adders. A restart or a first-stage load
+  // replaces the sum.
   always_comb begin
     for (int f = 0; f < MIMO_FILTERS; f++) begin
       for (int k = 0; k < TAPS; k++) begin
-        if (restart_q) begin
-          acc_d[f][k] = CenterAcc[f][k];
+        if (restart_q || cal_load_q) begin
+          acc_d[f][k] = cal_coef_i[f][k];
         end else if (base_host) begin
           acc_d[f][k] = step[k] ? add_sat(host_acc[f][k], inc_q[f][k]) : host_acc[f][k];
         end else if (base_center) begin
@@ -407,6 +414,9 @@ module vn_mimo
   `VN_ASSERT(load_on_data_a, load_sor || load_commit |-> !side_out.leadin && !side_out.flush)
   `VN_ASSERT(inc_with_vector_a, coef_inc_valid_i |-> vec_i.valid)
   `VN_ASSERT(acq_with_vector_a, acq_valid_i |-> vec_i.valid)
+  `VN_ASSERT(cal_load_with_vector_a, cal_load_valid_i |-> vec_i.valid)
+  `VN_ASSERT(cal_load_not_on_load_a,
+             cal_load_q |-> !load_sor && !(load_commit && blk_pend_i.coef_load))
   `VN_ASSERT(restart_not_on_load_a,
              restart_q |-> !load_sor && !(load_commit && blk_pend_i.coef_load))
   `VN_COVER(restart_c, restart_q)

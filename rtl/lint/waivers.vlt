@@ -6,6 +6,3 @@ lint_off -rule SYNCASYNCNET -file "*rtl/common/vn_rst_sync.sv"
 
 // the package serves both builds and the testbench, so each build leaves some constants unused
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/*"
-
-// the timing tones are formed for a first-stage calibration that no unit reads yet
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/vn_eq_core.sv" -match "*rs_tones*"

@@ -46,7 +46,7 @@ package vn_eq_regs_pkg;
   localparam logic [REG_ADDR_W-1:0] BLK_SHADOW_BASE = 20'h00300;
   localparam logic [REG_ADDR_W-1:0] BLK_PEND_BASE = 20'h00340;
   localparam logic [REG_ADDR_W-1:0] BLK_ACT_BASE = 20'h00380;
-  localparam int unsigned BLK_WORDS = 22;
+  localparam int unsigned BLK_WORDS = 25;
 
   // words from BLK_BANK_WORDS on sit in a second bank of the same three copies
   localparam int unsigned BLK_BANK_WORDS = 16;
@@ -76,6 +76,9 @@ package vn_eq_regs_pkg;
   localparam int unsigned BLK_ADAPT_LOCK = 19;
   localparam int unsigned BLK_TIMING_PULL = 20;
   localparam int unsigned BLK_TIMING_TARGET = 21;
+  localparam int unsigned BLK_CAL = 22;
+  localparam int unsigned BLK_CAL_ALIAS = 23;
+  localparam int unsigned BLK_ACQ_BLIND = 24;
 
   // readback of estimates and loops
   localparam logic [REG_ADDR_W-1:0] REG_DC_EST0 = 20'h00400;
@@ -93,6 +96,10 @@ package vn_eq_regs_pkg;
   localparam logic [REG_ADDR_W-1:0] REG_ADAPT_STAGE_VIDX = 20'h00430;
   localparam logic [REG_ADDR_W-1:0] REG_ADAPT_MEASURE = 20'h00434;
   localparam logic [REG_ADDR_W-1:0] REG_TIMING_RATE = 20'h00438;
+  localparam logic [REG_ADDR_W-1:0] REG_CAL_STATUS = 20'h0043C;
+  localparam logic [REG_ADDR_W-1:0] REG_CAL_SKEW = 20'h00440;
+  localparam logic [REG_ADDR_W-1:0] REG_CAL_X = 20'h00444;
+  localparam logic [REG_ADDR_W-1:0] REG_CAL_Y = 20'h00448;
 
   // decision and bit-error counters, one block per polarization
   localparam logic [REG_ADDR_W-1:0] BER_X_BASE = 20'h00500;
@@ -139,6 +146,16 @@ package vn_eq_regs_pkg;
   localparam int unsigned ADAPT_STATUS_AIDED_Y = 17;
   localparam int unsigned ADAPT_STATUS_ACQ_FAILED = 18;
   localparam int unsigned ADAPT_STATUS_ACQUIRED = 19;
+
+  // CAL_STATUS, CAL_X and CAL_Y
+  localparam int unsigned CAL_STATUS_DONE = 0;
+  localparam int unsigned CAL_STATUS_WEAK_LSB = 1;
+  localparam int unsigned CAL_STATUS_CAND_LSB = 3;
+  localparam int unsigned CAL_STATUS_FLIP_LSB = 5;
+  localparam int unsigned CAL_STATUS_ALIAS_LSB = 8;
+  localparam int unsigned CAL_STATUS_STATE_LSB = 12;
+  localparam int unsigned CAL_FACTOR_CROSS_LSB = 0;
+  localparam int unsigned CAL_FACTOR_GAIN_LSB = 16;
 
   // STATS_STATUS
   localparam int unsigned STATS_STATUS_COUNTING = 0;
@@ -343,6 +360,25 @@ package vn_eq_regs_pkg;
   // BLK_ADAPT_DET
   localparam int unsigned BLK_ADAPT_DET_THRESH_LSB = 0;
 
+  // BLK_CAL
+  localparam int unsigned BLK_CAL_ENABLE = 0;
+  localparam int unsigned BLK_CAL_HOLD = 1;
+  localparam int unsigned BLK_CAL_ALIAS_ZERO = 2;
+  localparam int unsigned BLK_CAL_TONE_LOG2_LSB = 4;
+  localparam int unsigned BLK_CAL_TONE_BLOCKS_LSB = 8;
+  localparam int unsigned BLK_CAL_IQ_LOG2_LSB = 12;
+  localparam int unsigned BLK_CAL_IQ_BLOCKS_LSB = 16;
+  localparam int unsigned BLK_CAL_IQ_SHIFT_LSB = 20;
+  localparam int unsigned BLK_CAL_TONE_MIN_LSB = 24;
+
+  // BLK_CAL_ALIAS
+  localparam int unsigned BLK_CAL_ALIAS_SKEW_LSB = 0;
+  localparam int unsigned BLK_CAL_ALIAS_EYE_LSB = 16;
+
+  // BLK_ACQ_BLIND
+  localparam int unsigned BLK_ACQ_BLIND_INTERVAL_LSB = 0;
+  localparam int unsigned BLK_ACQ_BLIND_DELAY_LSB = 8;
+
   // block-class limits checked at commit
   localparam int unsigned MIMO_TAPS_LO = 1;
   localparam int unsigned MIMO_TAPS_HI = 15;
@@ -354,6 +390,12 @@ package vn_eq_regs_pkg;
   localparam int unsigned ACQ_ATTEMPTS_LO = 1;
   localparam int unsigned ACQ_ATTEMPTS_HI = 8;
   localparam int unsigned ACQ_MEASURE_LO = 1;
+  localparam int unsigned CAL_TONE_LOG2_LO = 6;
+  localparam int unsigned CAL_TONE_LOG2_HI = 12;
+  localparam int unsigned CAL_IQ_LOG2_LO = 4;
+  localparam int unsigned CAL_IQ_LOG2_HI = 10;
+  localparam int unsigned ACQ_BLIND_DELAY = 96;
+  localparam int unsigned ACQ_BLIND_INTERVAL_MIN = 88;
 
   // BER_STATUS
   localparam int unsigned BER_STATUS_LOCK = 0;
@@ -395,6 +437,18 @@ package vn_eq_regs_pkg;
   localparam logic [3:0] TIMING_PULL_BLOCKS_RESET = 4'd8;
   localparam logic [3:0] TIMING_SMOOTH_RESET = 4'd6;
   localparam logic [15:0] TIMING_TARGET_RESET = 16'd32768;
+
+  // stage 0 is off at reset, because the twin has not shown a net gain from it
+  localparam logic CAL_ALIAS_ZERO_RESET = 1'b1;
+  localparam logic [3:0] CAL_TONE_LOG2_RESET = 4'd10;
+  localparam logic [3:0] CAL_TONE_BLOCKS_RESET = 4'd2;
+  localparam logic [3:0] CAL_IQ_LOG2_RESET = 4'd7;
+  localparam logic [3:0] CAL_IQ_BLOCKS_RESET = 4'd8;
+  localparam logic [2:0] CAL_IQ_SHIFT_RESET = 3'd1;
+  localparam logic [7:0] CAL_TONE_MIN_RESET = 8'd8;
+  localparam logic [7:0] CAL_ALIAS_SKEW_RESET = 8'd51;
+  localparam logic [15:0] CAL_ALIAS_EYE_RESET = 16'd1639;
+  localparam logic [7:0] ACQ_BLIND_DELAY_RESET = 8'd96;
 
   // verilator lint_on UNUSEDPARAM
 

@@ -109,6 +109,8 @@ module vn_eq_core
   logic           bfly_acq_valid;
   logic [RATIO_W-1:0] timing_rate;
   vn_rs_tones_t   rs_tones;
+  logic           cal_load_valid;
+  vn_mimo_acc_t   cal_coef;
   logic           adapt_acq_fail;
   vn_adapt_stat_t adapt_stat;
   vn_stats_stat_t stats_stat;
@@ -267,6 +269,8 @@ module vn_eq_core
     .coef_inc_i       (mimo_inc),
     .acq_valid_i      (mimo_acq_valid),
     .acq_i            (acq_event),
+    .cal_load_valid_i (cal_load_valid),
+    .cal_coef_i       (cal_coef),
     .coef_o           (mimo_acc)
   );
 
@@ -334,7 +338,10 @@ module vn_eq_core
     .foe_phase_i      (foe_phase),
     .bps_vec_i        (bps_vec),
     .dec_ref_i        (dec_ref),
+    .tones_i          (rs_tones),
     .mimo_coef_i      (mimo_acc),
+    .cal_load_valid_o (cal_load_valid),
+    .cal_coef_o       (cal_coef),
     .bfly_coef_i      (bfly_acc),
     .mimo_inc_valid_o (mimo_inc_valid),
     .mimo_inc_o       (mimo_inc),

@@ -1,11 +1,12 @@
 # adaptation engine unit testbench, included from the top Makefile
 
 ADAPT_DIR   := $(BUILD)/unit/adapt
-ADAPT_TESTS := modes commit guard snapshot resets stages
+ADAPT_TESTS := modes commit guard snapshot resets stages calibration
 ADAPT_PKGS  := rtl/pkg/vn_eq_pkg.sv rtl/carrier/vn_carrier_tab_pkg.sv rtl/carrier/vn_foe_pkg.sv \
-  rtl/adapt/vn_adapt_pkg.sv
+  rtl/adapt/vn_adapt_pkg.sv rtl/adapt/vn_adapt_cal_tab_pkg.sv
 ADAPT_RTL    = $(ADAPT_PKGS) $(wildcard rtl/common/*.sv rtl/common/macros/*.sv rtl/eq/*.sv) \
-  $(filter-out $(ADAPT_PKGS),$(wildcard rtl/carrier/*.sv rtl/adapt/*.sv rtl/decide/*.sv))
+  $(filter-out $(ADAPT_PKGS),$(wildcard rtl/carrier/*.sv rtl/adapt/*.sv rtl/decide/*.sv)) \
+  rtl/resampler/vn_rs_sum.sv rtl/resampler/vn_ted.sv
 ADAPT_SEED  ?= 1
 
 $(ADAPT_DIR)/modes.stim: dv/unit/adapt/gen_adapt_tests.py $(wildcard dv/model/*.py)

@@ -2,6 +2,7 @@ module tb_adapt;
   import vn_eq_pkg::*;
 
   localparam int unsigned SETTINGS_N = 40;
+  localparam int unsigned CAL_N = 13;
   localparam int unsigned SIDE_N = 7;
   localparam int unsigned SAMP_N = NUM_TRIB * VEC_SAMPLES;
   localparam int unsigned DRAIN = 300;
@@ -41,6 +42,10 @@ module tb_adapt;
   logic           mimo_acq_valid;
   logic           bfly_acq_valid;
   vn_acq_event_t  acq_event;
+  vn_rs_tones_t   tones;
+  logic           cal_load_valid;
+  vn_mimo_acc_t   cal_coef;
+  logic           tones_used;
   vn_dec_ref_t    dec_ref;
   vn_vec_out_t    dec_vec;
   vn_ber_stat_t [NUM_POL-1:0] ber_stat;
@@ -62,7 +67,19 @@ module tb_adapt;
       .coef_inc_i      (mimo_inc),
       .acq_valid_i     (mimo_acq_valid),
       .acq_i           (acq_event),
+      .cal_load_valid_i(cal_load_valid),
+      .cal_coef_i      (cal_coef),
       .coef_o          (mimo_coef)
+  );
+
+  // the resampler's tones of the same vectors
+  vn_ted u_ted (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(clear_i),
+      .vec_i  (rs_vec),
+      .tones_o(tones),
+      .used_o (tones_used)
   );
 
   vn_butterfly u_bfly (
@@ -136,6 +153,7 @@ module tb_adapt;
       .foe_phase_i     (foe_phase),
       .bps_vec_i       (bps_vec),
       .dec_ref_i       (dec_ref),
+      .tones_i         (tones),
       .mimo_coef_i     (mimo_coef),
       .bfly_coef_i     (bfly_coef),
       .mimo_inc_valid_o(mimo_inc_valid),
@@ -144,6 +162,8 @@ module tb_adapt;
       .bfly_inc_o      (bfly_inc),
       .bfly_wr_valid_o (bfly_wr_valid),
       .bfly_wr_o       (bfly_wr),
+      .cal_load_valid_o(cal_load_valid),
+      .cal_coef_o      (cal_coef),
       .mimo_acq_valid_o(mimo_acq_valid),
       .bfly_acq_valid_o(bfly_acq_valid),
       .acq_o           (acq_event),
@@ -160,7 +180,7 @@ module tb_adapt;
   int errors = 0, sent = 0, checked = 0, reads = 0, stats = 0, pulses = 0, fail_pulses = 0;
   bit stim_done = 1'b0;
 
-  string mimo_q[$], bfly_q[$], wr_q[$], stat_q[$], rsp_q[$];
+  string mimo_q[$], bfly_q[$], wr_q[$], stat_q[$], rsp_q[$], cal_q[$];
   int rsp_due[$];
   int clock = 0;
   bit trace = 1'b0;
@@ -217,6 +237,25 @@ module tb_adapt;
     return blk;
   endfunction
 
+  function automatic vn_blk_cfg_t cal_settings(vn_blk_cfg_t base, int values[CAL_N]);
+    vn_blk_cfg_t blk;
+    blk                    = base;
+    blk.cal_enable         = values[0][0];
+    blk.cal_hold           = values[1][0];
+    blk.cal_alias_zero     = values[2][0];
+    blk.cal_tone_log2      = 4'(values[3]);
+    blk.cal_tone_blocks    = 4'(values[4]);
+    blk.cal_iq_log2        = 4'(values[5]);
+    blk.cal_iq_blocks      = 4'(values[6]);
+    blk.cal_iq_shift       = 3'(values[7]);
+    blk.cal_tone_min       = 8'(values[8]);
+    blk.cal_alias_skew     = 8'(values[9]);
+    blk.cal_alias_eye      = 16'(values[10]);
+    blk.acq_blind_interval = 8'(values[11]);
+    blk.acq_blind_delay    = 8'(values[12]);
+    return blk;
+  endfunction
+
   task automatic idle(int clocks);
     repeat (clocks) begin
       rs_vec   <= '0;
@@ -238,6 +277,7 @@ module tb_adapt;
       if ($sscanf(line, "%s", word) != 1) continue;
       case (word)
         "mimo": mimo_q.push_back(line);
+        "cal": cal_q.push_back(line);
         "bfly": bfly_q.push_back(line);
         "wr": wr_q.push_back(line);
         "stat": stat_q.push_back(line);
@@ -304,6 +344,8 @@ module tb_adapt;
         @(posedge clk_i);
       end else if (word == "s") begin
         int act[SETTINGS_N], pend[SETTINGS_N], modulation, init, prbs_x, prbs_y, count, offset;
+        int cal_act[CAL_N], cal_pend[CAL_N], cal_count;
+        vn_blk_cfg_t act_blk, pend_blk;
         string rest;
         rest = line.substr(2, line.len() - 1);
         count = 0;
@@ -324,8 +366,28 @@ module tb_adapt;
           rest = rest.substr(offset, rest.len() - 1);
         end
         if (count != 2 * SETTINGS_N + 4) $fatal(1, "short settings line");
-        blk_act            <= settings(act);
-        blk_pend           <= settings(pend);
+        // stage-0 settings follow, active then pending, and default to off
+        cal_count = 0;
+        for (int i = 0; i < 2 * CAL_N; i++) begin
+          int value;
+          value = 0;
+          cal_count += $sscanf(rest, "%d", value);
+          if (i < CAL_N) cal_act[i] = value;
+          else cal_pend[i-CAL_N] = value;
+          offset = 0;
+          while (offset < rest.len() && rest[offset] == " ") offset++;
+          while (offset < rest.len() && rest[offset] != " ") offset++;
+          rest = rest.substr(offset, rest.len() - 1);
+        end
+        if (cal_count != 0 && cal_count != 2 * CAL_N) $fatal(1, "short stage-0 settings");
+        act_blk  = settings(act);
+        pend_blk = settings(pend);
+        if (cal_count != 0) begin
+          act_blk  = cal_settings(act_blk, cal_act);
+          pend_blk = cal_settings(pend_blk, cal_pend);
+        end
+        blk_act            <= act_blk;
+        blk_pend           <= pend_blk;
         rec_cfg.modulation <= vn_mod_e'(modulation);
         rec_cfg.prbs_x     <= vn_prbs_e'(prbs_x);
         rec_cfg.prbs_y     <= vn_prbs_e'(prbs_y);
@@ -381,15 +443,18 @@ module tb_adapt;
     int mode, active, singular, snap_valid, pulses_expected, fields;
     int stage, attempt, aided_x, aided_y, failed, acquired, fail_expected;
     longint updates, det, snap_vidx, stage_vidx, measure;
+    longint cal_status, cal_skew, cal_x, cal_y;
+    logic [31:0] seen_status, seen_skew, seen_x, seen_y;
     string line;
     if (stat_q.size() == 0) begin
       error("status check without an expected line");
       return;
     end
     line = stat_q.pop_front();
-    fields = $sscanf(line, "stat %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d", mode, active, singular,
-                     snap_valid, updates, det, snap_vidx, pulses_expected, stage, attempt, aided_x, aided_y,
-                     failed, acquired, stage_vidx, measure, fail_expected);
+    fields = $sscanf(line, "stat %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d", mode,
+                     active, singular, snap_valid, updates, det, snap_vidx, pulses_expected, stage, attempt,
+                     aided_x, aided_y, failed, acquired, stage_vidx, measure, fail_expected, cal_status,
+                     cal_skew, cal_x, cal_y);
     if (int'(stat.mode) != mode || int'(stat.guard_active) != active || int'(stat.singular) != singular
         || int'(stat.snap_valid) != snap_valid || longint'(stat.updates) != updates
         || longint'(stat.det) != det || longint'(stat.snap_vidx) != snap_vidx)
@@ -397,8 +462,24 @@ module tb_adapt;
                       stats, stat.mode, stat.guard_active, stat.singular, stat.snap_valid, stat.updates,
                       stat.det, stat.snap_vidx, line));
 
+    // stage-0 readouts in the register layout
+    seen_status = '0;
+    seen_status[0] = stat.cal_done;
+    seen_status[2:1] = stat.cal_weak;
+    seen_status[4:3] = stat.cal_cand;
+    seen_status[6:5] = stat.cal_flip;
+    seen_status[9:8] = stat.cal_alias;
+    seen_status[14:12] = stat.cal_state;
+    seen_skew = stat.cal_skew;
+    seen_x = {stat.cal_gain[0], stat.cal_cross[0]};
+    seen_y = {stat.cal_gain[1], stat.cal_cross[1]};
+    if (fields == 21 && (longint'(seen_status) != cal_status || longint'(seen_skew) != cal_skew
+        || longint'(seen_x) != cal_x || longint'(seen_y) != cal_y))
+      error($sformatf("status %0d: stage 0 %0d skew %08h x %08h y %08h, expected %s", stats, seen_status,
+                      seen_skew, seen_x, seen_y, line));
+
     // controller fields
-    if (fields == 17) begin
+    if (fields >= 17) begin
       if (int'(stat.stage) != stage || int'(stat.attempt) != attempt || int'(stat.aided[0]) != aided_x
           || int'(stat.aided[1]) != aided_y || int'(stat.acq_failed) != failed
           || int'(stat.acquired) != acquired || longint'(stat.stage_vidx) != stage_vidx
@@ -483,6 +564,24 @@ module tb_adapt;
         checked++;
       end
 
+      // first-stage loads of stage 0, with MIMO input vector w + 1
+      if (cal_load_valid) begin
+        int rec, vidx;
+        vn_mimo_acc_t want;
+        if (!rs_vec.valid) error("first-stage load without an input vector");
+        if (cal_q.size() == 0) begin
+          error($sformatf("unexpected first-stage load at record %0d vector %0d", rec_m, idx_m - 1));
+        end else begin
+          void'($sscanf(cal_q.pop_front(), "cal %d %d %h", rec, vidx, want));
+          if (rec != rec_m || vidx != idx_m - 1 || cal_coef !== want) begin
+            error($sformatf("first-stage load at record %0d vector %0d%s, expected record %0d vector %0d",
+                            rec_m, idx_m - 1, cal_coef !== want ? " with other values" : "", rec, vidx));
+            if (errors <= 30) first_mimo_difference(cal_coef, want);
+          end
+        end
+        checked++;
+      end
+
       if (bfly_inc_valid && bfly_inc != '0 && !(bfly_acq_valid && acq_event.restart)) begin
         int rec, vidx, masked;
         vn_bfly_acc_t want;
@@ -544,9 +643,10 @@ module tb_adapt;
 
   initial begin
     wait (stim_done);
-    if (mimo_q.size() + bfly_q.size() + wr_q.size() + stat_q.size() + rsp_q.size() != 0)
-      error($sformatf("expected events left: %0d MIMO, %0d butterfly, %0d writes, %0d status, %0d answers",
-                      mimo_q.size(), bfly_q.size(), wr_q.size(), stat_q.size(), rsp_q.size()));
+    if (mimo_q.size() + bfly_q.size() + wr_q.size() + stat_q.size() + rsp_q.size() + cal_q.size() != 0)
+      error($sformatf({"expected events left: %0d MIMO, %0d butterfly, %0d writes, %0d status, ",
+                       "%0d answers, %0d first-stage loads"}, mimo_q.size(), bfly_q.size(),
+                      wr_q.size(), stat_q.size(), rsp_q.size(), cal_q.size()));
     if (checked == 0) error("no update was checked");
     $display("%s: %0d vectors, %0d updates, %0d reads, %0d status checks, %0d mismatches", stim_name,
              sent, checked, reads, stats, errors);

@@ -1,0 +1,202 @@
+`include "vn_assert.svh"
+
+module vn_adapt_cal_iq
+  import vn_eq_pkg::*;
+#(
+    parameter int unsigned STEP_W = 18
+) (
+    input logic clk_i,
+    // verilator lint_off SYNCASYNCNET
+    // rst_ni also disables the assertions
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    input logic clear_i,
+
+    // mimo output vector with its place in the imbalance block
+    input logic         valid_i,
+    input logic         first_i,
+    input logic         last_i,
+    // only the samples are read
+    // verilator lint_off UNUSEDSIGNAL
+    input vn_vec_mimo_t vec_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic [  2:0] shift_i,
+
+    // nudges of the block, in units of 2**-14
+    output logic                                  valid_o,
+    output logic        [NUM_POL-1:0]             ok_o,
+    output logic signed [NUM_POL-1:0][STEP_W-1:0] cross_o,
+    output logic signed [NUM_POL-1:0][STEP_W-1:0] gain_o
+);
+
+  localparam int unsigned PROD_W = 2 * EQ_W;
+  localparam int unsigned PAIR_W = PROD_W + 2;
+  localparam int unsigned SUM_W = 41;
+  localparam int unsigned POS_W = $clog2(SUM_W);
+  localparam int unsigned MIN_TOP = 14;
+  localparam int unsigned MIN_SHIFT = 14;
+
+  typedef logic signed [SUM_W-1:0] sum_t;
+
+  typedef struct packed {
+    logic valid;
+    logic first;
+    logic last;
+  } tag_t;
+
+  // products
+  tag_t tag1_q;
+  logic [NUM_POL-1:0][VEC_SAMPLES-1:0][PROD_W-1:0] cross1_q, ipow1_q, qpow1_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) tag1_q <= '0;
+    else if (clear_i) tag1_q <= '0;
+    else tag1_q <= '{valid: valid_i, first: first_i, last: last_i};
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < NUM_POL; p++) begin
+      for (int s = 0; s < VEC_SAMPLES; s++) begin
+        cross1_q[p][s] <= PROD_W'($signed(vec_i.samp[2*p][s]) * $signed(vec_i.samp[2*p+1][s]));
+        ipow1_q[p][s]  <= PROD_W'($signed(vec_i.samp[2*p][s]) * $signed(vec_i.samp[2*p][s]));
+        qpow1_q[p][s]  <= PROD_W'($signed(vec_i.samp[2*p+1][s]) * $signed(vec_i.samp[2*p+1][s]));
+      end
+    end
+  end
+
+  // two adder levels, eight samples to two
+  tag_t tag2_q;
+  logic [NUM_POL-1:0][1:0][PAIR_W-1:0] cross2_q, ipow2_q, qpow2_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) tag2_q <= '0;
+    else if (clear_i) tag2_q <= '0;
+    else tag2_q <= tag1_q;
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < NUM_POL; p++) begin
+      for (int h = 0; h < 2; h++) begin
+        cross2_q[p][h] <= PAIR_W'($signed(cross1_q[p][4*h])) + PAIR_W'($signed(cross1_q[p][4*h+1])) +
+            PAIR_W'($signed(cross1_q[p][4*h+2])) + PAIR_W'($signed(cross1_q[p][4*h+3]));
+        ipow2_q[p][h] <= PAIR_W'(ipow1_q[p][4*h]) + PAIR_W'(ipow1_q[p][4*h+1]) +
+            PAIR_W'(ipow1_q[p][4*h+2]) + PAIR_W'(ipow1_q[p][4*h+3]);
+        qpow2_q[p][h] <= PAIR_W'(qpow1_q[p][4*h]) + PAIR_W'(qpow1_q[p][4*h+1]) +
+            PAIR_W'(qpow1_q[p][4*h+2]) + PAIR_W'(qpow1_q[p][4*h+3]);
+      end
+    end
+  end
+
+  // block sums
+  logic done3_q;
+  sum_t [NUM_POL-1:0] cross3_q, ipow3_q, qpow3_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) done3_q <= 1'b0;
+    else if (clear_i) done3_q <= 1'b0;
+    else done3_q <= tag2_q.valid && tag2_q.last;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tag2_q.valid) begin
+      for (int p = 0; p < NUM_POL; p++) begin
+        cross3_q[p] <= (tag2_q.first ? '0 : cross3_q[p]) + SUM_W'($signed(cross2_q[p][0])) +
+            SUM_W'($signed(cross2_q[p][1]));
+        ipow3_q[p] <= (tag2_q.first ? '0 : ipow3_q[p]) + SUM_W'(ipow2_q[p][0]) +
+            SUM_W'(ipow2_q[p][1]);
+        qpow3_q[p] <= (tag2_q.first ? '0 : qpow3_q[p]) + SUM_W'(qpow2_q[p][0]) +
+            SUM_W'(qpow2_q[p][1]);
+      end
+    end
+  end
+
+  // rounded log2 of the i power: the leading one, and one more when the next seven bits reach
+  // 54, that is the power is at least 182 / 128 of the leading one's weight
+  logic done4_q;
+  logic [NUM_POL-1:0] ok4_q;
+  logic [NUM_POL-1:0][POS_W:0] shift4_q;
+  sum_t [NUM_POL-1:0] cross4_q, diff4_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) done4_q <= 1'b0;
+    else if (clear_i) done4_q <= 1'b0;
+    else done4_q <= done3_q;
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < NUM_POL; p++) begin
+      logic [POS_W-1:0] top;
+      logic [6:0] below;
+      logic [POS_W:0] exponent;
+      top = '0;
+      for (int b = 0; b < SUM_W - 1; b++) begin
+        if (ipow3_q[p][b]) top = POS_W'(b);
+      end
+      below = 7'(ipow3_q[p] >> (top - POS_W'(7)));
+      exponent = (POS_W + 1)'(top) + (POS_W + 1)'(below >= 7'd54);
+      ok4_q[p] <= top >= POS_W'(MIN_TOP);
+      shift4_q[p] <= exponent + (POS_W + 1)'(shift_i) - (POS_W + 1)'(MIN_SHIFT);
+      cross4_q[p] <= cross3_q[p];
+      diff4_q[p] <= qpow3_q[p] - ipow3_q[p];
+    end
+  end
+
+  function automatic logic signed [STEP_W-1:0] clip(sum_t value);
+    if (value > sum_t'((1 <<< (STEP_W - 1)) - 1)) return {1'b0, {(STEP_W - 1) {1'b1}}};
+    if (value < -sum_t'(1 <<< (STEP_W - 1))) return {1'b1, {(STEP_W - 1) {1'b0}}};
+    return STEP_W'(value);
+  endfunction
+
+  // rnd(v, s) with ties away from zero on the magnitude, the rounding add and the shift taking
+  // one stage each
+  logic done5_q;
+  logic [NUM_POL-1:0] ok5_q;
+  logic [NUM_POL-1:0][POS_W:0] shift5_q;
+  logic [NUM_POL-1:0] cross_neg5_q, diff_neg5_q;
+  logic [NUM_POL-1:0][SUM_W:0] cross_mag5_q, diff_mag5_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) done5_q <= 1'b0;
+    else if (clear_i) done5_q <= 1'b0;
+    else done5_q <= done4_q;
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < NUM_POL; p++) begin
+      logic [POS_W:0] gain_shift;
+      logic [SUM_W:0] cross_mag, diff_mag;
+      gain_shift = shift4_q[p] + 1'b1;
+      cross_mag = cross4_q[p][SUM_W-1] ? (SUM_W + 1)'(-cross4_q[p]) : (SUM_W + 1)'(cross4_q[p]);
+      diff_mag = diff4_q[p][SUM_W-1] ? (SUM_W + 1)'(-diff4_q[p]) : (SUM_W + 1)'(diff4_q[p]);
+      cross_mag5_q[p] <= cross_mag + (shift4_q[p] == '0 ? '0 :
+          (SUM_W + 1)'(1) << (shift4_q[p] - 1'b1));
+      diff_mag5_q[p] <= diff_mag + ((SUM_W + 1)'(1) << (gain_shift - 1'b1));
+      cross_neg5_q[p] <= cross4_q[p][SUM_W-1];
+      diff_neg5_q[p] <= diff4_q[p][SUM_W-1];
+      shift5_q[p] <= shift4_q[p];
+      ok5_q[p] <= ok4_q[p];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) valid_o <= 1'b0;
+    else if (clear_i) valid_o <= 1'b0;
+    else valid_o <= done5_q;
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < NUM_POL; p++) begin
+      sum_t cross_step, gain_step;
+      cross_step = sum_t'(cross_mag5_q[p] >> shift5_q[p]);
+      gain_step = sum_t'(diff_mag5_q[p] >> (shift5_q[p] + 1'b1));
+      cross_o[p] <= clip(cross_neg5_q[p] ? -cross_step : cross_step);
+      gain_o[p] <= clip(diff_neg5_q[p] ? -gain_step : gain_step);
+      ok_o[p] <= ok5_q[p];
+    end
+  end
+
+  `VN_ASSERT(cal_iq_first_on_valid, first_i |-> valid_i)
+  `VN_ASSERT(cal_iq_last_on_valid, last_i |-> valid_i)
+  `VN_ASSERT(cal_iq_shift_in_range, done4_q |-> !ok4_q[0] || shift4_q[0] <= (POS_W + 1)'(40))
+
+endmodule
