@@ -40,6 +40,10 @@ and flush slots included, in the order the hardware emits them.
    * - ``vn_adapt.py``
      - The adaptation engine: errors, interval sums, increments, modes, guard, determinant
        monitor and the readout copy of a snapshot.
+   * - ``vn_cal.py``
+     - Stage 0 of the engine: the tone read, the fractional-delay table, the first-stage image,
+       the imbalance nudges and the stored results, whose loads are placed on the MIMO run before
+       it computes their vector.
    * - ``vn_foe.py``, ``vn_bps.py``
      - Frequency derotation with the fourth-power estimator of the closed loop, and blind phase
        search with unwrap and slip flags.
@@ -64,7 +68,8 @@ and flush slots included, in the order the hardware emits them.
        frequency estimate, and commits, checked against the model.
    * - ``vn_twin_acq.py``, ``vn_twin_timing.py``, ``vn_twin_cal.py``
      - The staged acquisition of the twin (the reference of the accuracy runs), its timing
-       pull-in, and the first-stage calibration that exists only in the twin.
+       pull-in, and its first-stage calibration in double precision, whose fractional-delay fit
+       the table generator and ``vn_cal.py`` share.
    * - ``vn_snr.py``
      - Output SNR against the transmitted symbols, after finding the polarization, the delay and
        one complex gain.

@@ -1,5 +1,6 @@
 import numpy as np
 
+import vn_cal
 import vn_decide
 import vn_fixed
 from vn_foe import COS_TABLE, SIN_TABLE
@@ -95,6 +96,8 @@ def increment_masks(settings, stage):
         bfly = (np.abs(np.arange(31) - 15) <= int(settings["acq_bfly_taps"]) // 2).astype(np.int64)
         taps = np.abs(np.arange(15) - 7) <= int(settings["acq_mimo_taps"]) // 2
         cross = int(settings["acq_mimo_cross"])
+        if settings["cal_enable"] and settings["cal_hold"]:
+            taps = np.zeros(15, dtype=bool)
     mimo = (block | bool(cross)) & taps[None, :]
     return bfly[None, :, None], mimo.astype(np.int64)
 
@@ -173,6 +176,11 @@ class Engine:
         self.active = any(int(blk["adapt_mode"]) != FROZEN for blk in self.sets)
         self.initializing = [int(c) for c in np.flatnonzero(self.commit)
                              if self.sets[int(self.which[c])]["coef_load"]]
+        self.cal = vn_cal.Run(owner.cal, mimo_run, self.data_vectors)
+        self.entries = [e for e in [0] + self.initializing
+                        if int(self.settings(e)["adapt_mode"]) == AUTO and self.settings(e)["cal_enable"]]
+        self.cal_ends = {}
+        self.cleared = []
         self.next = 0
         self.carrier = None
         self.carrier_valid = 0
@@ -184,8 +192,32 @@ class Engine:
 
     def horizon(self):
         if not self.active or self.next >= self.data_vectors:
-            return NO_LIMIT, NO_LIMIT
-        return self.next + DELAY, self.next + DELAY
+            return self.cal_limit(), NO_LIMIT
+        return min(self.next + DELAY, self.cal_limit()), self.next + DELAY
+
+    def cut(self, v):
+        # the first initializing commit after vector v, which ends a running stage 0
+        return min([c for c in self.initializing if c > v] + [NO_LIMIT])
+
+    def cal_limit(self):
+        # the MIMO stops at the next record start or initializing commit, which clears the stored
+        # calibration and can enter stage 0, and ahead of a load that is not known yet
+        ahead = [e for e in [0] + self.initializing if e not in self.cleared]
+        return min([self.cal.limit()] + ahead)
+
+    def calibrate(self):
+        # stage 0 on the MIMO output computed so far, clearing and entering at the record start
+        # and initializing commits that the MIMO reached
+        while True:
+            self.cal.consume()
+            ahead = [e for e in [0] + self.initializing if e not in self.cleared and e <= self.mimo_run.done]
+            if not ahead:
+                return
+            e = ahead[0]
+            self.cleared.append(e)
+            self.cal.clear(self.cut(e))
+            if e in self.entries:
+                self.cal_ends[e] = self.cal.enter(e, self.settings(e), self.cut(e))
 
     def settings(self, v):
         return self.sets[int(self.which[v])]
@@ -273,10 +305,16 @@ class Engine:
             owner.start_record(settings)
             self.count = 0
             self.pending = []
+            if 0 in self.cal_ends:
+                owner.enter_cal(0, self.cal_ends[0])
         if self.commit[v] and settings["coef_load"]:
             owner.initializing_commit(v, settings)
             if int(settings["adapt_mode"]) == AUTO:
                 self.pending = []
+            if v in self.cal_ends:
+                owner.enter_cal(v, self.cal_ends[v])
+        if v == owner.cal_end:
+            owner.end_cal(v)
         stage, attempt, _ = owner.stage_at(v)
         mode = mode_in_use(settings, stage)
         slot = v % 4
@@ -291,9 +329,13 @@ class Engine:
             if mode != FROZEN and v > owner.restart_point:
                 self.pending.append((v, slot, errors, self.centers(v), dispersion, power, aided))
         self.count += 1
-        if self.count >= max(int(settings["adapt_interval"]), MIN_INTERVAL):
+        interval = max(int(settings["adapt_interval"]), MIN_INTERVAL)
+        if int(settings["adapt_mode"]) == AUTO and owner.stage <= 3 and int(settings["acq_blind_interval"]):
+            interval = int(settings["acq_blind_interval"])
+        if self.count >= interval:
             self.count = 0
-            if mode != FROZEN:
+            # an interval that ends in stage 0 makes no update
+            if mode != FROZEN and not (int(settings["adapt_mode"]) == AUTO and stage == 0):
                 self.update(v, settings, mode, stage)
             self.pending = []
 
@@ -336,6 +378,17 @@ class Engine:
                 for i in range(4):
                     mimo[4 * o + i] += r[o] * mimo_in[i, spot]
         return bfly, mimo
+
+    def restart_image(self, decision):
+        # an alias restart reruns the imbalance blocks of stage 0 from w, every other restart
+        # loads the image as it stands
+        owner = self.owner
+        if not decision.get("alias"):
+            return owner.cal.image.copy()
+        w = decision["w"]
+        regs, end = self.cal.alias_restart(w, decision["flips"], self.cut(w))
+        owner.enter_alias(w, end)
+        return regs
 
     def voided(self, m):
         # an initializing commit that overtakes the update's vector w
@@ -407,6 +460,8 @@ class Engine:
                 return
         if decision is not None:
             restart = bool(decision["restart"])
+            if restart:
+                decision["image"] = self.restart_image(decision)
             for run in (self.mimo_run, self.bfly_run):
                 run.add_event(w, "acq", decision)
             if self.foe is not None:
@@ -427,6 +482,7 @@ class Adapt:
     def __init__(self):
         self.snap_valid = 0
         self.snap_vidx = 0
+        self.cal = vn_cal.Stored()
         self.reset()
 
     def reset(self, hardware=False):
@@ -445,6 +501,9 @@ class Adapt:
         self.trace = []
         self.acq_fail_events = 0
         self.aided_history = [[(0, 0)], [(0, 0)]]
+        self.cal.reset()
+        self.cal_end = None
+        self.cal_ran = False
         if hardware:
             self.snap_valid = 0
             self.snap_vidx = 0
@@ -474,17 +533,46 @@ class Adapt:
         self.shown = (1, 0, 0)
         self.acq_fail_events = 0
         self.aided_history = [[(0, 0)], [(0, 0)]]
+        self.cal_end = None
+        self.cal_ran = False
 
     def initializing_commit(self, c, settings):
         # stage 1, attempt 0 from the commit vector, and the decisions that it overtakes are void
         self.controller_reset()
         self.effect = [entry for entry in self.effect if entry[0] < c] + [(c, 1, 0)]
         self.decisions = [entry for entry in self.decisions if entry[0] < c]
+        self.cal_end = None
+        self.cal_ran = False
         if int(settings["adapt_mode"]) == AUTO:
             self.restart_point = c
             self.guard = int(settings["adapt_guard_updates"])
         else:
             self.restart_point = max([w - 1 for w, _ in self.decisions] + [-1])
+
+    def enter_cal(self, e, end):
+        # stage 0 from vector e, stage 1 from end when the record reaches it
+        self.stage = 0
+        self.cal_ran = True
+        self.effect[-1] = (e, 0, self.attempt)
+        self.cal_end = end
+        if end is not None:
+            self.effect.append((end, 1, self.attempt))
+
+    def enter_alias(self, w, end):
+        self.stage = 0
+        self.effect[-1] = (w, 0, self.attempt)
+        self.cal_end = end
+        if end is not None:
+            self.effect.append((end, 1, self.attempt))
+
+    def end_cal(self, v):
+        # the end of stage 0 is a change to stage 1 that sends no decision
+        if self.stage == 0:
+            self.stage = 1
+        self.stage_updates = 0
+        self.history = []
+        self.restart_point = max(self.restart_point, v - 1)
+        self.cal_end = None
 
     def stage_at(self, v):
         # stage, attempt and first vector of what is in effect at vector v
@@ -504,7 +592,7 @@ class Adapt:
     def decide(self, m, w, settings, modulation, fired, locked, measure, count):
         # the controller's steps at an update of the automatic mode
         self.stage_updates += 1
-        if self.stage <= 3:
+        if 1 <= self.stage <= 3:
             self.blind_updates += 1
         if count:
             self.history.append((measure, count))
@@ -514,7 +602,7 @@ class Adapt:
             total = sum(entry[0] for entry in self.history[-span:])
             vectors = sum(entry[1] for entry in self.history[-span:])
             self.measure = vectors | (min(total >> 16, (1 << 20) - 1) << 12)
-            for name in ("acq_cma_thresh", "acq_rde_thresh", "acq_eye_thresh"):
+            for name in ("acq_cma_thresh", "acq_rde_thresh", "acq_eye_thresh", "cal_alias_eye"):
                 below[name] = total < int(settings[name]) * vectors * (1 << 9)
         if self.stage == 4 and locked:
             self.acquired = 1
@@ -522,10 +610,14 @@ class Adapt:
         timeout = self.stage == 4 and self.stage_updates >= int(settings["adapt_lock_updates"])
         if not self.acquired and (fired or timeout):
             if self.attempt + 1 < int(settings["acq_attempts"]):
-                attempt = self.attempt + 1
-                return {"w": w, "stage": 1, "attempt": attempt, "restart": 1, "timeout": int(not fired),
-                        "initial": int(settings["acq_initial"][attempt]),
-                        "guard": int(settings["adapt_guard_updates"])}
+                # an eye that opened without a lock tries the next alias of the I-Q pairing,
+                # anything else the next initial state
+                aliases = len(self.cal.aliases) if self.cal_ran else 1
+                alias = not fired and aliases > 1 and bool(below.get("cal_alias_eye"))
+                state = self.cal.state if alias else self.cal.state + 1
+                return {"w": w, "stage": 1, "attempt": self.attempt + 1, "restart": 1, "timeout": int(not fired),
+                        "initial": int(settings["acq_initial"][state]), "alias": int(alias),
+                        "flips": self.cal.flips(), "guard": int(settings["adapt_guard_updates"])}
             if not self.acq_failed:
                 self.acq_fail_events += 1
             self.acq_failed = 1
@@ -547,7 +639,7 @@ class Adapt:
         if following is None:
             return None
         return {"w": w, "stage": following, "attempt": self.attempt, "restart": 0, "timeout": 0,
-                "initial": int(settings["acq_initial"][self.attempt])}
+                "initial": int(settings["acq_initial"][self.cal.state])}
 
     def accept(self, decision):
         w = decision["w"]
@@ -560,6 +652,10 @@ class Adapt:
             self.blind_updates = 0
             self.acquired = 0
             self.guard = decision["guard"]
+            if decision["alias"]:
+                self.cal.alias = (self.cal.alias + 1) % len(self.cal.aliases)
+            else:
+                self.cal.state += 1
         if self.stage == 3:
             self.foe_start = w
         self.effect.append((w, self.stage, self.attempt))
@@ -596,6 +692,7 @@ class Adapt:
                 "stage": stage, "attempt": attempt, "stage_vidx": stage_vidx, "aided": list(self.aided),
                 "acq_failed": self.acq_failed, "acquired": self.acquired, "measure": self.measure,
                 "acq_fail_events": self.acq_fail_events, "history": list(self.effect),
+                **self.cal.readout(),
                 "aided_history": [list(changes) for changes in self.aided_history],
                 "trace": list(self.trace)}
 

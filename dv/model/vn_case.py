@@ -413,6 +413,21 @@ def acq_status(state):
             | state["acq_failed"] << 18 | state["acquired"] << 19)
 
 
+CAL_FIELDS = ("cal_status", "cal_skew", "cal_x", "cal_y")
+
+
+def compare_cal(report, record, entry, result, status):
+    # stage-0 readouts, which a record that enables stage 0 in any of its sets must report
+    required = any(blk["cal_enable"] for blk in [entry["blk"]] + [commit["blk"] for commit in entry["commits"]])
+    for label in CAL_FIELDS:
+        expected = result.adapt[label]
+        if label not in status:
+            if required:
+                report.mismatch(record, "status", label, f"0x{expected:08x}", "absent")
+        elif status[label][-1] != expected:
+            report.mismatch(record, "status", label, f"0x{expected:08x}", f"0x{status[label][-1]:08x}")
+
+
 def follows(seen, allowed):
     # seen values, each change once, must appear in the order of the allowed sequence
     position = 0
@@ -699,8 +714,12 @@ def comparable(events, loads=()):
 
 
 def restart_loads(result, unit):
-    # vectors at which a restart loads the initial state of the next attempt
-    return {vidx for vidx, value in getattr(result, "decisions", {}).get(unit, []) if value["restart"]}
+    # vectors at which a restart loads the initial state of the next attempt, and for the MIMO the
+    # first-stage loads of stage 0, which replace the increments of their vector as well
+    loads = {vidx for vidx, value in getattr(result, "decisions", {}).get(unit, []) if value["restart"]}
+    if unit == "mimo":
+        loads |= {vidx for vidx, _ in getattr(result, "cal_loads", [])}
+    return loads
 
 
 class Replay:
@@ -737,13 +756,15 @@ def check_coef_log(report, sim_dir, records, results, lines):
     replays = []
     for number, (record, result) in enumerate(zip(records, results)):
         ctx = record.context()
-        # the monitors log increments and writes only, so the controller's stage changes and
-        # restart loads come from the model and go ahead of the logged events of their vector
+        # the monitors log increments and writes only, so the controller's stage changes, restart
+        # loads and stage-0 loads come from the model and go ahead of the logged events of their
+        # vector
         decided = getattr(result, "decisions", {})
         events = {unit: [(vidx, "acq", value) for vidx, value in decided.get(unit, [])]
                   + [(max(vidx, 0), kind, value) for vidx, kind, value in logs[unit].get(number, [])
                      if not (kind == "inc" and vidx in restart_loads(result, unit))]
                   for unit in ("mimo", "bfly")}
+        events["mimo"] += [(vidx, "cal", value) for vidx, value in getattr(result, "cal_loads", [])]
         mimo_out = mimo.process(result.streams["rs"], ctx, events["mimo"])
         bfly_out = bfly.process(mimo_out, ctx, events["bfly"])
         replays.append(Replay({"mimo": mimo_out, "bfly": bfly_out}))
@@ -864,6 +885,7 @@ def check(case_path, sim_dir, build, limit, monitors):
         compare_adapt(report, index, result, adapt, required=bool(case.get("adapt_status")))
         if "seen_status" in adapt or "adapt_stage_vidx" in adapt:
             compare_acq(report, index, result, adapt, before)
+        compare_cal(report, index, entry, result, adapt)
         check_acq_points(report, index, entry, result, placed)
         if "stage" in result.adapt:
             before = (result.adapt["stage_vidx"], acq_status(result.adapt) & 0x7700)

@@ -78,10 +78,25 @@ BLK_DEFAULTS = {
     "timing_pull_enable": 1,
     "timing_target": 32768,
     "timing_ramp_shift": 0,
+    "cal_enable": 0,
+    "cal_hold": 0,
+    "cal_alias_zero": 1,
+    "cal_tone_log2": 10,
+    "cal_tone_blocks": 2,
+    "cal_iq_log2": 7,
+    "cal_iq_blocks": 8,
+    "cal_iq_shift": 1,
+    "cal_tone_min": 8,
+    "cal_alias_skew": 51,
+    "cal_alias_eye": 1639,
+    "acq_blind_interval": 0,
+    "acq_blind_delay": 96,
     "stats_hist_run": 0,
     "stats_snap_arm": 0,
     "stats_snap_trig": 0,
 }
+
+BLIND_DELAY = 96
 
 COEF_INIT = {"keep": 0, "center": 1, "host": 2}
 PHASES = {8: 0, 16: 1, 32: 2, 64: 3}
@@ -207,7 +222,19 @@ def blk2_words(cfg):
          | ((cfg["timing_pull_blocks"] & 0xF) << 16) | ((cfg["timing_smooth_shift"] & 0xF) << 24)
          | ((cfg["timing_diagonal"] & 1) << 28) | ((cfg["timing_pull_enable"] & 1) << 29)),
         (0x14, (cfg["timing_target"] & 0xFFFF) | ((cfg["timing_ramp_shift"] & 0x1F) << 16)),
+        (0x18, (cfg["cal_enable"] & 1) | ((cfg["cal_hold"] & 1) << 1) | ((cfg["cal_alias_zero"] & 1) << 2)
+         | ((cfg["cal_tone_log2"] & 0xF) << 4) | ((cfg["cal_tone_blocks"] & 0xF) << 8)
+         | ((cfg["cal_iq_log2"] & 0xF) << 12) | ((cfg["cal_iq_blocks"] & 0xF) << 16)
+         | ((cfg["cal_iq_shift"] & 7) << 20) | ((cfg["cal_tone_min"] & 0xFF) << 24)),
+        (0x1C, (cfg["cal_alias_skew"] & 0xFF) | ((cfg["cal_alias_eye"] & 0xFFFF) << 16)),
+        (0x20, (cfg["acq_blind_interval"] & 0xFF) | ((cfg["acq_blind_delay"] & 0xFF) << 8)),
     ]
+
+
+def blind_interval_min(taps):
+    # K_min(N): the increments of every tap retire in 8 clocks, so the shortest interval is the
+    # same for every active tap count
+    return BLIND_DELAY - 8
 
 
 def blk_valid(cfg):
@@ -218,7 +245,11 @@ def blk_valid(cfg):
             and cfg["acq_bfly_taps"] % 2 == 1 and 3 <= cfg["acq_bfly_taps"] <= 31
             and cfg["acq_mimo_taps"] % 2 == 1
             and 1 <= cfg["acq_attempts"] <= 8 and cfg["acq_measure_updates"] >= 1
-            and 0 < cfg["timing_pull_lag"] < cfg["timing_pull_blocks"] <= 12)
+            and 0 < cfg["timing_pull_lag"] < cfg["timing_pull_blocks"] <= 12
+            and cfg["acq_blind_delay"] == BLIND_DELAY
+            and (cfg["acq_blind_interval"] == 0 or cfg["acq_blind_interval"] >= blind_interval_min(cfg["acq_bfly_taps"]))
+            and 6 <= cfg["cal_tone_log2"] <= 12 and cfg["cal_tone_blocks"] != 0
+            and 4 <= cfg["cal_iq_log2"] <= 10)
 
 
 def rec_valid(cfg):

@@ -198,7 +198,8 @@ class Foe:
 
             # controller event
             event = self.events.pop(v, None) if v is not None else None
-            voided = sor or (self.initial_commit is not None
+            # the next record's lead-in has no index and still sees the last commit of this one
+            voided = sor or (v is not None and self.initial_commit is not None
                              and self.initial_commit <= v < self.initial_commit + VOID_SPAN)
             if event is not None and not voided:
                 self.stage, self.attempt = event["stage"], event["attempt"]

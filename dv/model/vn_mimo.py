@@ -54,8 +54,9 @@ class FilterRun:
     # one record through a filter unit, computed vector by vector on request. The coefficient
     # registers follow the loads at sor and commit and the events added before a vector is
     # computed: ("acq", decision) sets the stage and loads the initial state of a restart,
-    # ("wr", values) is the direct write of the unit and ("inc", increments) adds with 32-bit
-    # saturation, applied in that order. Every change is kept in log as (vector index, registers,
+    # ("cal", registers) is the first-stage load of the calibration, which drops the vector's
+    # increments, ("wr", values) is the direct write of the unit and ("inc", increments) adds with
+    # 32-bit saturation, applied in that order. Every change is kept in log as (vector index, registers,
     # tap count), increments and writes in history, and decisions in decisions.
 
     def __init__(self, unit, vin, ctx):
@@ -76,6 +77,7 @@ class FilterRun:
         self.decisions = []
         self.done = 0
         self.log = []
+        self.loads = []
 
     def __len__(self):
         return self.leaving
@@ -121,8 +123,14 @@ class FilterRun:
             self.decisions.append((n, value))
             self.stage, self.attempt = value["stage"], value["attempt"]
             if value["restart"]:
-                self.regs = self.unit.initial(value["initial"])
+                image = value.get("image") if self.unit.NAME == "mimo" else None
+                self.regs = self.unit.initial(value["initial"]) if image is None else np.array(image)
             self.taps = self.unit.tap_count(self.settings(n), self.stage)
+            return
+        if kind == "cal":
+            # the first-stage load of the calibration, logged apart from increments and writes
+            self.regs = np.array(value)
+            self.loads.append((n, self.regs.copy()))
             return
         if callable(value):
             value = np.asarray(value(self))
@@ -152,7 +160,9 @@ class FilterRun:
                 self.load(n)
             self.taps = self.unit.tap_count(self.settings(n), self.stage)
             events = self.events.pop(n, [])
-            for kind, value in sorted(events, key=lambda event: event[0] != "acq"):
+            if any(kind == "cal" for kind, _ in events):
+                events = [event for event in events if event[0] != "inc"]
+            for kind, value in sorted(events, key=lambda event: {"acq": 0, "cal": 1}.get(event[0], 2)):
                 self.apply(n, kind, value)
             self.log.append((n, self.regs.copy(), self.taps))
             start = n

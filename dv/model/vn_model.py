@@ -72,6 +72,7 @@ class Model:
         result = RecordResult(ingest, streams, self.decide.stats())
         result.events = {"mimo": mimo_run.history, "bfly": bfly_run.history}
         result.coef_log = {"mimo": mimo_run.log, "bfly": bfly_run.log}
+        result.cal_loads = list(mimo_run.loads)
         result.decisions = {"mimo": mimo_run.decisions, "bfly": bfly_run.decisions}
         result.adapt = self.adapt.status()
         result.adapt["foe_coarse"] = self.foe.coarse
@@ -199,9 +200,11 @@ def equalize(adapt, ctx, mimo_run, bfly_run, carrier_prefix, foe=None):
     # derived from output vector n lands at n + D or later, so every step moves forward.
     engine = adapt.start(ctx, mimo_run, bfly_run, carrier_prefix)
     engine.foe = foe
+    engine.calibrate()
     while bfly_run.done < len(bfly_run):
         mimo_limit, bfly_limit = engine.horizon()
         mimo_run.advance(mimo_limit)
+        engine.calibrate()
         if mimo_run.done < len(mimo_run):
             bfly_limit = min(bfly_limit, mimo_run.done - bfly_run.unit.LOOKAHEAD)
         before = bfly_run.done

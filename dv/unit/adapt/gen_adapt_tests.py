@@ -24,6 +24,10 @@ SETTINGS = ("mimo_taps", "bfly_taps", "coef_load", "foe_freq", "bps_phases", "bp
             "acq_rde_thresh", "acq_eye_thresh", "acq_foe_blocks", "adapt_mu_da_shift", "adapt_mu_mimo_dd_shift",
             "adapt_mu_cma_step1_shift", "adapt_mu_cma_step2_shift", "adapt_cma_step1_updates",
             "adapt_cma_step2_updates", "acq_initial")
+# stage-0 settings, which follow the record-class values on a settings line
+CAL_SETTINGS = ("cal_enable", "cal_hold", "cal_alias_zero", "cal_tone_log2", "cal_tone_blocks", "cal_iq_log2",
+                "cal_iq_blocks", "cal_iq_shift", "cal_tone_min", "cal_alias_skew", "cal_alias_eye",
+                "acq_blind_interval", "acq_blind_delay")
 IDLE_BETWEEN = 120
 SNAP_SETTLE = 12
 
@@ -72,7 +76,9 @@ def setting_value(blk, name):
 
 def settings_line(act, pend, rec_cfg, coef_init):
     words = [str(setting_value(act, name)) for name in SETTINGS] + [str(setting_value(pend, name)) for name in SETTINGS]
-    return f"s {' '.join(words)} {rec_cfg['modulation']} {coef_init} {rec_cfg['prbs_x']} {rec_cfg['prbs_y']}"
+    cal = [str(int(act[name])) for name in CAL_SETTINGS] + [str(int(pend[name])) for name in CAL_SETTINGS]
+    return (f"s {' '.join(words)} {rec_cfg['modulation']} {coef_init} {rec_cfg['prbs_x']} {rec_cfg['prbs_y']} "
+            + " ".join(cal))
 
 
 class Writer:
@@ -90,6 +96,10 @@ class Writer:
         return f"v {gap} {' '.join(map(str, fields))} {' '.join(map(str, samples.tolist()))}"
 
     def events(self, result, mimo_last=None, bfly_last=None):
+        # first-stage loads of stage 0, each with MIMO input vector vidx + 1
+        for vidx, value in result.cal_loads:
+            if mimo_last is None or vidx + 1 <= mimo_last:
+                self.exp.append(f"cal {self.record} {vidx} {mimo_hex(value)}")
         # all-zero increments are left out, as the testbench ignores them
         for vidx, kind, value in result.events["mimo"]:
             if not np.any(value):
@@ -114,7 +124,8 @@ class Writer:
         self.exp.append("stat {mode} {guard} {singular} {snap_valid} {updates} {det} {snap_vidx} ".format(**status)
                         + f"{pulses} "
                         + "{stage} {attempt} {aided_x} {aided_y} {acq_failed} {acquired} {stage_vidx} {measure} ".format(**status)
-                        + str(fail_pulses))
+                        + f"{fail_pulses} "
+                        + "{cal_status} {cal_skew} {cal_x} {cal_y}".format(**status))
 
     def run(self, case, snap_at=None, reads=(), stop=None, busy=0.7):
         # every record of the case in order. In the last record a snapshot can be requested before
@@ -296,10 +307,33 @@ def stages(outdir):
     w.write(outdir, "stages")
 
 
+def calibration(outdir):
+    # stage 0 at a record start with alias restarts (every lock timeout finds the eye open, as the
+    # checkers never lock), then at an initializing commit in mid-record, then held through the
+    # blind stages with the skew read past the alias margin loaded as zero
+    w = Writer(np.random.default_rng(7))
+    blind = {"prbs_x": "prbs7", "prbs_y": "prbs7"}
+    staged = dict(CMA, adapt_mode=4, adapt_cma_updates=2, foe_mode=1, foe_block_log2=6, acq_foe_blocks=1,
+                  adapt_lock_updates=2, acq_measure_updates=1, acq_attempts=3, acq_initial=[0, 1, 2],
+                  adapt_guard_updates=2, cal_enable=1, cal_alias_zero=0, cal_tone_log2=6, cal_tone_blocks=2,
+                  cal_iq_log2=4, cal_iq_blocks=3, cal_alias_skew=38, cal_alias_eye=65535)
+    skewed = dict(QPSK, skew=[0.4, -0.4, 0.05, -0.05], iq_phase_deg=[8, -4], iq_gain_db=[1, -0.5])
+    case = {"seed": 48, "records": [
+        {"channel": dict(skewed, symbols=6000), "rec": blind, "blk": staged},
+        {"channel": dict(skewed, symbols=4000, skew=[0.2, -0.25, 0, 0]), "rec": blind, "blk": dict(staged, cal_enable=0),
+         "commits": [{"blk": dict(staged, cal_iq_shift=2), "coef_load": 1, "host_coef": {}, "vidx": 320,
+                      "block_log2": 6}]},
+        {"channel": dict(skewed, symbols=3200), "rec": blind,
+         "blk": dict(staged, cal_hold=1, cal_alias_zero=1, cal_iq_blocks=2, acq_attempts=2)},
+    ]}
+    w.run(case)
+    w.write(outdir, "calibration")
+
+
 def main():
     outdir = pathlib.Path(sys.argv[1])
     outdir.mkdir(parents=True, exist_ok=True)
-    for make in (modes, commit, guard, snapshot, resets, stages):
+    for make in (modes, commit, guard, snapshot, resets, stages, calibration):
         make(outdir)
 
 
