@@ -1569,17 +1569,186 @@ oracle ``cal``. A row's 64-QAM settings replace the 64-QAM defaults where it nam
      - 3 of 10
      - 12 of 20
 
-The short blind loop did not raise the count in any run, even with the first stage at
-the channel's inverse. It opens the eye quickly, but the decision-directed stage does not
-converge from there. On draw 0 with the oracle ``cal``, CMA at interval 8, delay 32 and shift 0
-to 2, both checkers locked during the frequency acquisition stage at vector 3,909 with an eye
-measure between 0.4 and 0.5, and lost lock about 1,000 vectors into the decision-directed stage.
-With the frequency word also held at the channel's offset, the eye measure rose from 0.46 to
-0.54 over the first 12 data-aided updates before the checker of Y lost lock. Decision-directed tracking then ran the word
-away to 6.6e-3 of the symbol rate. A slower tracking gain, a smaller decision-directed step, a
-frozen first stage or tracking that waits for the eye each left the draw unlocked. The stage-0
-runs therefore keep the blind stage at K = 88 and D = 96, where no restart fits in the record,
-so the alias schedule is built but not exercised by these runs.
+The short blind loop did not raise the count in any run, even with the first stage at the
+channel's inverse. It opens the eye quickly, but the decision-directed stage does not converge
+from there while the timing loop still walks (see Timing walk and the blind stage). On draw 0
+with the oracle ``cal``, CMA at interval 8, delay 32 and shift 0 to 2, both checkers locked
+during the frequency acquisition stage at vector 3,909 with an eye measure between 0.4 and 0.5,
+and lost lock about 1,000 vectors into the decision-directed stage. With the frequency word also
+held at the channel's offset, the eye measure rose from 0.46 to 0.54 over the first 12
+data-aided updates before the checker of Y lost lock. Decision-directed tracking then ran the
+word away to 6.6e-3 of the symbol rate. A slower tracking gain, a smaller decision-directed
+step, a frozen first stage or tracking that waits for the eye each left the draw unlocked. The
+stage-0 runs therefore keep the blind stage at K = 88 and D = 96, where no restart fits in the
+record, so the alias schedule is built but not exercised by these runs.
+
+Timing walk and the blind stage
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The decision-directed stage fails after the short blind loop because the timing loop has not
+settled when it starts. After the pull-in the target of the timing loop walks from the phase at
+the hand-over to half a symbol at 2**-14 turn per vector, which is the walk that the derived ramp
+shift gives at 2 samples per symbol with the largest clamp. A walk of up to 0.9 symbol then takes
+up to about 15,000 vectors. On draws 0 to 18 it ended between vectors 3,487 and 14,151. The
+butterfly must follow the sampling phase while it walks. CMA follows it only in part, and a
+decision-directed stage at K = 88 and D = 96 that starts during the walk does not converge.
+
+.. list-table:: Timing of draw 0 (+169 ppm) against the channel's clock, walk ending at vector 13,580
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Vector
+     - Timing in symbols
+   * - 1,000
+     - -0.239
+   * - 4,000
+     - -0.044
+   * - 7,000
+     - 0.129
+   * - 10,000
+     - 0.309
+   * - 13,000
+     - 0.476
+   * - 14,000 to 24,000
+     - 0.511 to 0.541
+
+Draw 0 was run with both oracles, so that neither the first stage nor the frequency word could
+fail, and with the short blind loop (interval 8, delay 32). The eye measure below is the mean of
+the twin's trace (``Case.trace``) over 800 vectors.
+
+.. list-table:: Draw 0 with both oracles
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Blind stage
+     - Decision-directed from vector
+     - Result
+   * - Short loop, CMA shift 1, then 2 from update 150 and 3 from update 300, 600 updates
+     - 6,943
+     - no lock, the eye measure 0.48 at the start of the stage and 0.61 at the record's end
+   * - The same over 1,800 updates
+     - 16,671
+     - locked at symbol 72,940
+   * - Short loop, CMA shift 2, then 3 from update 300 and 4 from update 600, 1,800 updates
+     - 16,671
+     - locked at symbol 61,468
+   * - Defaults (K = 88, D = 96, 160 updates)
+     - 17,519
+     - locked at symbol 75,764
+
+Under CMA with the first schedule the eye measure fell from 0.65 to 0.36 by vector 4,000, rose
+again to 0.63 at vector 13,600 while the timing walked, and fell to 0.43 in the frequency stage
+once the walk had ended. The first row is the failure that the runs of the previous section
+report. ``make acquisition-twin ACQ_CASES=1 ACQ_JOBS=1 ACQ_ORACLE=both`` with the row's settings
+in ``ACQ_TWIN_SETTINGS`` reproduces the lock symbols.
+
+Three settings of the twin follow from this. With ``blind_until`` the blind CMA stage does not
+end before that vector of the record, and with ``blind_settle`` (at least 0) not before that
+many vectors after the walk of the timing target has ended. The timing twin records the vector
+at which the target reaches its final value, and the front end cache keeps it. The block has no
+such status yet, so ``blind_settle`` stands for a status bit of the timing loop. A
+``timing_ramp_shift`` other than 0 replaces the derived walk in the front end of the twin
+(each value has its own cache files), and the timing twin takes block settings for the draws
+through its own ``--settings`` option, which ``make timing-twin`` does not pass. At 200 ppm the clamp leaves about 1.8e-4 symbol per vector
+for the walk, so a ramp shift of 13 (1.2e-4) is the fastest that fits.
+
+.. list-table:: Draws 0 to 19 with the blind stage held or the walk sped up
+   :header-rows: 1
+   :widths: 64 12 12 12
+
+   * - Settings (stage 0 on in every row)
+     - 16-QAM
+     - 64-QAM
+     - Total
+   * - Stage-0 defaults
+     - 9 of 10
+     - 3 of 10
+     - 12 of 20
+   * - Short loop, CMA shift 2, then 3 from update 300 and 4 from 600, held to vector 13,000, 8
+       frequency blocks, zero skew for an ambiguous read, 64-QAM without step schedule. Stopped
+       after draws 0 to 13, of which the defaults lock 7
+     - 4 of 7
+     - 0 of 7
+     - 4 of 14
+   * - The same with the nearer candidate for an ambiguous read
+     - 4 of 7
+     - 1 of 7
+     - 5 of 14
+   * - Short loop as above over 150 updates, held to vector 13,000, 4 frequency blocks, restart
+       after 16 updates without lock, nearer candidate first
+     - 6 of 10
+     - 0 of 10
+     - 6 of 20
+   * - Short loop, CMA shift 1, then 2 from update 150 and 3 from 300, 400 updates, held to the
+       end of the walk, 8 frequency blocks, restart after 24 updates, nearer candidate first,
+       every timeout advancing the alias schedule. Stopped after draws 0 to 13
+     - 4 of 7
+     - 0 of 7
+     - 4 of 14
+   * - The same with restart after 30 updates and the alias schedule advanced by an open eye
+       (``alias_eye`` 0.5). Stopped after draws 0 to 16, of which the defaults lock 9
+     - 5 of 9
+     - 1 of 8
+     - 6 of 17
+   * - K = 88 and D = 96, CMA over 100 updates (64-QAM 130, shift 3 from update 65 and 4 from
+       100), held to the end of the walk
+     - 9 of 10
+     - 2 of 10
+     - 11 of 20
+   * - Ramp shift 13 (the walk twice as fast), K = 88 and D = 96, CMA over 100 updates (64-QAM as
+       above), held to the end of the walk. Stopped after draws 0 to 7, of which the defaults
+       lock 6
+     - 3 of 4
+     - 0 of 4
+     - 3 of 8
+
+The short loop with restarts locked the draws with a short walk early (draws 2 and 4 at symbol
+27,156), but its restarts rarely locked. A restart's blind stage of 400 updates at the short loop
+ended with the eye closed in most draws, and the frequency word at the record's end was then up
+to 0.29 of the symbol rate off. Holding the blind stage at K = 88 to the end of the walk moved the 16-QAM locks
+from a median of symbol 84,020 to 64,932 on these draws without raising the count.
+
+A ramp shift of 13 kept the count within one symbol without a slip on draws 0 to 19 (worst count
+error 0.530, worst jitter 0.051 symbol rms, ``python3 dv/model/vn_twin_timing.py --cases 20
+--jobs 2 --settings '{"timing_ramp_shift": 13}'``), but it did not help acquisition. Every other
+row can be reproduced with ``make acquisition-twin ACQ_CASES=20 ACQ_JOBS=2`` and its settings in
+``ACQ_TWIN_SETTINGS``.
+
+The specification of the adaptation engine supports a blind delay of 96 only and a blind interval
+of at least 88 (Adaptation, section Intervals and updates), so the short loop of these rows cannot
+run in the block. At K = 88 and D = 96 the blind stage alone takes most of the record, no restart
+fits, and the alias schedule is not exercised. The nearer candidate then loses the draws whose
+skew lies beyond half a symbol, which is why the defaults keep zero skew for an ambiguous read.
+
+.. list-table:: Length of an attempt in vectors (a record of 100,000 symbols has 25,000)
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Part
+     - Defaults, 16-QAM (64-QAM)
+     - Short loop of the rows above
+   * - Stage 0 at the record start
+     - 3,072
+     - 3,072
+   * - Imbalance step of an alias restart
+     - 1,024
+     - 1,024
+   * - Blind stage
+     - 14,080 (17,600)
+     - 3,200, or to the end of the walk in the first attempt
+   * - Frequency stage
+     - 3,072 (2,048)
+     - 2,048
+   * - Decision-directed stage before a timeout
+     - 17,600
+     - 2,112 to 2,640
+
+At the defaults the first attempt reaches the decision-directed stage at vector 20,224 (64-QAM
+22,720), and a restart needs at least 18,176 vectors, so no stage-3 timeout lets a second attempt
+fit. The schedule of four attempts that the alias order needs (see Results with stage 0) must fit
+after the walk, which can end as late as vector 15,000. Four attempts of the short loop then get
+about 2,500 vectors each, less than the blind and frequency stages of one attempt, so the worst
+schedule fits only with a shorter walk or a shorter attempt than any tried here.
 
 Results with stage 0
 ^^^^^^^^^^^^^^^^^^^^
@@ -1588,7 +1757,13 @@ The stage-0 defaults are the twin's ``DEFAULTS`` with ``cal`` set to 1. They wer
 draws 0 to 199 and then run once on draws 200 to 399, which no setting was tuned on. Stage 0 took
 3,072 vectors and the blind stage 14,080 (64-QAM 17,600), so no attempt timed out before the
 record's end and every miss below ended in the decision-directed stage of its first attempt.
-The eye measure of the miss table is that of the record's last 8 updates.
+The eye measure of the miss tables is that of the record's last 8 updates.
+
+The first four rows of the table below were measured on an earlier tree. On the present tree the
+same defaults and the same command give other counts, listed in the rows marked present tree. On
+draws 0 to 19 both trees give the same result case by case. The committed model files that the
+twin reads have not changed since the earlier figures were recorded, and the cause of the
+difference was not found.
 
 .. list-table::
    :header-rows: 1
@@ -1621,6 +1796,24 @@ The eye measure of the miss table is that of the record's last 8 updates.
      - ``ACQ_TWIN_SETTINGS='{"cal": 1, "alias_skew": 0.3, "qam64": {"acq_taps": 11,
        "mimo_acq_taps": 7, "cma_limit": 170, "cma_steps": [[85, 3], [130, 4]], "foe_blocks": 8,
        "dd_shift": 8, "mimo_dd_shift": 8}}'``
+   * - Draws 0 to 199, stage-0 defaults, present tree
+     - at least 196 of 200
+     - 122 of 200 (16-QAM 93 of 100, 64-QAM 29 of 100), target missed. Locks from symbol 67,612
+       (median 82,888), the 64-QAM locks from symbol 91,124 (median 97,268)
+     - ``make acquisition-twin ACQ_CASES=200 ACQ_JOBS=2 ACQ_TWIN_SETTINGS='{"cal": 1}'``
+   * - Draws 200 to 399, the same defaults, present tree
+     - at least 196 of 200
+     - 122 of 200 (16-QAM 87 of 100, 64-QAM 35 of 100), target missed, with the same count and
+       miss classes as on the earlier tree. Locks from symbol 60,396 (median 83,536),
+       the 64-QAM locks from symbol 88,072 (median 98,668)
+     - ``make acquisition-twin ACQ_CASES=200 ACQ_FIRST=200 ACQ_JOBS=2
+       ACQ_TWIN_SETTINGS='{"cal": 1}'``
+   * - Draws 0 to 199 without stage 0, present tree
+     - at least 196 of 200
+     - 109 of 200 (16-QAM 88 of 100, 64-QAM 21 of 100), target missed. Locks from symbol 52,116
+       (median 71,476), the 64-QAM locks from symbol 81,072 (median 96,628). Stage 0 gains 13
+       draws on this tree
+     - ``make acquisition-twin ACQ_CASES=200 ACQ_JOBS=2``
 
 A miss is classed by the skew loaded at the record's end against the channel's I-Q skew. It is
 right when both polarizations lie within a quarter symbol of the channel's, zero when a
@@ -1628,7 +1821,7 @@ polarization with an ambiguous read was loaded with zero skew and the other is r
 otherwise. The frequency word counts as off beyond 1e-3 of the symbol rate, and the eye as open
 below 0.5.
 
-.. list-table:: Misses with the stage-0 defaults
+.. list-table:: Misses with the stage-0 defaults on the earlier tree
    :header-rows: 1
    :widths: 16 16 16 13 13 13 13
 
@@ -1703,17 +1896,108 @@ below 0.5.
      - 13
      - 65
 
-Most misses carry a polarization loaded with zero skew for an ambiguous read (51 of 66 on
-draws 0 to 199 and 54 of 78 on draws 200 to 399). A read skew past 0.2 symbol is ambiguous for
-56% of the polarizations of these draws, because the I-Q skew of a draw is the difference of two
-uniform skews of up to 0.4 symbol. Loading zero for such a read leaves the pairing to the blind
-first stage, which locked 13 of draws 0 to 19 against 9 with the nearer candidate loaded. A
-schedule of alias restarts would resolve these draws only with a blind stage short enough for
-several attempts in the record, which the runs above did not reach. Stage 0 also moves every
-lock about 12,000 symbols later, so that the 64-QAM locks that remain sit at the record's end.
-On the present tree the twin without stage 0 locks as many of draws 0 to 199, so stage 0
-with these defaults brings no net gain. The twin now covers the steps of stage 0, but it does
-not meet the acquisition target, and its settings are not ready for the specification.
+.. list-table:: Misses with the stage-0 defaults on the present tree
+   :header-rows: 1
+   :widths: 16 16 16 13 13 13 13
+
+   * - Loaded skew
+     - Frequency word
+     - Eye
+     - 16-QAM, 0 to 199
+     - 64-QAM, 0 to 199
+     - 16-QAM, 200 to 399
+     - 64-QAM, 200 to 399
+   * - Right
+     - Within 1e-3
+     - Open
+     - 1
+     - 0
+     - 2
+     - 0
+   * - Right
+     - Within 1e-3
+     - Closed
+     - 0
+     - 11
+     - 0
+     - 20
+   * - Right
+     - Off
+     - Open
+     - 0
+     - 0
+     - 1
+     - 0
+   * - Right
+     - Off
+     - Closed
+     - 0
+     - 4
+     - 0
+     - 1
+   * - Zero
+     - Within 1e-3
+     - Open
+     - 4
+     - 0
+     - 4
+     - 0
+   * - Zero
+     - Within 1e-3
+     - Closed
+     - 0
+     - 46
+     - 2
+     - 41
+   * - Zero
+     - Off
+     - Closed
+     - 2
+     - 9
+     - 4
+     - 3
+   * - Wrong
+     - Off
+     - Closed
+     - 0
+     - 1
+     - 0
+     - 0
+   * - All
+     -
+     -
+     - 7
+     - 71
+     - 13
+     - 65
+
+On the present tree 61 of the 78 misses of draws 0 to 199 carry a polarization loaded with zero
+skew, 55 of them 64-QAM. The walk of the timing target does not separate the 64-QAM misses. Of
+the 64-QAM draws whose walk ended before vector 5,000, 8 of 22 locked, between 5,000 and 10,000
+13 of 36, and after 10,000 8 of 42. The 16-QAM draws locked 93 of 100 whatever the walk.
+
+On the earlier tree most misses carry a polarization loaded with zero skew for an ambiguous read
+(51 of 66 on draws 0 to 199 and 54 of 78 on draws 200 to 399). A read skew past 0.2 symbol is
+ambiguous for 56% of the polarizations of these draws, because the I-Q skew of a draw is the
+difference of two uniform skews of up to 0.4 symbol. Loading zero for such a read leaves the
+pairing to the blind first stage, which locked 13 of draws 0 to 19 against 9 with the nearer
+candidate loaded. A schedule of alias restarts would resolve these draws only with a blind stage
+short enough for several attempts in the record, which the runs above did not reach. Stage 0
+also moves every lock about 12,000 symbols later, so that the 64-QAM locks that remain sit at
+the record's end. On the earlier tree the twin without stage 0 locked as many of draws 0 to 199,
+so stage 0 with these defaults brought no net gain there. The twin now covers the steps of stage
+0, but it does not meet the acquisition target, and its settings are not ready for the
+specification.
+
+The alias schedule sets how many attempts the target needs. On the channels of draws 0 to 199
+(see Accuracy of stage 0) the right skews are the first entry of the schedule, the nearer
+candidates, in 133 draws, the second in 53, the third in 7 and the fourth in 7. One attempt with
+the nearer candidates can therefore lock at most 133 of 200, and at least 196 needs the fourth
+entry in some draws, so four attempts (three alias restarts, each with its imbalance step) must
+fit in the record after the timing walk has ended. The runs above reached one restart at most.
+No setting tried beat the defaults, so they are kept. On the present tree stage 0 gains 13 of
+draws 0 to 199, but the run without stage 0 on draws 200 to 399 has not been made, so the
+registers keep stage 0 off (``cal`` 0) for now.
 
 The model files changed while this study ran. The frequency delay of ``vn_foe.py``, which the
 twin takes as its own, went from 24 to 48 vectors, and draws 0 to 19 without stage 0 then
@@ -1722,6 +2006,76 @@ its row and the two stage-0 rows with the short blind loop were measured before 
 0 of the oracle ``cal`` now locks at symbol 76,804 instead of 77,060). The oracle run ``freq``
 and the three short-loop rows with the oracle ``cal`` started about when it was made, and every
 other run followed it.
+
+Accuracy of stage 0
+^^^^^^^^^^^^^^^^^^^
+
+``python3 dv/model/vn_twin_cal.py --cases 200 --jobs 2`` runs stage 0 of the twin at its defaults
+on the channels of draws 0 to 199, taken straight from the channel generator with the clock
+offset and the timing offset at zero and 14,000 symbols. It reads the skew, reads it again from
+the same symbols and noise with the imbalance removed, runs the imbalance step with the candidate
+nearest the channel's skew loaded, and reads the loaded skew back from the first-stage taps. The
+tap readout takes the in-band group delay of the I and Q diagonal filters (0.01 to 0.25 cycle per
+sample) and the least-squares ratio of the cross and Q filters to the I filter
+(``tap_readout`` of ``vn_twin_cal.py``). The figures are over the 400 polarizations.
+
+.. list-table:: Stage 0 against the channel generator's settings
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Figure
+     - Largest
+     - RMS
+     - 99th percentile
+   * - Read skew against the channel's I-Q skew, modulo one symbol
+     - 0.179 symbol
+     - 0.028 symbol
+     - 0.091 symbol
+   * - The same for a tone strength of at least 0.1 (314 polarizations)
+     - 0.103 symbol
+     - 0.024 symbol
+     -
+   * - The same for a tone strength below 0.03 (13 polarizations)
+     - 0.179 symbol
+     - 0.071 symbol
+     -
+   * - Read skew moved by the gain and phase imbalance
+     - 0.021 symbol
+     - 0.0033 symbol
+     -
+   * - Cross factor c against the tangent of the phase error
+     - 0.125
+     - 0.025
+     -
+   * - Gain factor against the channel's, relative
+     - 6.3 %
+     - 2.2 %
+     -
+   * - Skew read back from the first-stage taps against the loaded skew
+     - 0.0078 symbol
+     - 0.0046 symbol
+     -
+
+The largest read error came from draw 38, with a DGD of 0.48 symbol and a tone strength of
+0.021. The weakest strength was 0.0098, above ``cal_tone_min``, so no polarization was flagged
+weak. The cross and gain errors include the effect of the read skew's own error, because the
+loaded delay is the read one. The tap readout is limited by the table's step of 1/64 sample
+(1/128 symbol), and it holds only while the first stage keeps its calibration. Once the first
+stage adapts, the taps carry a common delay, gain and rotation that the butterfly shares. The
+acquisition twin prints the skew read from the first stage's taps at the record's end for every
+locked draw. On the 109 draws of 0 to 199 that locked without stage 0, where the first stage
+learned the skew from center taps, that readout lay within 0.356 symbol of the channel's skew
+(0.116 rms, 90th percentile 0.189) over the 218 polarizations. On the 122 draws of 200 to 399
+that locked with stage 0 it lay within 0.382 symbol (0.110 rms, 90th percentile 0.188) over 244
+polarizations. These figures include the polarizations loaded with zero skew for an ambiguous
+read.
+
+A skew s beyond half a symbol reads as r = s -/+ 1 plus the read error e, and it has its second
+candidate only when the magnitude of r exceeds ``alias_skew``. The guaranteed I-Q skew range is
+therefore a magnitude of 1 - ``alias_skew`` - max(e), which is 0.62 symbol at an ``alias_skew`` of
+0.2 and the largest read error above, not the 0.8 symbol of the draws. On draws 0 to 199 every
+one of the 72 polarizations beyond half a symbol (in 65 draws) still read above 0.2, so the right
+skew was among the candidates of every draw. Of the 400 polarizations, 238 had an ambiguous read.
 
 Timing pull-in study in the twin
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

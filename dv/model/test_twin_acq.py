@@ -122,6 +122,18 @@ class TwinAcquisitionTest(unittest.TestCase):
         self.assertGreater(len(dd), 5)
         self.assertTrue(np.all(np.diff(dd) == vn_twin_acq.INTERVAL))
 
+    def test_blind_stage_held_to_the_timing_walk(self):
+        for record, settings in ((dict(self.record, walk_end=2000), dict(SETTINGS, blind_settle=500)),
+                                 (self.record, dict(SETTINGS, blind_until=2500))):
+            case = vn_twin_acq.Case(record, settings)
+            while case.stage == vn_twin_acq.CMA and case.updates_total < 100:
+                end = case.last_end + vn_twin_acq.INTERVAL
+                case.advance(end)
+                case.update(end)
+            self.assertEqual(case.stage, vn_twin_acq.FOE)
+            change = case.history[1][0]
+            self.assertTrue(2500 <= change < 2500 + vn_twin_acq.INTERVAL, change)
+
     def test_tracking_waits_for_the_eye(self):
         # with a threshold no eye reaches, the word stays at the last coarse estimate; a coarse word
         # of the last frequency block can still land within the frequency delay after the change,

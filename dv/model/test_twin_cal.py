@@ -93,6 +93,14 @@ class TwinCalibrationTest(unittest.TestCase):
             self.assertLess(abs(found_cross[pol] - cross[pol]), 0.03, pol)
             self.assertLess(abs(found_gain[pol] / gain[pol] - 1), 0.05, pol)
 
+    def test_tap_readout_returns_the_loaded_factors(self):
+        skew, cross, gain = [0.37, -0.62], [0.12, -0.05], [1.08, 0.93]
+        found = vn_twin_cal.tap_readout(vn_twin_cal.first_stage(skew, cross, gain))
+        for pol in range(2):
+            self.assertLess(abs(found[0][pol] - skew[pol]), 1 / 128, pol)
+            self.assertLess(abs(found[1][pol] - cross[pol]), 1e-3, pol)
+            self.assertLess(abs(found[2][pol] / gain[pol] - 1), 1e-3, pol)
+
     def test_alias_schedule(self):
         self.assertEqual(vn_twin_cal.alias_schedule([0.1, -0.15], 0.2), [()])
         self.assertEqual(vn_twin_cal.alias_schedule([0.3, 0.1], 0.2), [(), (0,)])

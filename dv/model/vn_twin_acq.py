@@ -61,7 +61,7 @@ DEFAULTS = {
     "qam64": {"acq_taps": 11, "mimo_acq_taps": 7, "cma_limit": 200, "cma_steps": [[100, 3], [150, 4]],
               "foe_blocks": 8, "dd_shift": 8, "mimo_dd_shift": 8},
     "mimo_acq_taps": 5, "mimo_acq_cross": 0, "mimo_dd_taps": MIMO_TAPS, "mimo_dd_cross": 1,
-    "cma_threshold": 0.0, "cma_limit": 160,
+    "cma_threshold": 0.0, "cma_limit": 160, "blind_until": 0, "blind_settle": -1,
     "rde_threshold": 0.0, "rde_limit": 0,
     "measure_updates": 8,
     "eye_threshold": 0.0, "foe_min_blocks": 0, "track_eye": 0.0,
@@ -77,6 +77,7 @@ DEFAULTS = {
     "cal": 0, "cal_hold": 0, "alias_eye": 0.5, "alias_zero": 1,
     **vn_twin_cal.DEFAULTS,
     "oracle": "",
+    "timing_ramp_shift": 0,
 }
 
 # oracle runs: the first stage loaded with the exact inverse of the channel's I-Q skew and
@@ -85,11 +86,11 @@ ORACLES = {"": (False, False), "cal": (True, False), "freq": (False, True), "bot
 
 
 # the timing loop in front of the adaptive path, part of the cache's file names
-FRONT = "pullin"
+FRONT = "walk"
 
 
-def timing_front(filtered, ratio, blk):
-    return vn_twin_timing.timing_loop(filtered, ratio, blk)
+def timing_front(filtered, ratio, blk, trace=None):
+    return vn_twin_timing.timing_loop(filtered, ratio, blk, trace=trace)
 
 
 def front_of(case):
@@ -103,20 +104,28 @@ def front_of_entry(entry):
     samples, counts = vn_ingest.unpack(data, int(cfg["pack"]), cfg["adc_bits"])
     aligned = vn_ingest.deskew(samples, cfg["deskew"])
     filtered = vn_twin.antialias(vn_twin.loops(aligned, counts, cfg), cfg["ratio"])
-    x, outputs = timing_front(filtered, cfg["ratio"], blk)
+    trace = {}
+    x, outputs = timing_front(filtered, cfg["ratio"], blk, trace)
     channel = entry["channel"]
+    walk_end = trace.get("walk_end")
     return {"x": x, "outputs": np.int64(outputs), "modulation": np.int64(cfg["modulation"]),
+            "walk_end": np.int64(-1 if walk_end is None else walk_end),
             "prbs": np.array([cfg["prbs_x"], cfg["prbs_y"]]), "freq_offset": np.float64(channel["freq_offset"]),
             "ppm": np.float64(channel["ppm"])}
 
 
-def front(seed, cache=None):
-    # resampler output of one acquisition case, kept in the cache folder when one is given
-    path = os.path.join(cache, f"case_{seed}_{FRONT}.npz") if cache else None
+def front(seed, cache=None, ramp_shift=0):
+    # resampler output of one acquisition case, kept in the cache folder when one is given; a ramp
+    # shift other than 0 replaces the derived walk of the timing target
+    stem = f"case_{seed}_{FRONT}" + (f"_ramp{ramp_shift}" if ramp_shift else "")
+    path = os.path.join(cache, stem + ".npz") if cache else None
     if path and os.path.exists(path):
         with np.load(path) as stored:
             return {name: stored[name] for name in stored.files}
-    out = front_of(vn_targets.random_case(seed))
+    case = vn_targets.random_case(seed)
+    if ramp_shift:
+        case["defaults"]["blk"]["timing_ramp_shift"] = int(ramp_shift)
+    out = front_of(case)
     if path:
         os.makedirs(cache, exist_ok=True)
         np.savez(path + ".tmp.npz", **out)
@@ -246,6 +255,7 @@ class Case:
         self.rings = np.array(vn_adapt.RINGS[self.mod], dtype=float)
         self.ring_thresholds = np.array(vn_adapt.THRESHOLDS[self.mod], dtype=float)
         self.true_freq = float(record["freq_offset"])
+        self.walk_end = int(record.get("walk_end", -1))
         self.channel = record.get("channel")
         self.oracle_cal, self.oracle_freq = ORACLES[s["oracle"]]
         if self.oracle_freq:
@@ -676,7 +686,12 @@ class Case:
             return
         measure = self.smoothed()
         if self.stage == CMA:
-            if (measure is not None and measure < s["cma_threshold"]) or self.stage_updates >= s["cma_limit"]:
+            # the timing loop walks its target for up to about 15,000 vectors after a record start,
+            # which the decision-directed stage cannot follow, so the blind stage can be held to a
+            # vector of the record or to a number of vectors after the walk has ended
+            ended = (measure is not None and measure < s["cma_threshold"]) or self.stage_updates >= s["cma_limit"]
+            settling = s["blind_settle"] >= 0 and self.walk_end >= 0 and w < self.walk_end + s["blind_settle"]
+            if ended and w >= s["blind_until"] and not settling:
                 self.change(w, RDE if self.mod != 0 and s["rde_limit"] > 0 else FOE)
         elif self.stage == RDE:
             if (measure is not None and measure < s["rde_threshold"]) or self.stage_updates >= s["rde_limit"]:
@@ -820,7 +835,9 @@ class Case:
         true_skew = vn_twin_cal.channel_inverse(self.channel)[0] if self.channel is not None else None
         loaded = true_skew if self.oracle_cal else self.skews() if self.s["cal"] else None
         eyes = [row[4] for row in self.trace[-int(self.s["measure_updates"]):]]
+        readout = vn_twin_cal.tap_readout(self.coef_values[-1][0]) if finite else None
         return {"lock": lock, "diverged": not finite, "constant": constant, "stage": self.stage, "attempts": self.attempt + 1,
+                "readout": readout,
                 "skew_true": true_skew, "skew_loaded": loaded, "skew_read": self.read_skew, "weak": self.weak,
                 "eye": float(np.mean(eyes)) if eyes else None,
                 "freq_error": float((final - self.true_freq + 0.5) % 1.0 - 0.5),
@@ -833,8 +850,12 @@ def describe(seed, result):
         what = "coefficients not finite" if result["diverged"] else "checker locked on an all-zero stream"
         return f"case {seed}: no lock, {what}"
     if result["lock"] is not None and result["lock"] < vn_targets.ACQ_LIMIT:
-        return (f"case {seed}: locked at symbol {result['lock']} "
+        line = (f"case {seed}: locked at symbol {result['lock']} "
                 f"(attempt {result['attempts']}, frequency error {result['freq_error']:.2e})")
+        if result["skew_true"] is not None and result["readout"] is not None:
+            line += ", I-Q skew X {:+.3f} Y {:+.3f} read from the first stage {:+.3f} {:+.3f}".format(
+                *result["skew_true"], *result["readout"][0])
+        return line
     line = (f"case {seed}: no lock within {vn_targets.ACQ_LIMIT} symbols, reached "
             f"{STAGE_NAMES[result['stage']]} in attempt {result['attempts']}, "
             f"frequency error {result['freq_error']:.2e} turn per symbol")
@@ -865,7 +886,8 @@ def cause(result):
 
 def run_case(seed, settings=None, cache=None):
     started = time.time()
-    record = dict(front(seed, cache), channel=vn_targets.random_case(seed)["records"][0]["channel"])
+    ramp_shift = int((settings or {}).get("timing_ramp_shift", 0))
+    record = dict(front(seed, cache, ramp_shift), channel=vn_targets.random_case(seed)["records"][0]["channel"])
     result = Case(record, settings).run()
     result["seconds"] = time.time() - started
     return result

@@ -1,4 +1,8 @@
+import argparse
+import concurrent.futures
 import functools
+import json
+import sys
 
 import numpy as np
 
@@ -11,6 +15,9 @@ BAND = 0.3
 GRID = 512
 STOP_WEIGHT = 1e-3
 DELAY_STEPS = 64
+
+# symbols of the generated records of the accuracy study
+STUDY_SYMBOLS = 14_000
 
 # stage 0 settings, which a block-class set can override
 DEFAULTS = {
@@ -136,3 +143,98 @@ def balance(x, skew, start, s, cross=None, gain=None, origin=0):
             cross[pol] += step * np.mean(i * q)
             gain[pol] -= step * 0.5 * (np.mean(q * q) - power)
     return cross, gain, start + int(s["cal_iq_blocks"]) * size
+
+
+def tap_readout(mimo):
+    # skew, cross and gain factors of both polarizations as read back from first-stage taps: the
+    # in-band group delays of the I and Q diagonal filters, and the cross and Q filters against I
+    omega = 2 * np.pi * np.linspace(0.01, 0.25, 32)
+    basis = np.exp(-1j * omega[:, None] * (np.arange(TAPS) - CENTER)[None, :])
+    skew, cross, gain = [], [], []
+    for pol in range(2):
+        i, q = 2 * pol, 2 * pol + 1
+        h_ii, h_qq, h_qi = (basis @ mimo[4 * i + i], basis @ mimo[4 * q + q], basis @ mimo[4 * q + i])
+        delay_i = -np.polyfit(omega, np.unwrap(np.angle(h_ii)), 1)[0]
+        delay_q = -np.polyfit(omega, np.unwrap(np.angle(h_qq)), 1)[0]
+        skew.append(float(delay_i - delay_q) / 2)
+        cross.append(float(-np.real(np.vdot(h_ii, h_qi)) / np.vdot(h_ii, h_ii).real))
+        gain.append(float(np.sqrt(np.vdot(h_qq, h_qq).real / np.vdot(h_ii, h_ii).real)))
+    return skew, cross, gain
+
+
+def study_channel(seed):
+    # channel of an acquisition draw without the clock offset, which the timing loop takes out
+    import vn_targets
+
+    channel = dict(vn_targets.random_case(seed)["records"][0]["channel"])
+    channel.update(ppm=0.0, timing_offset=0.0, symbols=STUDY_SYMBOLS, seed=7000 + seed)
+    return channel
+
+
+def study(seed, settings=None):
+    # stage 0 on a draw's channel taken straight from the generator: the read skew against the
+    # channel's, the same read with the imbalance removed, and the imbalance step from the
+    # candidate nearest the channel's skew against the exact inverse
+    import vn_channel
+
+    s = dict(DEFAULTS)
+    s.update(settings or {})
+    channel = study_channel(seed)
+    reads = []
+    for impaired in (True, False):
+        record = dict(channel) if impaired else dict(channel, iq_gain_db=[0.0, 0.0], iq_phase_deg=[0.0, 0.0])
+        x = np.pad(vn_channel.generate(record)["codes"].T.astype(float), ((0, 0), (CENTER + 1, CENTER + 1)))
+        samples = x[:, CENTER + 1:CENTER + 1 + 8 * ((x.shape[1] - 2 * CENTER - 2) // 8)]
+        tones = vector_tones(samples)
+        power = (samples.reshape(4, -1, 8) ** 2).sum(axis=2).T
+        skew, end, weak, strength = read_skew(tones, power, 0, s)
+        reads.append((skew, weak, strength))
+        if impaired:
+            signal = x
+    true_skew, true_cross, true_gain = channel_inverse(channel)
+    candidate = [value + np.round(true - value) for value, true in zip(reads[0][0], true_skew)]
+    cross, gain, _ = balance(signal, candidate, end + 1, s)
+    readout = tap_readout(first_stage(candidate, cross, gain))
+    return {"seed": seed, "modulation": channel["modulation"], "dgd": channel["dgd"],
+            "skew_true": true_skew, "skew_read": reads[0][0], "skew_clean": reads[1][0], "weak": reads[0][1],
+            "strength": [float(value) for value in reads[0][2]],
+            "cross_true": true_cross, "cross": cross, "gain_true": true_gain, "gain": gain, "readout": readout}
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(prog="vn_twin_cal.py")
+    parser.add_argument("--cases", type=int, default=20)
+    parser.add_argument("--first", type=int, default=0)
+    parser.add_argument("--jobs", type=int, default=1)
+    parser.add_argument("--settings", default="{}", help="JSON object of stage-0 settings that replace the defaults")
+    args = parser.parse_args(argv)
+    settings = json.loads(args.settings)
+    seeds = range(args.first, args.first + args.cases)
+    with concurrent.futures.ProcessPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        results = list(pool.map(study, seeds, [settings] * len(seeds)))
+    rows = {"read": [], "imbalance": [], "cross": [], "gain": [], "readout": []}
+    for item in results:
+        for pol in range(2):
+            read = wrapped(item["skew_read"][pol] - item["skew_true"][pol])
+            rows["read"].append(read)
+            rows["imbalance"].append(wrapped(item["skew_read"][pol] - item["skew_clean"][pol]))
+            rows["cross"].append(item["cross"][pol] - item["cross_true"][pol])
+            rows["gain"].append(item["gain"][pol] / item["gain_true"][pol] - 1)
+            rows["readout"].append(item["readout"][0][pol] - (item["skew_read"][pol]
+                                                             + np.round(item["skew_true"][pol] - item["skew_read"][pol])))
+        print("case {}: {} dgd {:.2f}, skew X {:+.3f} Y {:+.3f}, read {:+.3f} {:+.3f}, strength {:.4f} {:.4f}, "
+              "cross {:+.3f} {:+.3f} against {:+.3f} {:+.3f}, gain {:.3f} {:.3f} against {:.3f} {:.3f}".format(
+                  item["seed"], item["modulation"], item["dgd"], *item["skew_true"], *item["skew_read"],
+                  *item["strength"], *item["cross"], *item["cross_true"], *item["gain"], *item["gain_true"]))
+    names = {"read": "read skew error, symbol", "imbalance": "read skew moved by the imbalance, symbol",
+             "cross": "cross factor error", "gain": "gain factor error, relative",
+             "readout": "tap readout of the loaded skew against it, symbol"}
+    for key, values in rows.items():
+        values = np.abs(np.asarray(values))
+        print(f"{names[key]}: largest {values.max():.4f}, rms {np.sqrt(np.mean(values ** 2)):.4f} "
+              f"over {len(values)} polarizations")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -5,6 +5,7 @@ Status: all 200 acquisition draws keep the count within one symbol without a sli
 
 import argparse
 import concurrent.futures
+import json
 import sys
 
 import numpy as np
@@ -82,6 +83,7 @@ class Loop:
         self.vector = 0
         self.rate = None
         self.target = 0.0
+        self.walk_end = None
         self.errors = []
 
     def limit(self, value):
@@ -98,6 +100,8 @@ class Loop:
         # slowly enough for the loop to follow, so the wrapped error never needs a turn count
         ramp = 2.0 ** -self.cfg["timing_ramp_shift"]
         self.target += min(max(self.cfg["timing_target"] - self.target, -ramp), ramp)
+        if self.walk_end is None and self.target == self.cfg["timing_target"]:
+            self.walk_end = n
         now = turns(np.sum(self.weights * self.smooth * np.conj(self.reference)))
         error = (self.target - now + 0.5) % 1.0 - 0.5
         self.errors.append(error)
@@ -168,7 +172,8 @@ def timing_loop(samples, ratio, blk, trace=None):
             corrections.append(loop.update(entries[:, k]))
     if trace is not None:
         trace.update({"starts": np.array(starts_all), "steps": np.array(steps_all), "rate": loop.rate,
-                      "errors": np.array(loop.errors), "pull": loop.pull})
+                      "errors": np.array(loop.errors), "pull": loop.pull,
+                      "walk_end": loop.walk_end})
     return np.concatenate(blocks, axis=1), valid
 
 
@@ -182,9 +187,12 @@ def front_end(entry):
     return vn_twin.antialias(vn_twin.loops(aligned, counts, cfg), cfg["ratio"]), cfg
 
 
-def study(seed):
-    # count error, timing against the channel's clock and rate error of one acquisition draw
-    entry = vn_case.plan(vn_targets.random_case(seed))[0]
+def study(seed, blk=None):
+    # count error, timing against the channel's clock and rate error of one acquisition draw, with
+    # block settings that replace those of the draw
+    case = vn_targets.random_case(seed)
+    case["defaults"]["blk"].update(blk or {})
+    entry = vn_case.plan(case)[0]
     filtered, cfg = front_end(entry)
     channel = entry["channel"]
     ratio = float(channel["sps"]) * (1.0 + float(channel["ppm"]) * 1e-6)
@@ -203,10 +211,12 @@ def main(argv=None):
     parser.add_argument("--first", type=int, default=0)
     parser.add_argument("--cases", type=int, default=200)
     parser.add_argument("--jobs", type=int, default=1)
+    parser.add_argument("--settings", default="{}", help="JSON object of block settings that replace the draws'")
     args = parser.parse_args(argv)
     seeds = range(args.first, args.first + args.cases)
+    blk = json.loads(args.settings)
     with concurrent.futures.ProcessPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        results = list(pool.map(study, seeds))
+        results = list(pool.map(study, seeds, [blk] * len(seeds)))
     for item in results:
         print(f"case {item['seed']}: {item['ppm']:+7.1f} ppm, count {item['count']:+.3f}, timing "
               f"{item['final']:.3f} symbol, jitter {item['jitter']:.4f}, wander {item['wander']:.3f}, "
