@@ -20,6 +20,7 @@ rtl/common/vn_fifo_flop.sv
 rtl/common/vn_fifo_sp.sv
 rtl/common/vn_atan.sv
 rtl/common/vn_carry_save.sv
+rtl/common/vn_carry_save_chain.sv
 rtl/common/vn_csel_add.sv
 rtl/ctrl/vn_regs_fields_pkg.sv
 rtl/ctrl/vn_axil_slave.sv

@@ -77,38 +77,23 @@ module vn_add_tree #(
           end else if (COUNT == 2) begin : g_pair
             assign sum = child[0] + child[1];
           end else begin : g_wide
-            logic [1:0][OUT_W-1:0] first_save;
-            logic [1:0][OUT_W-1:0] last_save;
+            logic [OUT_W-1:0] save_sum;
+            logic [OUT_W-1:0] save_carry;
 
-            vn_carry_save #(
+            vn_carry_save_chain #(
+                .N    (COUNT),
                 .WIDTH(OUT_W)
-            ) u_first (
-                .a_i    (child[0]),
-                .b_i    (child[1]),
-                .c_i    (child[2]),
-                .sum_o  (first_save[1]),
-                .carry_o(first_save[0])
+            ) u_chain (
+                .term_i (child),
+                .sum_o  (save_sum),
+                .carry_o(save_carry)
             );
-
-            if (COUNT == 4) begin : g_four
-              vn_carry_save #(
-                  .WIDTH(OUT_W)
-              ) u_last (
-                  .a_i    (first_save[1]),
-                  .b_i    (first_save[0]),
-                  .c_i    (child[COUNT-1]),
-                  .sum_o  (last_save[1]),
-                  .carry_o(last_save[0])
-              );
-            end else begin : g_three
-              assign last_save = first_save;
-            end
 
             vn_csel_add #(
                 .WIDTH(OUT_W)
             ) u_add (
-                .a_i    (last_save[1]),
-                .b_i    (last_save[0]),
+                .a_i    (save_sum),
+                .b_i    (save_carry),
                 .carry_i(1'b0),
                 .sum_o  (sum)
             );

@@ -54,24 +54,17 @@ module vn_rs_mult #(
   // carry-save sum of the aligned partial products
   prod_t save_sum_d, save_carry_d;
   prod_t save_sum_q, save_carry_q;
-  prod_t first_sum, first_carry;
 
-  vn_carry_save #(
+  vn_carry_save_chain #(
+      .N    (4),
       .WIDTH(PROD_W)
-  ) u_first (
-      .a_i    (PROD_W'(low_low_q)),
-      .b_i    (PROD_W'(low_high_q) <<< 16),
-      .c_i    (PROD_W'(high_low_q) <<< 16),
-      .sum_o  (first_sum),
-      .carry_o(first_carry)
-  );
-
-  vn_carry_save #(
-      .WIDTH(PROD_W)
-  ) u_last (
-      .a_i    (first_sum),
-      .b_i    (first_carry),
-      .c_i    (PROD_W'(high_high_q) <<< 32),
+  ) u_save (
+      .term_i ({
+        PROD_W'(high_high_q) <<< 32,
+        PROD_W'(high_low_q) <<< 16,
+        PROD_W'(low_high_q) <<< 16,
+        PROD_W'(low_low_q)
+      }),
       .sum_o  (save_sum_d),
       .carry_o(save_carry_d)
   );

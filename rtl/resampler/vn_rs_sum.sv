@@ -10,77 +10,14 @@ module vn_rs_sum #(
   logic [WIDTH-1:0] last_sum;
   logic [WIDTH-1:0] last_carry;
 
-  if (N == 1) begin : g_one
-    assign last_sum   = term_i[0];
-    assign last_carry = '0;
-  end else if (N == 2) begin : g_two
-    assign last_sum   = term_i[0];
-    assign last_carry = term_i[1];
-  end else if (N == 3) begin : g_three
-    vn_carry_save #(
-        .WIDTH(WIDTH)
-    ) u_save (
-        .a_i    (term_i[0]),
-        .b_i    (term_i[1]),
-        .c_i    (term_i[2]),
-        .sum_o  (last_sum),
-        .carry_o(last_carry)
-    );
-  end else if (N == 4) begin : g_four
-    logic [WIDTH-1:0] first_sum, first_carry;
-
-    vn_carry_save #(
-        .WIDTH(WIDTH)
-    ) u_first (
-        .a_i    (term_i[0]),
-        .b_i    (term_i[1]),
-        .c_i    (term_i[2]),
-        .sum_o  (first_sum),
-        .carry_o(first_carry)
-    );
-
-    vn_carry_save #(
-        .WIDTH(WIDTH)
-    ) u_last (
-        .a_i    (first_sum),
-        .b_i    (first_carry),
-        .c_i    (term_i[3]),
-        .sum_o  (last_sum),
-        .carry_o(last_carry)
-    );
-  end else begin : g_five
-    logic [WIDTH-1:0] first_sum, first_carry, second_sum, second_carry;
-
-    vn_carry_save #(
-        .WIDTH(WIDTH)
-    ) u_first (
-        .a_i    (term_i[0]),
-        .b_i    (term_i[1]),
-        .c_i    (term_i[2]),
-        .sum_o  (first_sum),
-        .carry_o(first_carry)
-    );
-
-    vn_carry_save #(
-        .WIDTH(WIDTH)
-    ) u_second (
-        .a_i    (first_sum),
-        .b_i    (first_carry),
-        .c_i    (term_i[3]),
-        .sum_o  (second_sum),
-        .carry_o(second_carry)
-    );
-
-    vn_carry_save #(
-        .WIDTH(WIDTH)
-    ) u_last (
-        .a_i    (second_sum),
-        .b_i    (second_carry),
-        .c_i    (term_i[4]),
-        .sum_o  (last_sum),
-        .carry_o(last_carry)
-    );
-  end
+  vn_carry_save_chain #(
+      .N    (N),
+      .WIDTH(WIDTH)
+  ) u_chain (
+      .term_i (term_i),
+      .sum_o  (last_sum),
+      .carry_o(last_carry)
+  );
 
   vn_csel_add #(
       .WIDTH(WIDTH)

@@ -7,7 +7,8 @@ VL_JOBS ?= 0
 
 RTL := $(ROOT)/rtl/pkg/vn_eq_pkg.sv $(ROOT)/rtl/carrier/vn_carrier_tab_pkg.sv \
 	$(ROOT)/rtl/resampler/vn_rs_pkg.sv $(ROOT)/rtl/common/vn_fifo_flop.sv $(ROOT)/rtl/common/vn_atan.sv \
-	$(ROOT)/rtl/common/vn_carry_save.sv $(ROOT)/rtl/common/vn_csel_add.sv \
+	$(ROOT)/rtl/common/vn_carry_save.sv $(ROOT)/rtl/common/vn_carry_save_chain.sv \
+	$(ROOT)/rtl/common/vn_csel_add.sv \
 	$(filter-out %/vn_rs_pkg.sv,$(wildcard $(ROOT)/rtl/resampler/*.sv))
 TB := $(ROOT)/dv/unit/resampler/tb_resampler.sv
 MODEL := $(ROOT)/dv/model/vn_resampler.py $(ROOT)/dv/unit/resampler/gen_cases.py

@@ -16,6 +16,7 @@ import vn_resampler  # noqa: E402
 ONE = 1 << 28
 GROUP_MAX = 16
 SIDE_BITS = ("sor", "eor", "commit", "err", "flush", "leadin")
+TONE_W = 29
 PULL_FIELDS = ("timing_pull_sub_log2", "timing_pull_blocks", "timing_pull_lag", "timing_smooth_shift",
                "timing_diagonal", "timing_pull_enable", "timing_target", "timing_ramp_shift")
 
@@ -86,6 +87,7 @@ def write_case(out, rng, ratio, count, *, error=False, half=False, block_log2=0,
     samp = vec.data["samp"]
     retired = vec.data["retired"]
     step = vec.data["step"]
+    tones = data_tones(samp[:data])
     for n in range(total):
         bits = 0
         for position, name in enumerate(SIDE_BITS):
@@ -94,7 +96,21 @@ def write_case(out, rng, ratio, count, *, error=False, half=False, block_log2=0,
                          for k in range(4) for s in range(8))
         out.write(f"V {bits:02x} {int(vec.side['nvalid'][n])} {int(retired[n])} "
                   f"{int(step[n]):08x} {words}\n")
+        if n < data:
+            parts = " ".join(f"{int(tones[n, part * 10 + e]) & ((1 << TONE_W) - 1):08x}"
+                             for e in range(10) for part in range(2))
+            out.write(f"T {parts}\n")
     return vec
+
+
+def data_tones(samp):
+    # tones of the data vectors, real part of each entry ahead of its imaginary part
+    values = samp.transpose(1, 0, 2).reshape(4, -1)
+    tones, _ = vn_resampler.tributary_tones(values, np.zeros((4, 3), dtype=np.int64))
+    limit = 1 << (TONE_W - 1)
+    if np.any(tones < -limit) or np.any(tones >= limit):
+        raise SystemExit(f"tone outside {TONE_W} bits")
+    return tones
 
 
 def write_loop_case(out, rng, samples_per_symbol, ppm, symbols, clamp, *, modulation="qpsk",

@@ -97,6 +97,7 @@ module tb_resampler;
   int                exp_retired        [MAX_VECTORS];
   logic [RATIO_W-1:0] exp_step          [MAX_VECTORS];
   vn_samp_t          exp_samp           [MAX_VECTORS] [NUM_TRIB] [VEC_SAMPLES];
+  vn_tone_part_t     exp_tone           [MAX_VECTORS] [TONE_ENTRIES] [2];
 
   // scoreboard state
   int                errors = 0;
@@ -104,6 +105,8 @@ module tb_resampler;
   int                records = 0;
   int                seen_vectors;
   int                seen_data;
+  int                seen_tones;
+  int                data_clock         [MAX_VECTORS];
   int                pulse_clock        [MAX_VECTORS];
   int                outstanding;
   int                launched_vidx;
@@ -224,10 +227,54 @@ module tb_resampler;
                     clock_count - pulse_clock[seen_data])
             ));
             if (seen_data == 0) first_data_clock = clock_count;
+            data_clock[seen_data] = clock_count;
             last_data_clock = clock_count;
             seen_data++;
           end
           seen_vectors++;
+        end
+      end
+      if (tones.valid) begin
+        if (aborted) begin
+          fail("tones after clear or reset");
+        end else if (seen_tones >= seen_data) begin
+          fail($sformatf("tones of data vector %0d ahead of the vector", seen_tones));
+        end else begin
+          automatic int m = seen_tones;
+          void'(check(
+              clock_count - data_clock[m] == 4,
+              $sformatf(
+                  "tones of vector %0d left %0d clocks after the vector", m,
+                  clock_count - data_clock[m])
+          ));
+          void'(check(
+              tones.sor == exp_bits[m][0] && tones.eor == exp_bits[m][1],
+              $sformatf(
+                  "tone marks of vector %0d: sor %0d eor %0d, expected %0d %0d", m, tones.sor,
+                  tones.eor, exp_bits[m][0], exp_bits[m][1])
+          ));
+          void'(check(
+              tones.commit == (launch_seen && m == launched_vidx),
+              $sformatf(
+                  "tone commit mark on vector %0d", m)
+          ));
+          for (int e = 0; e < TONE_ENTRIES; e++) begin
+            for (int part = 0; part < 2; part++) begin
+              automatic vn_tone_part_t seen = tones.entry[e][part];
+              automatic string name = part == 0 ? "real" : "imaginary";
+              void'(check(
+                  seen == exp_tone[m][e][part],
+                  $sformatf(
+                      "vector %0d tone %0d %s part: %0d, expected %0d",
+                      m,
+                      e,
+                      name,
+                      seen,
+                      exp_tone[m][e][part])
+              ));
+            end
+          end
+          seen_tones++;
         end
       end
       if (s_min_valid) begin
@@ -310,6 +357,13 @@ module tb_resampler;
           exp_samp[n][k][s] = SAMP_W'(value[0]);
         end
       end
+      if (n < data_vectors) begin
+        for (int i = 0; i < 2 * TONE_ENTRIES; i++) begin
+          code = i == 0 ? $fscanf(fd, " T %h", value[0]) : $fscanf(fd, " %h", value[0]);
+          if (code != 1) $fatal(1, "bad tone line of vector %0d", n);
+          exp_tone[n][i/2][i%2] = TONE_W'(value[0]);
+        end
+      end
     end
     found = 1'b1;
   endtask
@@ -379,6 +433,7 @@ module tb_resampler;
     int start_clock;
     seen_vectors = 0;
     seen_data = 0;
+    seen_tones = 0;
     issued_data = 0;
     launched_vidx = -1;
     expect_launch_vidx = -1;
@@ -440,7 +495,8 @@ module tb_resampler;
       rst_ni = 1'b1;
       repeat (30) @(negedge clk);
       void'(check(
-          !s_min_valid && !ocred_ret_valid && !commit_launch && samp_credit_ret == '0,
+          !s_min_valid && !ocred_ret_valid && !commit_launch && samp_credit_ret == '0 &&
+              !tones.valid,
           "outputs quiet after clear or reset"
       ));
       void'(check(timing_step == '0 && timing_integ == '0,
@@ -465,6 +521,8 @@ module tb_resampler;
               "%0d credit returns, expected %0d", issued_data, data_vectors)
       ));
       void'(check(outstanding == 0, $sformatf("%0d sample credits not returned", outstanding)));
+      void'(check(seen_tones == data_vectors,
+                  $sformatf("tones of %0d vectors, expected %0d", seen_tones, data_vectors)));
       void'(check(!s_min_valid, "s_min still valid after the record"));
       void'(check(timing_step == exp_step[data_vectors-1],
                   $sformatf("timing step %h after the record, expected %h", timing_step,
