@@ -401,6 +401,11 @@ bit-exactness alone. It can hold the following items.
      - Least number of changes of the data-aided flag of X and of Y during the record.
    * - ``commit_stages``
      - For each commit of the record, the stages allowed just before its reported vector.
+   * - ``voided``
+     - The decisions that initializing commits dropped, as triples of w, stage and attempt,
+       exactly.
+   * - ``guard_writes``
+     - The vectors at which the model's guard writes of the record take effect, exactly.
 
 Every record starts with the block-class set of its entry, committed while the block is idle.
 Commits inside a record set ``coef_load`` as given, and the record-start set always has it clear.

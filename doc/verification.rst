@@ -324,7 +324,7 @@ Tests
        from the model.
      - Design review 20, tracking range
    * - ``pull_low``, ``pull_high``
-     - memory
+     - both
      - The same checks at 1.25 and 1.26 samples per symbol and plus and minus 350 ppm, and at 8 and
        7.99 samples per symbol and minus and plus 55 ppm.
      - Tracking range at both ends of the ratio
@@ -347,10 +347,12 @@ Tests
      - Radius-directed mode, automatic mode changes
    * - ``adapt_dd``
      - memory
-     - Adaptation in the automatic mode under laser phase noise and a frequency offset removed by
-       a preset frequency word, with 32 and 64 test phases. With the staged acquisition the record
-       ends in the frequency stage, so the decision-directed error is covered by the ``acq_``
-       tests.
+     - Decision-directed adaptation reached by the staged controller under laser phase noise and
+       a frequency offset removed by a preset frequency word in the open mode. On QPSK with 32 test
+       phases neither checker runs the record's polynomial, so stage 4 adapts both polarizations
+       from the slicer. On 16-QAM with 64 test phases, through the radius-directed stage, X turns
+       data-aided at its lock and Y stays on the slicer. Each record must reach stage 4 in the
+       model, and ADAPT_STATUS shows the stage after the record.
      - Decision-directed error and its phase
    * - ``adapt_guard``
      - memory
@@ -389,7 +391,8 @@ Tests
    * - ``acq_monitor``
      - both
      - Both butterfly outputs start on the X input with no guard window. The determinant monitor
-       restarts the attempt, and the record locks from a later initial state.
+       restarts the attempt once. The next update reads a capture from before the restart's loads
+       and is not judged, and the record locks from the second initial state.
      - A CMA run that locks both outputs to one polarization
    * - ``acq_aided``
      - both
@@ -403,6 +406,15 @@ Tests
        a forced CMA record handed to the automatic mode, and a commit that loads coefficients in
        the frequency or decision-directed stage and so restarts the sequence.
      - Mode forced by the host, tap count changed mid-stage
+   * - ``acq_commit_guard``
+     - both
+     - Lock timeouts with a guard count of 2. In the first record the guard load of each restart
+       comes at its vector w, so the update before w is not guarded and the guard write falls on
+       the second update after w. In the other two an initializing commit at vector 512, in a
+       forced mode and in the automatic mode, overtakes the restart decided at vector 439, which
+       must then load neither its stage nor its guard count. The model's dropped decisions and
+       the vectors of its guard writes are part of ``expect_acq``.
+     - Guard load of a restart voided by a commit
    * - ``acq_freq``
      - both
      - Offsets of plus and minus 0.124 and 0.1249 of the symbol rate on QPSK, 16-QAM and 64-QAM in

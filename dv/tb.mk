@@ -71,7 +71,9 @@ TB_TESTS_CI += \
   pull_range:mem:pull_range:all \
   pull_range:stream:pull_range:all \
   pull_low:mem:pull_range_low:all \
+  pull_low:stream:pull_range_low:all \
   pull_high:mem:pull_range_high:all \
+  pull_high:stream:pull_range_high:all \
   pull_short:mem:pull_short:all
 TB_TESTS_CI += \
   adapt_cma:mem:adapt_cma:all \
@@ -95,6 +97,8 @@ TB_TESTS_CI += \
   acq_aided:stream:acq_aided:all \
   acq_commit:mem:acq_commit:all \
   acq_commit:stream:acq_commit:all \
+  acq_commit_guard:mem:acq_commit_guard:all \
+  acq_commit_guard:stream:acq_commit_guard:all \
   acq_freq:mem:acq_freq:all \
   acq_freq:stream:acq_freq:all \
   acq_hw_reset:mem:acq_reset:all \

@@ -95,11 +95,14 @@ class DecisionTest(unittest.TestCase):
         ctl = Controller(blk)
         ctl.run_to(4)
         self.assertEqual([ctl.update() is None for _ in range(2)], [True, True])
+
+        # the count has run out, and the decision carries the new one to its vector w
+        ctl.adapt.guard = 0
         decision = ctl.update()
         self.assertEqual((decision["stage"], decision["attempt"], decision["restart"], decision["timeout"],
-                          decision["initial"]), (1, 1, 1, 1, 2))
+                          decision["initial"], decision["guard"]), (1, 1, 1, 1, 2, 9))
         self.assertEqual((ctl.adapt.guard, ctl.adapt.blind_updates, ctl.adapt.restart_point),
-                         (9, 0, decision["w"] - 1))
+                         (0, 0, decision["w"] - 1))
         ctl.run_to(4)
         for _ in range(2):
             ctl.update()
@@ -209,9 +212,9 @@ STAGED = {"adapt_mode": 4, "adapt_interval": 88, "adapt_cma_updates": 4, "foe_mo
           "bps_window": 33}
 
 
-def run_record(blk, channel=None, rec=None, commits=(), commit_vidx=()):
-    case = {"seed": 91, "records": [{"channel": dict(CHANNEL, **(channel or {})), "blk": blk,
-                                     "rec": rec or {}, "commits": list(commits)}]}
+def run_record(blk, channel=None, rec=None, commits=(), commit_vidx=(), **item):
+    case = {"seed": 91, "records": [dict({"channel": dict(CHANNEL, **(channel or {})), "blk": blk,
+                                          "rec": rec or {}, "commits": list(commits)}, **item)]}
     entry = vn_case.plan(case)[0]
     data, _ = vn_case.record_bytes(entry)
     return vn_model.Model().run(vn_case.model_record(entry, data, list(commit_vidx), False))
@@ -309,6 +312,47 @@ class RestartTest(unittest.TestCase):
         start = int(np.argmax(foe.side["sor"]))
         self.assertEqual(int(foe.data["freq"][start + 975]), 0)
         self.assertNotEqual(int(foe.data["freq"][start + 974]), 0)
+
+
+def guard_writes(result):
+    return [vidx for vidx, kind, _ in result.events["bfly"] if kind == "wr"]
+
+
+class GuardLoadTest(unittest.TestCase):
+    # the X checker runs another polynomial: stage 3 from 183, stage 4 from 359 and a lock
+    # timeout at the second update of stage 4 (m = 439), so the restart takes effect at 535
+    BLK = dict(STAGED, adapt_cma_updates=1, adapt_lock_updates=2, acq_foe_blocks=1, acq_attempts=3,
+               adapt_guard_updates=2)
+
+    def test_restart_loads_the_guard_at_its_vector(self):
+        # the record's count guards 87 (write at 183) and 175. The restart's count starts at
+        # 535, so 527 is not guarded, 615 is but uses no vector (r = 622), and 703 writes at
+        # 799. The restart of m = 879 likewise gives the write at 1239 only.
+        result = run_record(self.BLK, rec={"prbs_x": "prbs31"})
+        self.assertEqual(result.adapt["history"][:4], [(0, 1, 0), (183, 3, 0), (359, 4, 0), (535, 1, 1)])
+        self.assertEqual(guard_writes(result), [183, 799, 1239])
+        self.assertEqual(result.adapt["voided"], [])
+
+    def test_voided_restart_loads_nothing(self):
+        # a forced-mode commit at 512 overtakes the restart of m = 439, so its count never loads
+        # and no update after the record's own two is guarded
+        result = run_record(self.BLK, rec={"prbs_x": "prbs31"}, host_coef={"mimo": "identity", "bfly": "center"},
+                            commits=[{"blk": {"adapt_mode": 1}, "coef_load": 1, "block_log2": 9}], commit_vidx=[512])
+        self.assertEqual(result.adapt["history"], [(0, 1, 0), (183, 3, 0), (359, 4, 0), (512, 1, 0)])
+        self.assertEqual(result.adapt["voided"], [(535, 1, 1)])
+        self.assertEqual(guard_writes(result), [183])
+        self.assertEqual(result.adapt["guard"], 0)
+
+    def test_monitor_skips_a_capture_older_than_the_restart(self):
+        # both outputs on X and no guard: the monitor fires at 87 and the restart takes effect at
+        # 183 (r = 182). The update at 175 reads the capture of 128, from before the loads, and
+        # is not judged, so there is one firing and one restart.
+        blk = dict(STAGED, adapt_cma_updates=5, adapt_guard_updates=0, adapt_det_thresh=4000)
+        result = run_record(blk, coef_init="host", host_coef={"mimo": "identity", "bfly": "both_x"})
+        restarts = [vidx for vidx, d in result.decisions["bfly"] if d["restart"]]
+        self.assertEqual(restarts, [183])
+        self.assertEqual(result.adapt["history"][:2], [(0, 1, 0), (183, 1, 1)])
+        self.assertEqual(result.adapt["guard_events"], 1)
 
 
 class CommitTest(unittest.TestCase):

@@ -277,6 +277,7 @@ class Engine:
             owner.initializing_commit(v, settings)
             if int(settings["adapt_mode"]) == AUTO:
                 self.pending = []
+        owner.restart_guard(v)
         stage, attempt, _ = owner.stage_at(v)
         mode = mode_in_use(settings, stage)
         slot = v % 4
@@ -288,7 +289,10 @@ class Engine:
             aiding = (stage == 4) if int(settings["adapt_mode"]) == AUTO else None
             errors, dispersion, power, aided = self.error(v, slot, mode, aiding)
             owner.set_aided(v, aided)
-            if mode != FROZEN and v > owner.restart_point:
+
+            # the restart point is applied at the update, because a forced-mode initializing
+            # commit that voids a decision lowers it again inside the interval
+            if mode != FROZEN:
                 self.pending.append((v, slot, errors, self.centers(v), dispersion, power, aided))
         self.count += 1
         if self.count >= max(int(settings["adapt_interval"]), MIN_INTERVAL):
@@ -377,7 +381,8 @@ class Engine:
             owner.guard -= 1
         owner.det = owner.monitor(self.centers(m))
         fired = False
-        if not guarded:
+        judged = not guarded and CAPTURE_BLOCK * (m // CAPTURE_BLOCK) > owner.restart_point
+        if judged:
             if owner.det < int(settings["adapt_det_thresh"]):
                 fired = True
                 owner.singular = 1
@@ -442,6 +447,7 @@ class Adapt:
         self.measure = 0
         self.effect = [(0, 1, 0)]
         self.decisions = []
+        self.overtaken = []
         self.trace = []
         self.acq_fail_events = 0
         self.aided_history = [[(0, 0)], [(0, 0)]]
@@ -470,6 +476,7 @@ class Adapt:
         self.aided = [0, 0]
         self.effect = [(0, 1, 0)]
         self.decisions = []
+        self.overtaken = []
         self.trace = []
         self.shown = (1, 0, 0)
         self.acq_fail_events = 0
@@ -479,12 +486,19 @@ class Adapt:
         # stage 1, attempt 0 from the commit vector, and the decisions that it overtakes are void
         self.controller_reset()
         self.effect = [entry for entry in self.effect if entry[0] < c] + [(c, 1, 0)]
+        self.overtaken += [(w, decision["stage"], decision["attempt"]) for w, decision in self.decisions if w >= c]
         self.decisions = [entry for entry in self.decisions if entry[0] < c]
         if int(settings["adapt_mode"]) == AUTO:
             self.restart_point = c
             self.guard = int(settings["adapt_guard_updates"])
         else:
             self.restart_point = max([w - 1 for w, _ in self.decisions] + [-1])
+
+    def restart_guard(self, v):
+        # a restart loads the guard counter at its vector w, unless a commit has voided it
+        for w, decision in self.decisions:
+            if w == v and decision["restart"]:
+                self.guard = decision["guard"]
 
     def stage_at(self, v):
         # stage, attempt and first vector of what is in effect at vector v
@@ -559,7 +573,6 @@ class Adapt:
         if decision["restart"]:
             self.blind_updates = 0
             self.acquired = 0
-            self.guard = decision["guard"]
         if self.stage == 3:
             self.foe_start = w
         self.effect.append((w, self.stage, self.attempt))
@@ -597,7 +610,7 @@ class Adapt:
                 "acq_failed": self.acq_failed, "acquired": self.acquired, "measure": self.measure,
                 "acq_fail_events": self.acq_fail_events, "history": list(self.effect),
                 "aided_history": [list(changes) for changes in self.aided_history],
-                "trace": list(self.trace)}
+                "trace": list(self.trace), "voided": list(self.overtaken)}
 
 
 def snapshot(coef_log, vidx):

@@ -492,6 +492,15 @@ def check_acq_points(report, record, entry, result, placed):
             stage = [stage for w, stage, _ in state["history"] if w < vidx][-1]
             if stage not in allowed:
                 report.mismatch(record, "expect_acq", f"stage at commit {number} (vector {vidx})", allowed, stage)
+    if "voided" in wanted:
+        # decisions that an initializing commit overtook, as w, stage and attempt
+        dropped = [[int(value) for value in entry] for entry in state.get("voided", [])]
+        if dropped != wanted["voided"]:
+            report.mismatch(record, "expect_acq", "decisions voided by a commit", wanted["voided"], dropped)
+    if "guard_writes" in wanted:
+        writes = [int(vidx) for vidx, kind, _ in result.events["bfly"] if kind == "wr"]
+        if writes != wanted["guard_writes"]:
+            report.mismatch(record, "expect_acq", "vectors of the guard writes", wanted["guard_writes"], writes)
     if "aided_changes_min" in wanted:
         counts = [len(changes([0] + [int(flag) for _, flag in state["aided_history"][pol]])) - 1 for pol in range(2)]
         if any(count < least for count, least in zip(counts, wanted["aided_changes_min"])):

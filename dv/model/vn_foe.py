@@ -198,7 +198,7 @@ class Foe:
 
             # controller event
             event = self.events.pop(v, None) if v is not None else None
-            voided = sor or (self.initial_commit is not None
+            voided = sor or (self.initial_commit is not None and v is not None
                              and self.initial_commit <= v < self.initial_commit + VOID_SPAN)
             if event is not None and not voided:
                 self.stage, self.attempt = event["stage"], event["attempt"]
