@@ -287,5 +287,6 @@ settings of ``dv/model/vn_twin_acq.py``. The tests are described in the verifica
      - No lock after a mid-record initialization
      - The per-tributary tones are formed continuously in the resampler and leave it on their own
        port. The calibration stage that reads them is built in the twin only.
-     - None yet. No test reads the tone port, and the top-level tests of an initializing commit
-       during calibration are not built.
+     - The resampler's unit testbench (``test-resampler``) compares the tone port with the
+       model's tones on every data vector. No top-level test reads it, and the top-level tests of
+       an initializing commit during calibration are not built.

@@ -485,7 +485,9 @@ the others under Verilator.
        minus 200 ppm with the largest clamp and by 50 ppm with a clamp of 16,384 at 2 samples per
        symbol, and by plus and minus 100 ppm at 3.3 samples per symbol. The model must track each
        offset to within half of it over the last 200 vectors. TIMING_INTEG must stay within the
-       clamp and equal the model's after every record.
+       clamp and equal the model's after every record. The per-tributary tones of every data
+       vector on ``tones_o``, with their marks and the clock they leave, are compared with the
+       model's tones.
    * - ``test-bps``
      - ``vn_bps`` fed at random gaps with vectors from a phase-search reference written from the
        carrier recovery section of the interface specification, which evaluates its tables from
