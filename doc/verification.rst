@@ -80,6 +80,14 @@ and 48-bit counters of both polarizations, which the testbench reads after every
 waits for alone (a record queued behind another is read only at the end of the queue). A counter
 that was due and is missing from the status file fails the comparison.
 
+Queued records can complete faster than the host stages the ones behind them. Each record takes
+about 160 clocks of register writes, and a short record of ``queue8`` completes in about 500
+clocks, so its eighth push lands after the second record has ended. The testbench therefore
+waits until REC_COUNT has passed the records it has finished, and fails when the count runs
+ahead by more than the records queued. INT_STATUS.REC_DONE is one sticky bit for every record,
+so in a queue it is required after each group of records that completed since the last clear of
+INT_STATUS, and a record that completed before that clear is not checked on its own.
+
 A test passes only when the simulation exits with 0, prints its PASS line and logs no error, and
 the model comparison passes.
 

@@ -194,6 +194,9 @@ package vn_tb_env_pkg;
     int unsigned sink_position = 0;
     int unsigned pending = 0;
     int unsigned records_checked = 0;
+    // records after the last one finished that completed before its INT_STATUS clear, so their
+    // REC_DONE may have been taken by that clear
+    int unsigned done_hidden = 0;
 
     // error injection, by record index
     int unsigned rd_err_beat[int];
@@ -509,8 +512,35 @@ package vn_tb_env_pkg;
       end
     endtask
 
+    // Queued records can complete faster than the host finishes the one before, so REC_COUNT is
+    // allowed to run ahead by as many records as are queued, never further.
     task automatic wait_done(int unsigned k, bit quiet = 0);
-      poll(REG_REC_COUNT, '1, rec_count + 1, $sformatf("record %0d completion", k), 20_000_000, 32);
+      word_t count;
+      word_t ahead;
+      int unsigned allowed = pending > 0 ? pending : 1;
+      longint unsigned start = cycle;
+      forever begin
+        host.rd(REG_REC_COUNT, count);
+        ahead = count - rec_count;
+        if (ahead > word_t'(allowed)) begin
+          fail($sformatf(
+               "record %0d completion: REC_COUNT %0d is %0d past %0d with %0d records queued",
+               k,
+               count,
+               ahead,
+               rec_count,
+               allowed
+               ));
+          break;
+        end
+        if (ahead != 0) break;
+        if (cycle - start > 64'd20_000_000) begin
+          fail($sformatf("record %0d completion: REC_COUNT stayed %0d for 20000000 cycles", k,
+                         count));
+          break;
+        end
+        clocks(32);
+      end
       rec_count++;
       if (pending > 0) pending--;
       if (pending == 0) armed = 0;
@@ -564,6 +594,9 @@ package vn_tb_env_pkg;
       string base = $sformatf("%s/result_%0d", out_dir, r.index);
       word_t value;
       word_t enable;
+      word_t count;
+      int unsigned done_last;
+      bit done_due = 0;
       int fd;
       int unsigned symbols = 0;
       longint unsigned digest = 64'hcbf2_9ce4_8422_2325;
@@ -575,10 +608,25 @@ package vn_tb_env_pkg;
           fail($sformatf(
                "record %0d: REC_STATUS 0x%08h, expected 0x%08h", k, value, expects[k].rec_status));
       end
+      // REC_DONE is one sticky bit for every record, so it must be set when any record that
+      // completed after the last clear and before this read asked for it
+      rd(REG_REC_COUNT, count);
       rd(REG_INT_STATUS, value);
       rd(REG_INT_ENABLE, enable);
-      if (expects[k].irq_on_done && !value[IRQ_REC_DONE])
-        fail($sformatf("record %0d: INT_STATUS.REC_DONE not set (0x%08h)", k, value));
+      done_last = k + int'(count - rec_count);
+      for (int unsigned j = k + done_hidden; j <= done_last; j++)
+      if (expects.exists(j) && expects[j].irq_on_done) done_due = 1;
+      if (done_due && !value[IRQ_REC_DONE]) begin
+        if (done_last == k)
+          fail($sformatf("record %0d: INT_STATUS.REC_DONE not set (0x%08h)", k, value));
+        else
+          fail($sformatf(
+               "records %0d to %0d: INT_STATUS.REC_DONE not set (0x%08h)",
+               k + done_hidden,
+               done_last,
+               value
+               ));
+      end
       if (expects[k].rec_status[0] && !value[IRQ_RD_ERR])
         fail($sformatf("record %0d: INT_STATUS.RD_ERR not set", k));
       if (expects[k].rec_status[1] && !value[IRQ_WR_ERR])
@@ -591,6 +639,8 @@ package vn_tb_env_pkg;
         fail($sformatf(
              "record %0d: irq_o low with INT_STATUS 0x%08h enabled 0x%08h", k, value, enable));
       clear_interrupts(value & ~((32'h1 << IRQ_RD_ERR) | (32'h1 << IRQ_WR_ERR)));
+      rd(REG_REC_COUNT, count);
+      done_hidden = int'(count - rec_count);
 
       // what entered ingest
       if (!quiet && !source_bound) begin
