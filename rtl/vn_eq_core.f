@@ -51,6 +51,7 @@ rtl/eq/vn_mimo.sv
 rtl/eq/vn_butterfly.sv
 rtl/carrier/vn_carrier_rot.sv
 rtl/carrier/vn_foe_pkg.sv
+rtl/carrier/vn_foe_vidx.sv
 rtl/carrier/vn_foe_est.sv
 rtl/carrier/vn_foe_track.sv
 rtl/carrier/vn_foe.sv

@@ -393,8 +393,9 @@ record has decided and not voided, and of c over its initializing commits with `
 (see Record start and reset), and -1 without either. The gradient sums and the update values
 below restart after r, so the update at m uses the vectors of its interval that lie after r and
 whose slot contributes. An update with ``m <= r`` uses no vector. Its increments are zero, it makes
-no guard write and it adds no measure entry, but it counts as an update everywhere else. With K
-below 96 the first update after a change is such an update.
+no guard write, it adds no measure entry and the determinant monitor does not judge it, but it
+counts as an update everywhere else. With K below 96 the first update after a change is such an
+update.
 
 **Update values.** For the vectors v that the update uses, the engine forms
 
@@ -455,11 +456,12 @@ vector ``w3`` at which the current stage 3 took effect and m:
 
 Stage 4 is left only by a restart. A change sets n to 0, clears the measure history and sets r
 to ``w - 1``. A change to stage 3 sets ``w3 = w``. A restart adds 1 to a, enters stage 1 and
-sets n and B to 0. It also clears ACQUIRED and the measure history, sets r to ``w - 1`` and loads
-the guard counter with ``adapt_guard_updates``, so the following updates are guarded. At vector w
-the butterfly loads the initial state ``acq_initial[a]`` of the new attempt and the MIMO its center
-taps. The loads replace the increments and the guard write of the restarting update. Settings are
-those of the engine's copy at m throughout.
+sets n and B to 0. It also clears ACQUIRED and the measure history and sets r to ``w - 1``. At
+vector w the engine loads the guard counter with ``adapt_guard_updates``, the butterfly loads the
+initial state ``acq_initial[a]`` of the new attempt and the MIMO its center taps. The new count
+guards the updates from the one whose interval ends at w on. The loads replace the increments and
+the guard write of the restarting update. Settings are those of the engine's copy at m
+throughout.
 
 The decision leaves the engine on ``acq_o`` (``vn_acq_event_t``) with w, the new stage and attempt,
 whether it is a restart and why (lock timeout or monitor), and the initial state code. The filters
@@ -469,10 +471,12 @@ nor restarts sends nothing.
 Singularity guard and determinant monitor
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The guard counter is loaded with ``adapt_guard_updates`` at the record's first data vector, at a
-restart and at an initializing commit of the automatic mode. An update made while the counter is
-not zero is guarded, and it decrements the counter. While the counter is not zero the guard is
-active.
+The guard counter is loaded with ``adapt_guard_updates`` at the record's first data vector, at
+vector w of a restart and at an initializing commit of the automatic mode. The load of a restart
+comes with the rest of its decision, so a restart that an initializing commit voids (see Record
+start and reset) loads nothing, and neither does one whose vector w is not a data vector. An
+update made while the counter is not zero is guarded, and it decrements the counter. While the
+counter is not zero the guard is active.
 
 A guarded update writes filters 2 and 3 of the butterfly at the vector where its increments take
 effect (butterfly output vector ``w = m + D``), from the X filters as they stood for butterfly
@@ -494,12 +498,16 @@ vector m uses for the MIMO mapping (the capture at butterfly output vector ``64 
 * ``t.re = sat(rnd(det.re, 14), 16)``, ``t.im = sat(rnd(det.im, 14), 16)``
 * ``mag = min(|t.re| + |t.im|, 65535)``, 1.0 is 16384
 
-``mag`` is ADAPT_DET from that update on. At an update that is not guarded, the monitor fires when
-``mag < adapt_det_thresh``. A firing sets SINGULAR, pulses the guard interrupt event (INT_STATUS
-bit 23) and, when ``adapt_guard_rearm`` is set, loads the guard counter with
-``adapt_guard_updates`` again, so the following updates are guarded. An unguarded update that
-does not fire clears SINGULAR. A threshold of 0 never fires. In the automatic mode a firing while
-ACQUIRED is 0 also restarts the attempt (see Acquisition controller).
+``mag`` is ADAPT_DET from that update on. The monitor judges an update that is not guarded and
+whose capture block starts after the restart point r (see Acquisition controller), which is
+``64 floor(m / 64) > r``. An update with an earlier capture is not judged, because that capture
+can hold center taps that a restart or an initializing commit has since replaced. At a judged
+update the monitor fires when ``mag < adapt_det_thresh``. A firing sets SINGULAR, pulses the guard
+interrupt event (INT_STATUS bit 23) and, when ``adapt_guard_rearm`` is set, loads the guard counter
+with ``adapt_guard_updates`` again, so the following updates are guarded. A judged update that
+does not fire clears SINGULAR, and an update that is not judged leaves it. A threshold of 0 never
+fires. In the automatic mode a firing while ACQUIRED is 0 also restarts the attempt (see
+Acquisition controller).
 
 Coefficient snapshot and readout
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -607,9 +615,9 @@ coefficients into the next record and adaptation continues from them.
 A commit vector c with ``blk_pend_i.coef_load`` = 1 is an initializing commit. It returns the
 controller and every unit to stage 1 with attempt 0 as a record start does, but keeps U, the
 interval count, SINGULAR, ADAPT_DET, ADAPT_MEASURE and the aided flags, and sets ADAPT_STAGE_VIDX
-to c. The
-updates of the interval ends m from c - 96 to c - 1 take effect at or after c but were formed
-before it, so their decisions are dropped. When ``blk_pend_i.adapt_mode`` is 4 the commit also
+to c. The updates of the interval ends m from c - 96 to c - 1 take effect at or after c but were
+formed before it, so their decisions are dropped. A dropped restart does not load the guard
+counter, in either mode. When ``blk_pend_i.adapt_mode`` is 4 the commit also
 
 * drops the increments and guard writes of those updates, which still count in U,
 * sets r to c, so that the sums restart after the commit vector,

@@ -70,6 +70,8 @@ module vn_adapt_seq
     logic [VIDX_W-1:0] vidx;
     vn_acq_stage_e     stage;
     logic [2:0]        attempt;
+    logic              restart;
+    logic [15:0]       guard;
   } vn_pending_t;
 
   vn_adapt_cfg_t                            cfg_q;
@@ -110,7 +112,6 @@ module vn_adapt_seq
   assign updates   = vec_sor_i ? '0 : updates_q;
   assign singular  = vec_sor_i ? 1'b0 : singular_q;
   assign det       = vec_sor_i ? '0 : det_q;
-  assign guard     = (vec_sor_i || init_auto) ? cfg.guard_updates : guard_q;
 
   // stage in effect: a decision applies from its vector on
   vn_acq_stage_e              stage;
@@ -133,6 +134,14 @@ module vn_adapt_seq
       attempt    = queue_q[0].attempt;
       stage_vidx = queue_q[0].vidx;
     end
+  end
+
+  // A restart loads the guard counter when its vector w passes, not when it is decided, so an
+  // initializing commit before w drops the load with the rest of the decision.
+  always_comb begin
+    guard = guard_q;
+    if (vec_sor_i || init_auto) guard = cfg.guard_updates;
+    else if (apply && queue_q[0].restart) guard = queue_q[0].guard;
   end
 
   // restart point: the sums restart after it
@@ -193,8 +202,14 @@ module vn_adapt_seq
   logic               guarded;
   logic               fire;
   logic               empty;
+  logic               judged;
   logic               discard;
   logic [  DET_W-1:0] mag;
+
+  // The monitor skips an update whose capture block starts at or before the restart point,
+  // because that capture still holds the center taps that the restart or commit replaced.
+  logic [VIDX_W-CTAP_BLOCK_LOG2-1:0] capture_block;
+  logic [VIDX_W-CTAP_BLOCK_LOG2-1:0] point_block;
 
   assign interval   = (COUNT_W'(cfg.interval) < K_MIN) ? K_MIN : COUNT_W'(cfg.interval);
   assign count_next = count + 1'b1;
@@ -202,9 +217,13 @@ module vn_adapt_seq
   assign upd        = int_end && mode != ADAPT_FROZEN;
   assign guarded    = upd && guard != '0;
   assign mag        = det_mag_i[vec_idx_i[CTAP_BLOCK_LOG2]];
-  assign fire       = upd && !guarded && mag < cfg.det_thresh;
   assign empty      = point_valid && vec_idx_i <= point;
   assign discard    = int_end || (point_valid && vec_idx_i == point);
+
+  assign capture_block = vec_idx_i[VIDX_W-1:CTAP_BLOCK_LOG2];
+  assign point_block   = point[VIDX_W-1:CTAP_BLOCK_LOG2];
+  assign judged        = upd && !guarded && !(point_valid && capture_block <= point_block);
+  assign fire          = judged && mag < cfg.det_thresh;
 
   // step shifts, the data-aided one is chosen with the last error
   logic               blind_stage;
@@ -228,6 +247,17 @@ module vn_adapt_seq
       default:   bfly_shift = cma_shift;
     endcase
   end
+
+  // decision waiting for its vector
+  vn_pending_t decided;
+
+  assign decided = '{
+          vidx: ctl_i.vidx,
+          stage: ctl_i.stage,
+          attempt: ctl_i.attempt,
+          restart: ctl_i.restart,
+          guard: ctl_guard_i
+      };
 
   // state
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -278,16 +308,10 @@ module vn_adapt_seq
         else guard_q <= guard;
 
         if (fire) singular_q <= 1'b1;
-        else if (upd && !guarded) singular_q <= 1'b0;
+        else if (judged) singular_q <= 1'b0;
         else singular_q <= singular;
 
         det_q <= upd ? mag : det;
-      end
-
-      // A restart decided by the controller loads the guard counter. No update can be in the same
-      // clock, because the next interval end is at least 88 vectors after the decided one.
-      if (ctl_valid_i && ctl_i.restart && !(vec_valid_i && init)) begin
-        guard_q <= ctl_guard_i;
       end
 
       // restart point and the queue of decisions, an initializing vector drops both
@@ -306,11 +330,11 @@ module vn_adapt_seq
           queue_q[0]    <= queue_q[QUEUE-1];
           if (ctl_valid_i) begin
             queue_valid_q[queue_valid_q[QUEUE-1]] <= 1'b1;
-            queue_q[queue_valid_q[QUEUE-1]]       <= '{ctl_i.vidx, ctl_i.stage, ctl_i.attempt};
+            queue_q[queue_valid_q[QUEUE-1]]       <= decided;
           end
         end else if (ctl_valid_i) begin
           queue_valid_q[queue_valid_q[0]] <= 1'b1;
-          queue_q[queue_valid_q[0]]       <= '{ctl_i.vidx, ctl_i.stage, ctl_i.attempt};
+          queue_q[queue_valid_q[0]]       <= decided;
         end
       end
     end
@@ -388,9 +412,12 @@ module vn_adapt_seq
   `VN_ASSERT(seq_queue_ahead,
              vec_valid_i && queue_valid_q[0] && !init |-> vec_idx_i <= queue_q[0].vidx)
   `VN_ASSERT(seq_decision_ahead, ctl_valid_i && vec_valid_i |-> vec_idx_i < ctl_i.vidx - 1'b1)
+  `VN_ASSERT(seq_guard_at_vector, !vec_valid_i && !clear_i |=> $stable(guard_q))
   `VN_COVER(seq_guarded_update_c, valid_o && dec_o.guarded)
   `VN_COVER(seq_fire_c, fire_o)
   `VN_COVER(seq_empty_update_c, valid_o && dec_o.upd && dec_o.empty)
   `VN_COVER(seq_stage_apply_c, vec_valid_i && apply)
+  `VN_COVER(seq_restart_guard_c, vec_valid_i && apply && queue_q[0].restart)
+  `VN_COVER(seq_stale_capture_c, vec_valid_i && upd && !guarded && !judged)
 
 endmodule

@@ -51,30 +51,28 @@ module vn_foe
   logic init_commit;
   logic indexed;
   logic reload;
-  logic in_record_q;
-  logic [VIDX_W-1:0] next_vidx_q;
+  logic in_record;
+  logic [VIDX_W-1:0] next_vidx;
   logic [VIDX_W-1:0] vidx;
 
   assign valid = vec_i.valid;
   assign sor = valid && vec_i.side.sor;
   assign commit = valid && vec_i.side.commit;
   assign init_commit = commit && blk_pend_i.coef_load;
-  assign indexed = valid && (vec_i.side.sor || (in_record_q && !vec_i.side.leadin));
-  assign vidx = vec_i.side.sor ? '0 : next_vidx_q;
   assign reload = sor || (commit && (blk_pend_i.coef_load || blk_pend_i.foe_mode != FOE_STAGED));
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      in_record_q <= 1'b0;
-      next_vidx_q <= '0;
-    end else if (clear_i) begin
-      in_record_q <= 1'b0;
-      next_vidx_q <= '0;
-    end else if (indexed) begin
-      in_record_q <= 1'b1;
-      next_vidx_q <= vidx + VIDX_W'(1);
-    end
-  end
+  vn_foe_vidx u_vidx (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .valid_i    (valid),
+      .sor_i      (vec_i.side.sor),
+      .leadin_i   (vec_i.side.leadin),
+      .indexed_o  (indexed),
+      .vidx_o     (vidx),
+      .in_record_o(in_record),
+      .next_vidx_o(next_vidx)
+  );
 
   // settings copy
   vn_foe_cfg_t cfg_q, cfg_d;
@@ -327,7 +325,7 @@ module vn_foe
   assign block_log2 = (cfg_q.block_log2 < 4'(FOE_LOG2_MIN)) ? 4'(FOE_LOG2_MIN) : cfg_q.block_log2;
   assign block_mask = (AGE_W'(1) << block_log2) - AGE_W'(1);
   // the vector after a block end starts at a multiple of the block
-  assign block_end = indexed1_q && (next_vidx_q[AGE_W-1:0] & block_mask) == '0;
+  assign block_end = indexed1_q && (next_vidx[AGE_W-1:0] & block_mask) == '0;
   assign ripe = age_q >= block_mask;
   assign coarse_kind = cfg_q.mode == FOE_COARSE || (cfg_q.mode == FOE_STAGED && stage_q == STAGE_FOE);
   assign track_kind = cfg_q.mode == FOE_TRACK || (cfg_q.mode == FOE_STAGED && stage_q == STAGE_DD);
@@ -337,9 +335,9 @@ module vn_foe
     coarse_tag.start      = start1_q;
     coarse_tag.write      = block_end && ripe && coarse_kind;
     coarse_tag.epoch      = epoch_q;
-    coarse_tag.target     = next_vidx_q + VIDX_W'(FOE_DELAY - 1);
+    coarse_tag.target     = next_vidx + VIDX_W'(FOE_DELAY - 1);
     coarse_tag.start_word = start_q;
-    block.vidx            = next_vidx_q - VIDX_W'(1);
+    block.vidx            = next_vidx - VIDX_W'(1);
     block.write           = ripe && track_kind;
     block.shift           = FOE_SHIFT_W'(block_log2) + FOE_SHIFT_W'(cfg_q.track_shift);
     block.epoch           = epoch_q;
@@ -479,7 +477,7 @@ module vn_foe
 
   `VN_ASSERT_KNOWN(foe_valid_known, vec_o.valid)
   `VN_ASSERT(foe_event_in_time,
-             acq_event_i.valid && in_record_q |-> acq_event_i.vidx >= next_vidx_q)
+             acq_event_i.valid && in_record |-> acq_event_i.vidx >= next_vidx)
   `VN_ASSERT(foe_event_room, acq_event_i.valid && !sor |-> !event_full)
   `VN_ASSERT(foe_event_not_missed, indexed && !event_empty |-> event_head.vidx >= vidx)
   `VN_ASSERT(foe_coarse_not_missed,

@@ -63,29 +63,27 @@ module vn_foe_track
   );
 
   // record vector index at the phase-search output
-  logic in_record_q;
-  logic [VIDX_W-1:0] next_vidx_q;
   logic [VIDX_W-1:0] vidx;
   logic bps_sor;
   logic indexed;
 
   assign bps_sor = bps_vec_i.valid && bps_vec_i.side.sor;
-  assign indexed = bps_vec_i.valid && (bps_vec_i.side.sor || (in_record_q && !bps_vec_i.side.leadin));
-  assign vidx = bps_vec_i.side.sor ? '0 : next_vidx_q;
   assign head_pop = indexed && !head_empty && head.vidx == vidx;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      in_record_q <= 1'b0;
-      next_vidx_q <= '0;
-    end else if (clear_i) begin
-      in_record_q <= 1'b0;
-      next_vidx_q <= '0;
-    end else if (indexed) begin
-      in_record_q <= 1'b1;
-      next_vidx_q <= vidx + VIDX_W'(1);
-    end
-  end
+  vn_foe_vidx u_vidx (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .valid_i    (bps_vec_i.valid),
+      .sor_i      (bps_vec_i.side.sor),
+      .leadin_i   (bps_vec_i.side.leadin),
+      .indexed_o  (indexed),
+      .vidx_o     (vidx),
+      // verilator lint_off PINCONNECTEMPTY
+      .in_record_o(),
+      .next_vidx_o()
+      // verilator lint_on PINCONNECTEMPTY
+  );
 
   // unwrap steps, the phase before a record being 0
   logic [NUM_POL-1:0][P_W-1:0] prior_q;

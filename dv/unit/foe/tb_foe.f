@@ -6,6 +6,7 @@ rtl/common/vn_atan.sv
 rtl/common/vn_csel_add.sv
 rtl/carrier/vn_carrier_rot.sv
 rtl/carrier/vn_foe_pkg.sv
+rtl/carrier/vn_foe_vidx.sv
 rtl/carrier/vn_foe_est.sv
 rtl/carrier/vn_foe_track.sv
 rtl/carrier/vn_foe.sv
