@@ -587,13 +587,11 @@ be bit-exact with the reference model. The twin is the staged acquisition of
 run 100,000 symbols, and the SNR is measured over the symbols from 1,024 after the block's lock to
 64 before the end, which must be at least 16,384.
 
-Both records start from center taps with the timing loop closed and the staged acquisition with
-the settings of the twin's study (the 64-QAM record with those of 64-QAM, which are those of the
-acquisition draws of its format). Until the staged acquisition the records ran with a short
-butterfly, a count-driven mode sequence and a commit that closed the frequency loop at vector
-4,096, and the figures below come from that tree. ``make accuracy`` has not been run on the
-present tree. The channel of each is listed below. The frequency offset, linewidth and symbol rate are
-those of the specification's point (2 GHz and 100 kHz at 64 GBd), expressed per symbol.
+Both records start from center taps with the timing loop closed and the staged acquisition at
+the settings of the twin's study, the 64-QAM record with those of 64-QAM, which are also the
+settings of the acquisition draws of each format. The channel of each is listed below. The
+frequency offset, linewidth and symbol rate are those of the specification's point (2 GHz and
+100 kHz at 64 GBd), expressed per symbol.
 
 .. list-table::
    :header-rows: 1
@@ -606,8 +604,8 @@ those of the specification's point (2 GHz and 100 kHz at 64 GBd), expressed per 
      - 16-QAM, 18 dB
      - 64-QAM, 24 dB
    * - Symbols, samples per symbol, pulse
-     - 64,000, 2, RRC 0.1
-     - 64,000, 2, RRC 0.1
+     - 100,000, 2, RRC 0.1
+     - 100,000, 2, RRC 0.1
    * - Skew (symbols, XI XQ YI YQ)
      - 0.4, 0, 0, 0
      - 0.4, 0, 0, 0
@@ -631,19 +629,25 @@ those of the specification's point (2 GHz and 100 kHz at 64 GBd), expressed per 
    * - Group
      - Settings
    * - Timing loop
-     - closed, ``timing_kp_shift`` 10, ``timing_ki_shift`` 18, ``timing_clamp`` 65,535
-   * - Frequency estimator
-     - open with a zero word, then closed from a zero word by a commit at vector 4,096
-       (``block_log2`` 12), ``foe_gain_shift`` 9
+     - closed with the pull-in, ``timing_kp_shift`` 10, ``timing_ki_shift`` 18, ``timing_clamp``
+       65,535
+   * - Frequency unit
+     - staged mode, blocks of 256 data vectors, 12 blocks in the frequency stage (8 for 64-QAM),
+       ``foe_track_shift`` 1
    * - Phase search
      - 32 test phases, window 33
-   * - Butterfly
-     - 9 taps for 16-QAM, 7 for 64-QAM
+   * - Filters
+     - 15 MIMO taps (5 while blind, 7 for 64-QAM, cross-polarization filters held), 31 butterfly
+       taps (7 while blind, 11 for 64-QAM)
    * - Adaptation
-     - automatic mode, interval 88, 80 CMA updates at shift 3, no radius-directed updates, then
-       decision-directed at shift 7, MIMO shift 3, no guard
+     - automatic mode (staged), interval 88, CMA for 160 updates at shift 2 (64-QAM 200 updates,
+       shift 3 from update 100 and 4 from 150), no radius-directed stage, guard 60 updates, lock
+       timeout 200 updates, 5 attempts, decision-directed and data-aided shift 7 (64-QAM 8), MIMO
+       shift 2 while blind and 7 after (64-QAM 8)
 
-The settings follow from a study of the twin. With PRBS data every bit obeys the recursion of its
+The earlier tree ran these records with 9 and 7 butterfly taps, a count-driven mode sequence and
+a frequency loop closed by a commit at vector 4,096, and the settings of that tree followed from
+a study of the twin. With PRBS data every bit obeys the recursion of its
 polynomial (for PRBS23, b[n] = b[n-18] xor b[n-23]), so each 16-QAM symbol is fixed by the symbols
 5 and 6 places earlier, and each 64-QAM symbol by those 3 and 4 places earlier. Lags inside the
 span of the butterfly leave the CMA cost nearly flat in some directions: over 15 taps its
@@ -691,29 +695,27 @@ or leaves fewer than 4,096 symbols to measure, fails the target.
      - ``make accuracy``
    * - Output SNR of 16-QAM at 18 dB, block against twin
      - at most 0.3 dB below
-     - 0.32 dB below (target missed): block 13.95 / 14.53 dB, twin 14.26 / 14.72 dB (X / Y), block
-       locked from symbol 58,396, measured over symbols 59,420 to 63,936
+     - 0.11 dB below at most (target met): block 14.27 / 14.55 dB, twin 14.39 / 14.64 dB
+       (X / Y), block locked from symbol 60,228, measured over symbols 61,252 to 99,932
      - ``make accuracy``
    * - Output SNR of 64-QAM at 24 dB, block against twin
      - at most 0.3 dB below
-     - not measured, no PRBS lock held to the record's end (target missed)
+     - not measured, no PRBS lock held to the record's end in the block or the twin (target
+       missed)
      - ``make accuracy``
 
-The 16-QAM record locks in the block and in the twin (the twin from symbol 43,292), and the block
-falls short of the twin by 0.32 dB on X and 0.19 dB on Y over the 4,516 symbols after the block's
-lock, so the target is missed by 0.02 dB on a short measurement. The same record run to 100,000
-symbols, outside ``make accuracy``, loses the lock again and holds it only from symbol 98,180, too
-late to measure, so the lock at these settings is not stable. The 64-QAM record locks in neither:
-CMA with 7 taps reaches only 14 to 16 dB (measured in the twin with the true frequency removed),
-and at that quality the frequency loop either does not pull in or jitters around the offset. In
-the twin that record locks only when ``foe_freq`` is preset to the channel's exact offset with the
-frequency loop open (from symbol 77,704, 18.29 / 18.62 dB), which is not a blind acquisition and
-leaves the frequency estimator out, so it is not used here.
+The 16-QAM record locks at symbol 60,228 and holds the lock to the record's end, and the block
+stays within 0.11 dB of the twin over the 38,680 symbols measured. The 64-QAM record locks in
+neither the block nor the twin. Over the second half of the record the block's outputs measure
+-38.4 / -30.6 dB against the transmitted symbols and the twin's -14.6 / -10.4 dB, so neither has
+converged. The acquisition draws of 64-QAM fail the same way (see Acquisition).
 
-Before these settings both records ran with 31 butterfly taps, both loops closed from the start,
-30 CMA updates, 60 radius-directed updates and a MIMO shift of 9, and neither locked in the block
-or in the twin. Twelve other combinations of tap count, update counts and step shifts, tried in the
-twin, did not lock both records either.
+On the earlier tree, with the count-driven sequence, 9 and 7 butterfly taps and 64,000-symbol
+records, the 16-QAM record fell short of the twin by 0.32 dB on X over the 4,516 symbols after its
+lock at symbol 58,396, and the same record run to 100,000 symbols lost the lock again. Before
+those settings both records ran with 31 butterfly taps, both loops closed from the start, 30 CMA
+updates, 60 radius-directed updates and a MIMO shift of 9, and neither locked in the block or in
+the twin.
 
 Acquisition
 -----------
@@ -782,10 +784,15 @@ specification does not say what the count invariant allows while the loop acquir
      - Target
      - Measured
      - Make target
-   * - Cases locked within 100,000 symbols, staged acquisition (present tree)
+   * - Cases locked within 100,000 symbols, staged acquisition, 84 of the 200 draws (cases 0 to
+       35 and 100 to 147)
      - at least 196 of 200
-     - Not run
-     - ``make acquisition ACQ_CASES=200``
+     - Not completed, target missed. 34 of 84 locked (16-QAM 32 of 42, 64-QAM 2 of 42), from
+       symbol 60,036 (median 77,780). Every case was bit-exact with the model, the symbol count
+       within one of the channel's ratio included. The 50 misses did not lock: 16-QAM cases 4, 8,
+       10, 22, 110, 124, 126, 132, 136 and 138, and 40 of the 42 64-QAM cases (all but 13 and 105)
+     - ``make acquisition ACQ_CASES=200 ACQ_JOBS=3``, stopped after case 35, and
+       ``make acquisition ACQ_FIRST=100 ACQ_CASES=100 ACQ_JOBS=3``, stopped after case 147
    * - Cases locked within 100,000 symbols, count-driven sequence of the earlier tree with the
        settings of the accuracy records of that tree
      - at least 196 of 200
@@ -800,8 +807,18 @@ specification does not say what the count invariant allows while the loop acquir
        93,812); 82 cases failed the comparison on the symbol count alone, 114 did not lock
      - ``make acquisition ACQ_CASES=200`` with those settings in ``BLOCK``
 
-Both runs miss the target by far, and most locks come late in the record (18 of the 30 after
-symbol 92,000). The twin, run on the first eight draws with the current settings, locks one of
+The staged runs were stopped after 84 draws, because on the shared machine a case took 5 to 14
+minutes and the full set did not fit the time available. They ran on the tree before a restart's
+guard load moved to the restart's own vector and before the determinant monitor skipped captures
+taken before the restart point, changes that affect only records with a restart. The twin, with
+its front ends computed afresh and on a tree whose twin differs from this one only in settings
+that are off by default, locks 46 of the same 84 draws (16-QAM 38, 64-QAM 8), every draw that the
+block locks among them, and 109 of all 200 (``make acquisition-twin ACQ_CASES=200 ACQ_JOBS=2``).
+So the block loses draws against the twin, mostly 64-QAM ones, and the cause is not found. The
+model's closed loops fall short of the twin as well (see the model's known failures).
+
+The count-driven runs miss the target by far, and most locks come late in the record (18 of the
+30 after symbol 92,000). The twin, run on the first eight draws with the current settings, locks one of
 them (case 4, which the block also locks), so the algorithms at these settings and not the
 fixed-point arithmetic limit acquisition.
 

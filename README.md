@@ -160,9 +160,9 @@ Build products go to `build/`. The tools and the commands for them are described
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Throughput, memory build, 1,000,000 symbols, 2 samples per symbol, 8-bit samples, 200-clock read latency, 10% of R and W beats stalled | at least 3.8 symbols per clock per polarization | 3.99 with the loops open and 3.99 with the timing loop and the coarse frequency estimate closed (1,000,000 symbols in 250,496 clocks each, results bit-exact with the model), on the present tree | `make throughput` |
-| Accuracy: output SNR against the double-precision twin, 16-QAM at 18 dB and 64-QAM at 24 dB with the full impairment set | within 0.3 dB | Not run on the present tree (staged acquisition, 100,000-symbol records). On the earlier tree with the count-driven sequence: 16-QAM 0.32 dB below the twin over 4,516 symbols after the lock, 64-QAM no lock held in the RTL or the twin | `make accuracy` |
-| Acquisition: seeded random polarization states and impairment sets locked within 100,000 symbols from center taps | at least 196 of 200 | Not run on the present tree. On the earlier tree with the count-driven sequence: 30 of 200 (all 16-QAM) | `make acquisition ACQ_CASES=200` |
-| Acquisition of the same 200 draws by the staged sequence in the double-precision twin, with the present block constants (frequency delay of 48 vectors) | at least 196 of 200 | Not met: 134 of 200 (16-QAM 81 of 100, 64-QAM 53 of 100) with the register reset values and the 64-QAM settings; 134 of 200 (85, 49) with the first-stage calibration of the twin, and 122 of 200 (87, 35) with it on draws 200 to 399, which no setting was tuned on | `make acquisition-twin ACQ_CASES=200 ACQ_JOBS=2`, with `ACQ_TWIN_SETTINGS='{"cal": 1}'` and `ACQ_FIRST=200` |
+| Accuracy: output SNR against the double-precision twin, 16-QAM at 18 dB and 64-QAM at 24 dB with the full impairment set | within 0.3 dB | 16-QAM met: 0.11 dB below the twin at most (block 14.27 / 14.55 dB, twin 14.39 / 14.64 dB, X / Y), locked from symbol 60,228 and measured over 38,680 symbols, bit-exact with the model. 64-QAM missed: no lock held in the block or the twin | `make accuracy` |
+| Acquisition: seeded random polarization states and impairment sets locked within 100,000 symbols from center taps | at least 196 of 200 | Not met, and the 200 not completed: 34 of the 84 draws run (16-QAM 32 of 42, 64-QAM 2 of 42), every case bit-exact with the model and its symbol count within one, on the tree before the restart's guard-load and monitor corrections. The twin locks 46 of the same 84. On the earlier tree with the count-driven sequence: 30 of 200 (all 16-QAM) | `make acquisition ACQ_CASES=200 ACQ_JOBS=3` (stopped after case 35) and `make acquisition ACQ_FIRST=100 ACQ_CASES=100 ACQ_JOBS=3` (stopped after case 147) |
+| Acquisition of the same 200 draws by the staged sequence in the double-precision twin, with the present block constants (frequency delay of 48 vectors) | at least 196 of 200 | Not met: 134 of 200 (16-QAM 81 of 100, 64-QAM 53 of 100) with the register reset values and the 64-QAM settings; 134 of 200 (85, 49) with the first-stage calibration of the twin, and 122 of 200 (87, 35) with it on draws 200 to 399, which no setting was tuned on. With the front ends computed afresh, on a tree whose twin differs only in settings that are off by default, the same draws gave 109 of 200 (88, 21) and 122 of 200 (93, 29) with the calibration, and draws 200 to 399 again 122 (87, 35). The cause of the difference on draws 0 to 199 is not found | `make acquisition-twin ACQ_CASES=200 ACQ_JOBS=2`, with `ACQ_TWIN_SETTINGS='{"cal": 1}'` and `ACQ_FIRST=200` |
 | The same draws with oracle settings of the twin, measured before the frequency delay changed from 24 to 48 vectors except the last | at least 196 of 200 | first stage at the channel's exact inverse 165 of 200 (96, 69), frequency word at the channel's offset 138 of 200 (82, 56), both 171 of 200 (99, 72) | `make acquisition-twin ACQ_CASES=200 ACQ_JOBS=2 ACQ_ORACLE=cal`, `freq`, `both` |
 | Symbol count within one of samples divided by the ratio, over the front end of the 200 acquisition draws, with the timing pull-in of the twin | 200 of 200 | 200 of 200, worst 0.544 symbol, no slip, measured before the twin read its settings in register units (its self-tests give the same behaviour since) | `make timing-twin ACQ_CASES=200 ACQ_JOBS=2` |
 | Setup slack at the ASAP7 slow corner, 2,500 ps clock, layout estimate of the synthesis tool, on the tree before the acquisition controller, the new frequency unit and the timing pull-in (not rerun since, but for the frequency unit alone, which meets the clock with 696 ps to spare in its run of `make synth`) | 0 ps or more | memory build 24.9 ps (MIMO window into the products), stream build 0.4 ps (resampler loop integrator). Every unit synthesized alone meets it, the least being the butterfly with 0.4 ps, the resampler with 3.8 ps and the frequency unit with 5.3 ps. The MIMO filter alone missed by 34.4 ps in its adder tree before the tree's carry-select levels, and meets it by 9.4 ps now | `make synth` |
@@ -254,20 +254,19 @@ minutes and 16.6 GB.
 
 Each line is a target not met, a check not run or a weakness found so far.
 
-- The acquisition target is not met. The staged acquisition is now specified, modelled and built
-  in both builds, with its settings as registers at the twin's values, but its double-precision
-  twin locks 134 of the 200 draws with the present block constants (122 of draws 200 to 399 with
-  the twin's first-stage calibration), against 196 required. Even with the first stage at the
-  channel's exact inverse and the frequency word at the channel's offset the twin locks 171 of
-  200: decision-directed adaptation does not converge from the marginal eye that blind
-  adaptation reaches on many 64-QAM draws. `make acquisition ACQ_CASES=200` and `make accuracy`
-  have not been run on the RTL of the present tree, so neither the block's count nor its SNR
-  against the twin is known.
-- `queue8-mem` and `queue8-stream` hang: the eighth of eight queued records delivers every vector
-  to the output queue, but its end is never reported, and the testbench's cycle watchdog stops the
-  run. Queues of the first two to five records and of the last one or two pass in the memory
-  build. The cause is not found, and both runs are listed in `dv/tests/known_failures.txt`. This is
-  a hang of the present tree.
+- The acquisition target is not met. The staged acquisition is specified, modelled and built in
+  both builds, with its settings as registers at the twin's values. Its double-precision twin
+  locks 109 to 134 of the 200 draws, depending on the run (see Measured results), against 196
+  required. Even with the first stage at the channel's exact inverse and the frequency word at the
+  channel's offset the twin locks 171 of 200: decision-directed adaptation does not converge from
+  the marginal eye that blind adaptation reaches on many 64-QAM draws. `make acquisition
+  ACQ_CASES=200` on the RTL was stopped after 84 draws, because a case took 5 to 14 minutes on the
+  shared machine. The block locked 34 of them and the twin 46, mostly a loss on 64-QAM (2 of 42
+  against 8), with every case bit-exact with the model. So the fixed-point chain loses draws that
+  the twin locks, and the cause is not found. That run predates the restart's guard-load and
+  monitor corrections, which affect only records with a restart.
+- `make accuracy` meets the target on 16-QAM (0.11 dB below the twin at most), but the 64-QAM
+  record locks in neither the block nor the twin.
 - The first-stage calibration, the skew alias schedule and the short blind loop exist only in
   the twin, as settings of `vn_twin_acq.py`. With an interval of 88 and a delay of 96 vectors no
   attempt times out before the record's end, so the alias schedule has not run in any study.
@@ -288,19 +287,10 @@ Each line is a target not met, a check not run or a weakness found so far.
   not found. The specification's deviations from the twin's pull-in (handover at P + 63, the
   measure on the smoothed matrix of the vector before, sub-blocks weighted alike) are candidates.
 - The weakest tone for which the pull-in is guaranteed rests on a sweep of 20 records per point.
-  No test reads the per-tributary tone port, which only a later calibration stage will use.
-- `pull_low` and `pull_high` run in the memory build only.
-- A restart loads the guard counter when it is decided. When an initializing commit within the
-  next 96 vectors voids that restart, the specification and the model undo the load, but the RTL
-  keeps it, so the next updates can differ from the model (in a forced mode, and in the automatic
-  mode for an update between the decision and the commit). No test covers the case.
-- After a determinant-monitor restart the next update still reads the center taps captured
-  before the load, so the monitor can fire again and use up a second attempt (`acq_monitor`
-  expects this double restart, as the specification reads).
-- `adapt_dd` runs in the automatic mode, which is now the staged acquisition, and its record ends
-  in the frequency stage, so it no longer covers decision-directed adaptation. The acquisition
-  tests cover that stage. On 64-QAM the data-aided reference is covered only by the decision
-  unit's reference logic in its top-level tests, because no short 64-QAM record locks.
+  The per-tributary tone port is checked against the model only in the resampler's unit
+  testbench, because no unit of the block reads it yet.
+- On 64-QAM the data-aided reference is covered only by the decision unit's reference logic in
+  its top-level tests, because no short 64-QAM record locks.
 - The frequency unit's testbench takes its expected values from a reference of the
   specification written apart from the model by the unit's designer.
 - Adaptation updates come at most every 88 vectors and apply 96 vectors late, because the engine
