@@ -129,11 +129,14 @@ make -j6 lint elab && make -j6 throughput test formal mutants coverage
 ```
 
 A run of `.ci/run` on a clean clone with an empty HOME took 28 minutes on an 8-core machine before
-the staged acquisition and the timing pull-in were built. On the present tree the C++ compile of
-each top level's Verilator model takes about 25 minutes on an idle 8-core machine, the two running
-side by side, so a clean-clone run takes longer than before; its full time has not been measured.
-The command before that, which built a second pair of Verilator models for coverage and ran the
-mutant rows one at a time, took 81 to 100 minutes.
+the staged acquisition and the timing pull-in were built. Those made the C++ of each top level's
+Verilator model about 100 MB, which at Verilator's default of one grouped file per job and -Os
+took about 25 minutes to compile. The models are now compiled file by file at -O1, and both build
+side by side in about 4.5 minutes on an idle machine. A clean-clone run of the present tree took
+61 minutes, on a machine that at the same time ran synthesis of both builds, the accuracy and
+acquisition runs and other work at a load of 15 to 39, so its time on an idle machine has not
+been measured. The command before that, which built a second pair of Verilator models for
+coverage and ran the mutant rows one at a time, took 81 to 100 minutes.
 
 | Target | What it runs |
 | --- | --- |
@@ -159,7 +162,7 @@ Build products go to `build/`. The tools and the commands for them are described
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Throughput, memory build, 1,000,000 symbols, 2 samples per symbol, 8-bit samples, 200-clock read latency, 10% of R and W beats stalled | at least 3.8 symbols per clock per polarization | 3.99 with the loops open and 3.99 with the timing loop and the coarse frequency estimate closed (1,000,000 symbols in 250,496 clocks each, results bit-exact with the model), on the present tree | `make throughput` |
+| Throughput, memory build, 1,000,000 symbols, 2 samples per symbol, 8-bit samples, 200-clock read latency, 10% of R and W beats stalled | at least 3.8 symbols per clock per polarization | 3.99 with the loops open and 3.99 with the timing loop and the coarse frequency estimate closed (1,000,000 symbols in 250,506 clocks each, results bit-exact with the model), on the present tree | `make throughput` |
 | Accuracy: output SNR against the double-precision twin, 16-QAM at 18 dB and 64-QAM at 24 dB with the full impairment set | within 0.3 dB | 16-QAM met: 0.11 dB below the twin at most (block 14.27 / 14.55 dB, twin 14.39 / 14.64 dB, X / Y), locked from symbol 60,228 and measured over 38,680 symbols, bit-exact with the model. 64-QAM missed: no lock held in the block or the twin | `make accuracy` |
 | Acquisition: seeded random polarization states and impairment sets locked within 100,000 symbols from center taps | at least 196 of 200 | Not met, and the 200 not completed: 34 of the 84 draws run (16-QAM 32 of 42, 64-QAM 2 of 42), every case bit-exact with the model and its symbol count within one, on the tree before the restart's guard-load and monitor corrections. The twin locks 46 of the same 84. On the earlier tree with the count-driven sequence: 30 of 200 (all 16-QAM) | `make acquisition ACQ_CASES=200 ACQ_JOBS=3` (stopped after case 35) and `make acquisition ACQ_FIRST=100 ACQ_CASES=100 ACQ_JOBS=3` (stopped after case 147) |
 | Acquisition of the same 200 draws by the staged sequence in the double-precision twin, with the present block constants (frequency delay of 48 vectors) | at least 196 of 200 | Not met: 134 of 200 (16-QAM 81 of 100, 64-QAM 53 of 100) with the register reset values and the 64-QAM settings; 134 of 200 (85, 49) with the first-stage calibration of the twin, and 122 of 200 (87, 35) with it on draws 200 to 399, which no setting was tuned on. With the front ends computed afresh, on a tree whose twin differs only in settings that are off by default, the same draws gave 109 of 200 (88, 21) and 122 of 200 (93, 29) with the calibration, and draws 200 to 399 again 122 (87, 35). The cause of the difference on draws 0 to 199 is not found | `make acquisition-twin ACQ_CASES=200 ACQ_JOBS=2`, with `ACQ_TWIN_SETTINGS='{"cal": 1}'` and `ACQ_FIRST=200` |
@@ -175,7 +178,7 @@ Build products go to `build/`. The tools and the commands for them are described
 | Routed netlist proved equal to its RTL, from reset, on the earlier tree | every laid-out unit | 25 of the 27 units and submodules of the first table under Layout proved; vn_adapt_err and vn_foe without an answer after 1,500 s; the modules of the second table not run | `make pnr-equiv-<unit>` |
 | Synthesized netlist of each build (full size), top-level test `short_records` without the bound monitors, earlier tree | pass | pass on both builds, 12 records each bit-exact with the model | `make gate-test-mem`, `make gate-test-stream` |
 | Synthesized netlist of each build started from X: every ready, valid, response and interrupt output known after reset, earlier tree | pass | pass on both builds, 72 clocks through 4 writes and 7 reads | `make gate-xstart-mem`, `make gate-xstart-stream` |
-| Line and branch coverage of the RTL over the 60 top-level test runs, both builds | 90% of lines and of branches | 98.2% of 4,799 lines, 97.6% of 5,278 branches | `make coverage` |
+| Line and branch coverage of the RTL over the 87 top-level test runs, both builds | 90% of lines and of branches | 97.8% of 5,991 lines, 97.2% of 6,634 branches | `make coverage` |
 | Mutant table, 30 one-line faults, each on a copy of the tree | every row killed or proved equivalent, at most two waived | 27 killed, 2 proved equivalent (M06, M08), 1 waived (M27) | `make mutants` |
 
 ## Layout
@@ -340,8 +343,9 @@ Each line is a target not met, a check not run or a weakness found so far.
 - Hold repair in layout still adds many buffers with 20 ps of hold uncertainty: 24% of the routed
   cells of vn_outq, 20% of vn_wdma, and 16,380 in vn_adapt_grad_mimo.
 - Synthesis warns that the read of `vn_fifo_flop` can pass the end of its 24- and 40-entry
-  arrays. The pointers wrap at the last entry and never take those values, but no assertion
-  states it.
+  arrays, and the read of the 12-entry block store in `vn_ted_pull`. The pointers wrap at the
+  last entry, and the block index at the pull-in block count, which the commit check keeps at 12
+  or less, so they never take those values, but no assertion states it.
 - The RAM tiling follows least macro area, which gives 38 small macros for each write-DMA buffer
   and 192 register files for the phase-search window, and layout may prefer fewer, larger tiles.
 - Coverage counts lines and branches as Verilator defines them. The cover points of a test plan
