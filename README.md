@@ -168,8 +168,8 @@ Build products go to `build/`. The tools and the commands for them are described
 | Acquisition of the same 200 draws by the staged sequence in the double-precision twin, with the present block constants (frequency delay of 48 vectors) | at least 196 of 200 | Not met: 134 of 200 (16-QAM 81 of 100, 64-QAM 53 of 100) with the register reset values and the 64-QAM settings; 134 of 200 (85, 49) with the first-stage calibration of the twin, and 122 of 200 (87, 35) with it on draws 200 to 399, which no setting was tuned on. With the front ends computed afresh, on a tree whose twin differs only in settings that are off by default, the same draws gave 109 of 200 (88, 21) and 122 of 200 (93, 29) with the calibration, and draws 200 to 399 again 122 (87, 35). The cause of the difference on draws 0 to 199 is not found | `make acquisition-twin ACQ_CASES=200 ACQ_JOBS=2`, with `ACQ_TWIN_SETTINGS='{"cal": 1}'` and `ACQ_FIRST=200` |
 | The same draws with oracle settings of the twin, measured before the frequency delay changed from 24 to 48 vectors except the last | at least 196 of 200 | first stage at the channel's exact inverse 165 of 200 (96, 69), frequency word at the channel's offset 138 of 200 (82, 56), both 171 of 200 (99, 72) | `make acquisition-twin ACQ_CASES=200 ACQ_JOBS=2 ACQ_ORACLE=cal`, `freq`, `both` |
 | Symbol count within one of samples divided by the ratio, over the front end of the 200 acquisition draws, with the timing pull-in of the twin | 200 of 200 | 200 of 200, worst 0.544 symbol, no slip, measured before the twin read its settings in register units (its self-tests give the same behaviour since) | `make timing-twin ACQ_CASES=200 ACQ_JOBS=2` |
-| Setup slack at the ASAP7 slow corner, 2,500 ps clock, layout estimate of the synthesis tool, on the tree before the acquisition controller, the new frequency unit and the timing pull-in (not rerun since, but for the frequency unit alone, which meets the clock with 696 ps to spare in its run of `make synth`) | 0 ps or more | memory build 24.9 ps (MIMO window into the products), stream build 0.4 ps (resampler loop integrator). Every unit synthesized alone meets it, the least being the butterfly with 0.4 ps, the resampler with 3.8 ps and the frequency unit with 5.3 ps. The MIMO filter alone missed by 34.4 ps in its adder tree before the tree's carry-select levels, and meets it by 9.4 ps now | `make synth` |
-| Cells of the full-size builds, same earlier tree | | memory build 3.51 million (0.504 million registers), 0.708 mm2; stream build 3.38 million (0.487 million registers), 0.678 mm2 | `make synth` |
+| Setup slack at the ASAP7 slow corner, 2,500 ps clock, layout estimate of the synthesis tool, present tree (the units whose RTL is unchanged since the acquisition controller's first build were synthesized on that tree, and vn_eq_core was not rerun) | 0 ps or more | memory build met by 57 ps (butterfly adder tree into its output register); stream build missed by 13 ps on a path of the same kind. Every unit alone meets it, the least being the decision unit with 1 ps, the frequency unit with 2 ps, the MIMO filter with 4 ps, the resampler with 7 ps, the butterfly and the ingest with 8 ps and the adaptation engine with 10 ps | `make synth` |
+| Cells of the full-size builds, present tree | | memory build 3.63 million (0.522 million registers), 0.726 mm2; stream build 3.52 million (0.506 million registers), 0.698 mm2 | `make synth` |
 | In-band SNR at 8 samples per symbol, 64-QAM, 24 dB channel SNR with white receiver noise | within 1 dB of 24 dB | 24.04 dB (X), 24.09 dB (Y); 18.03 dB with the anti-alias filter bypassed | `make test-model` |
 | Loss of the phase-search distance quantization against the unquantized twin, QPSK, 16-QAM at 18 dB, 64-QAM at 24 dB | at most 0.1 dB (asserted) | at most 0.04 dB | `make test-model` |
 | Loss of the closed timing and frequency loops of the model against the twin | at most 0.3 dB (asserted) | Not met, a known failure of the model tests: QPSK at 14 dB and 100 ppm 9.52 / 9.40 dB against the twin's 10.21 / 10.02 dB, and 16-QAM at -100 ppm and 64-QAM from a start at the offset further off | `make test-model` |
@@ -315,19 +315,19 @@ Each line is a target not met, a check not run or a weakness found so far.
 - A statistics clear takes 4,096 clocks, and symbols that arrive meanwhile are not counted. At most
   one snapshot capture starts per record, and one that runs past the record end continues into the
   next record. The power accumulators round once per vector, in units of 16 LSB squared.
-- `make synth` has not been run since the acquisition controller, the frequency unit, the decision
-  unit's reference and the timing pull-in were built, so whether both builds still meet the clock
-  is not known. The frequency unit alone meets it with 696 ps to spare (its run of `make synth`); the new resampler and
-  adaptation modules have not been synthesized. On the tree before, both builds met the clock on
-  the layout estimate, which counts the buffers that layout will add, but not by much: 0.4 ps in the stream build (resampler loop integrator) and 24.9 ps in the
-  memory build, and the butterfly alone by 0.4 ps. Their netlists timed with ideal clocks and
-  no buffering show -2,832 ps in both builds on the read address of
-  the adaptation engine's butterfly history RAM, one unbuffered net into the address pins of 28
-  macros. Synthesis still reports 28 nets that drive many register pins, the largest 274 pins in
-  the phase search's distance lanes, and leaves their buffers to layout. Units alone show negative
-  netlist slack in the phase search (-2,391 ps), the write DMA (-934 ps), the butterfly
-  (-365 ps), the resampler (-216 ps), the MIMO filter (-190 ps), the frequency unit (-179 ps),
-  the statistics unit (-158 ps), the ingest (-113 ps) and the decision unit (-74 ps).
+- The stream build misses the clock on the layout estimate by 13 ps (0.5%), on a path from the
+  butterfly's adder tree into its output register, and the memory build meets it by only 57 ps.
+  On the tree before the staged acquisition the stream build met it by 0.4 ps. The butterfly
+  alone meets it by 8 ps, with the same cell count before and after its adder tree took the
+  shared carry-save chain, so the miss comes from the build's context. It has not been mended,
+  and this is the first run of both builds on this tree. Both netlists timed with ideal clocks
+  and no buffering show about -2,850 ps on the read address of the adaptation engine's butterfly
+  history RAM, one unbuffered net into the address pins of 28 macros. Synthesis reports 28 nets
+  that drive many register pins in each build, the largest 455 pins in the acquisition controller
+  of the stream build, and leaves their buffers to layout. Units alone show negative netlist
+  slack in the adaptation engine (-2,888 ps), the phase search (-2,391 ps), the write DMA
+  (-934 ps), the butterfly (-358 ps), the MIMO filter (-225 ps), the resampler (-204 ps), the
+  frequency unit (-166 ps), the ingest (-113 ps) and the statistics unit (-95 ps).
 - Layout passes every unit and submodule of `syn/layout/units.txt` laid out so far (see Layout),
   but the rows were measured before the adder tree's carry-select levels and the butterfly
   gradient fix, so vn_adapt_grad_bfly, vn_mimo and vn_butterfly have not been laid out in their
