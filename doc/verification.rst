@@ -784,15 +784,14 @@ specification does not say what the count invariant allows while the loop acquir
      - Target
      - Measured
      - Make target
-   * - Cases locked within 100,000 symbols, staged acquisition, 84 of the 200 draws (cases 0 to
-       35 and 100 to 147)
+   * - Cases locked within 100,000 symbols, staged acquisition (present tree)
      - at least 196 of 200
-     - Not completed, target missed. 34 of 84 locked (16-QAM 32 of 42, 64-QAM 2 of 42), from
-       symbol 60,036 (median 77,780). Every case was bit-exact with the model, the symbol count
-       within one of the channel's ratio included. The 50 misses did not lock: 16-QAM cases 4, 8,
-       10, 22, 110, 124, 126, 132, 136 and 138, and 40 of the 42 64-QAM cases (all but 13 and 105)
-     - ``make acquisition ACQ_CASES=200 ACQ_JOBS=3``, stopped after case 35, and
-       ``make acquisition ACQ_FIRST=100 ACQ_CASES=100 ACQ_JOBS=3``, stopped after case 147
+     - 85 of 200 (16-QAM 82 of 100, 64-QAM 3 of 100), target missed. Locks from symbol 58,900
+       (median 75,500, 24 after symbol 92,000). Every case was bit-exact with the model, the
+       symbol count within one of the channel's ratio included. The 115 misses did not lock:
+       16-QAM cases 4, 8, 10, 22, 38, 48, 70, 74, 110, 124, 126, 132, 136, 138, 156, 170, 188
+       and 190, and every 64-QAM case but 13, 75 and 105
+     - ``make acquisition ACQ_CASES=200 ACQ_JOBS=5``
    * - Cases locked within 100,000 symbols, count-driven sequence of the earlier tree with the
        settings of the accuracy records of that tree
      - at least 196 of 200
@@ -807,15 +806,15 @@ specification does not say what the count invariant allows while the loop acquir
        93,812); 82 cases failed the comparison on the symbol count alone, 114 did not lock
      - ``make acquisition ACQ_CASES=200`` with those settings in ``BLOCK``
 
-The staged runs were stopped after 84 draws, because on the shared machine a case took 5 to 14
-minutes and the full set did not fit the time available. They ran on the tree before a restart's
-guard load moved to the restart's own vector and before the determinant monitor skipped captures
-taken before the restart point, changes that affect only records with a restart. The twin, with
-its front ends computed afresh and on a tree whose twin differs from this one only in settings
-that are off by default, locks 46 of the same 84 draws (16-QAM 38, 64-QAM 8), every draw that the
-block locks among them, and 109 of all 200 (``make acquisition-twin ACQ_CASES=200 ACQ_JOBS=2``).
-So the block loses draws against the twin, mostly 64-QAM ones, and the cause is not found. The
-model's closed loops fall short of the twin as well (see the model's known failures).
+The staged run took 39 minutes with ``ACQ_JOBS=5``. The twin, with its front ends computed
+afresh and on a tree whose twin differs from this one only in settings that are off by default,
+locks 109 of the same 200 draws (16-QAM 88, 64-QAM 21, ``make acquisition-twin ACQ_CASES=200
+ACQ_JOBS=2``). Of the block's misses, 9 of the 16-QAM and 18 of the 64-QAM draws lock in the
+twin, and the block locks three 16-QAM draws (36, 76 and 160) that the twin does not. So the
+fixed-point chain loses draws against the twin, mostly 64-QAM ones, and the cause is not found.
+The model's closed loops fall short of the twin as well (see the model's known failures). A first
+run on the tree before a restart's guard load moved to the restart's own vector, stopped after
+84 draws, gave the same outcome on each of them.
 
 The count-driven runs miss the target by far, and most locks come late in the record (18 of the
 30 after symbol 92,000). The twin, run on the first eight draws with the current settings, locks one of

@@ -164,7 +164,7 @@ Build products go to `build/`. The tools and the commands for them are described
 | --- | --- | --- | --- |
 | Throughput, memory build, 1,000,000 symbols, 2 samples per symbol, 8-bit samples, 200-clock read latency, 10% of R and W beats stalled | at least 3.8 symbols per clock per polarization | 3.99 with the loops open and 3.99 with the timing loop and the coarse frequency estimate closed (1,000,000 symbols in 250,506 clocks each, results bit-exact with the model), on the present tree | `make throughput` |
 | Accuracy: output SNR against the double-precision twin, 16-QAM at 18 dB and 64-QAM at 24 dB with the full impairment set | within 0.3 dB | 16-QAM met: 0.11 dB below the twin at most (block 14.27 / 14.55 dB, twin 14.39 / 14.64 dB, X / Y), locked from symbol 60,228 and measured over 38,680 symbols, bit-exact with the model. 64-QAM missed: no lock held in the block or the twin | `make accuracy` |
-| Acquisition: seeded random polarization states and impairment sets locked within 100,000 symbols from center taps | at least 196 of 200 | Not met, and the 200 not completed: 34 of the 84 draws run (16-QAM 32 of 42, 64-QAM 2 of 42), every case bit-exact with the model and its symbol count within one, on the tree before the restart's guard-load and monitor corrections. The twin locks 46 of the same 84. On the earlier tree with the count-driven sequence: 30 of 200 (all 16-QAM) | `make acquisition ACQ_CASES=200 ACQ_JOBS=3` (stopped after case 35) and `make acquisition ACQ_FIRST=100 ACQ_CASES=100 ACQ_JOBS=3` (stopped after case 147) |
+| Acquisition: seeded random polarization states and impairment sets locked within 100,000 symbols from center taps | at least 196 of 200 | Not met: 85 of 200 (16-QAM 82 of 100, 64-QAM 3 of 100), every case bit-exact with the model and its symbol count within one of the channel's ratio. The twin locks 109 of the same draws. On the earlier tree with the count-driven sequence: 30 of 200 (all 16-QAM) | `make acquisition ACQ_CASES=200 ACQ_JOBS=5` |
 | Acquisition of the same 200 draws by the staged sequence in the double-precision twin, with the present block constants (frequency delay of 48 vectors) | at least 196 of 200 | Not met: 134 of 200 (16-QAM 81 of 100, 64-QAM 53 of 100) with the register reset values and the 64-QAM settings; 134 of 200 (85, 49) with the first-stage calibration of the twin, and 122 of 200 (87, 35) with it on draws 200 to 399, which no setting was tuned on. With the front ends computed afresh, on a tree whose twin differs only in settings that are off by default, the same draws gave 109 of 200 (88, 21) and 122 of 200 (93, 29) with the calibration, and draws 200 to 399 again 122 (87, 35). The cause of the difference on draws 0 to 199 is not found | `make acquisition-twin ACQ_CASES=200 ACQ_JOBS=2`, with `ACQ_TWIN_SETTINGS='{"cal": 1}'` and `ACQ_FIRST=200` |
 | The same draws with oracle settings of the twin, measured before the frequency delay changed from 24 to 48 vectors except the last | at least 196 of 200 | first stage at the channel's exact inverse 165 of 200 (96, 69), frequency word at the channel's offset 138 of 200 (82, 56), both 171 of 200 (99, 72) | `make acquisition-twin ACQ_CASES=200 ACQ_JOBS=2 ACQ_ORACLE=cal`, `freq`, `both` |
 | Symbol count within one of samples divided by the ratio, over the front end of the 200 acquisition draws, with the timing pull-in of the twin | 200 of 200 | 200 of 200, worst 0.544 symbol, no slip, measured before the twin read its settings in register units (its self-tests give the same behaviour since) | `make timing-twin ACQ_CASES=200 ACQ_JOBS=2` |
@@ -263,11 +263,9 @@ Each line is a target not met, a check not run or a weakness found so far.
   required. Even with the first stage at the channel's exact inverse and the frequency word at the
   channel's offset the twin locks 171 of 200: decision-directed adaptation does not converge from
   the marginal eye that blind adaptation reaches on many 64-QAM draws. `make acquisition
-  ACQ_CASES=200` on the RTL was stopped after 84 draws, because a case took 5 to 14 minutes on the
-  shared machine. The block locked 34 of them and the twin 46, mostly a loss on 64-QAM (2 of 42
-  against 8), with every case bit-exact with the model. So the fixed-point chain loses draws that
-  the twin locks, and the cause is not found. That run predates the restart's guard-load and
-  monitor corrections, which affect only records with a restart.
+  ACQ_CASES=200` on the RTL locks 85 of 200, against 109 for the twin on the same draws, mostly a
+  loss on 64-QAM (3 of 100 against 21), with every case bit-exact with the model. So the
+  fixed-point chain loses draws that the twin locks, and the cause is not found.
 - `make accuracy` meets the target on 16-QAM (0.11 dB below the twin at most), but the 64-QAM
   record locks in neither the block nor the twin.
 - The first-stage calibration, the skew alias schedule and the short blind loop exist only in
