@@ -80,6 +80,14 @@ and 48-bit counters of both polarizations, which the testbench reads after every
 waits for alone (a record queued behind another is read only at the end of the queue). A counter
 that was due and is missing from the status file fails the comparison.
 
+Queued records can complete faster than the host stages the ones behind them. Each record takes
+about 160 clocks of register writes, and a short record of ``queue8`` completes in about 500
+clocks, so its eighth push lands after the second record has ended. The testbench therefore
+waits until REC_COUNT has passed the records it has finished, and fails when the count runs
+ahead by more than the records queued. INT_STATUS.REC_DONE is one sticky bit for every record,
+so in a queue it is required after each group of records that completed since the last clear of
+INT_STATUS, and a record that completed before that clear is not checked on its own.
+
 A test passes only when the simulation exits with 0, prints its PASS line and logs no error, and
 the model comparison passes.
 
@@ -324,7 +332,7 @@ Tests
        from the model.
      - Design review 20, tracking range
    * - ``pull_low``, ``pull_high``
-     - memory
+     - both
      - The same checks at 1.25 and 1.26 samples per symbol and plus and minus 350 ppm, and at 8 and
        7.99 samples per symbol and minus and plus 55 ppm.
      - Tracking range at both ends of the ratio
@@ -347,10 +355,12 @@ Tests
      - Radius-directed mode, automatic mode changes
    * - ``adapt_dd``
      - memory
-     - Adaptation in the automatic mode under laser phase noise and a frequency offset removed by
-       a preset frequency word, with 32 and 64 test phases. With the staged acquisition the record
-       ends in the frequency stage, so the decision-directed error is covered by the ``acq_``
-       tests.
+     - Decision-directed adaptation reached by the staged controller under laser phase noise and
+       a frequency offset removed by a preset frequency word in the open mode. On QPSK with 32 test
+       phases neither checker runs the record's polynomial, so stage 4 adapts both polarizations
+       from the slicer. On 16-QAM with 64 test phases, through the radius-directed stage, X turns
+       data-aided at its lock and Y stays on the slicer. Each record must reach stage 4 in the
+       model, and ADAPT_STATUS shows the stage after the record.
      - Decision-directed error and its phase
    * - ``adapt_guard``
      - memory
@@ -389,7 +399,8 @@ Tests
    * - ``acq_monitor``
      - both
      - Both butterfly outputs start on the X input with no guard window. The determinant monitor
-       restarts the attempt, and the record locks from a later initial state.
+       restarts the attempt once. The next update reads a capture from before the restart's loads
+       and is not judged, and the record locks from the second initial state.
      - A CMA run that locks both outputs to one polarization
    * - ``acq_aided``
      - both
@@ -403,6 +414,15 @@ Tests
        a forced CMA record handed to the automatic mode, and a commit that loads coefficients in
        the frequency or decision-directed stage and so restarts the sequence.
      - Mode forced by the host, tap count changed mid-stage
+   * - ``acq_commit_guard``
+     - both
+     - Lock timeouts with a guard count of 2. In the first record the guard load of each restart
+       comes at its vector w, so the update before w is not guarded and the guard write falls on
+       the second update after w. In the other two an initializing commit at vector 512, in a
+       forced mode and in the automatic mode, overtakes the restart decided at vector 439, which
+       must then load neither its stage nor its guard count. The model's dropped decisions and
+       the vectors of its guard writes are part of ``expect_acq``.
+     - Guard load of a restart voided by a commit
    * - ``acq_freq``
      - both
      - Offsets of plus and minus 0.124 and 0.1249 of the symbol rate on QPSK, 16-QAM and 64-QAM in
@@ -473,7 +493,9 @@ the others under Verilator.
        minus 200 ppm with the largest clamp and by 50 ppm with a clamp of 16,384 at 2 samples per
        symbol, and by plus and minus 100 ppm at 3.3 samples per symbol. The model must track each
        offset to within half of it over the last 200 vectors. TIMING_INTEG must stay within the
-       clamp and equal the model's after every record.
+       clamp and equal the model's after every record. The per-tributary tones of every data
+       vector on ``tones_o``, with their marks and the clock they leave, are compared with the
+       model's tones.
    * - ``test-bps``
      - ``vn_bps`` fed at random gaps with vectors from a phase-search reference written from the
        carrier recovery section of the interface specification, which evaluates its tables from
@@ -565,13 +587,11 @@ be bit-exact with the reference model. The twin is the staged acquisition of
 run 100,000 symbols, and the SNR is measured over the symbols from 1,024 after the block's lock to
 64 before the end, which must be at least 16,384.
 
-Both records start from center taps with the timing loop closed and the staged acquisition with
-the settings of the twin's study (the 64-QAM record with those of 64-QAM, which are those of the
-acquisition draws of its format). Until the staged acquisition the records ran with a short
-butterfly, a count-driven mode sequence and a commit that closed the frequency loop at vector
-4,096, and the figures below come from that tree. ``make accuracy`` has not been run on the
-present tree. The channel of each is listed below. The frequency offset, linewidth and symbol rate are
-those of the specification's point (2 GHz and 100 kHz at 64 GBd), expressed per symbol.
+Both records start from center taps with the timing loop closed and the staged acquisition at
+the settings of the twin's study, the 64-QAM record with those of 64-QAM, which are also the
+settings of the acquisition draws of each format. The channel of each is listed below. The
+frequency offset, linewidth and symbol rate are those of the specification's point (2 GHz and
+100 kHz at 64 GBd), expressed per symbol.
 
 .. list-table::
    :header-rows: 1
@@ -584,8 +604,8 @@ those of the specification's point (2 GHz and 100 kHz at 64 GBd), expressed per 
      - 16-QAM, 18 dB
      - 64-QAM, 24 dB
    * - Symbols, samples per symbol, pulse
-     - 64,000, 2, RRC 0.1
-     - 64,000, 2, RRC 0.1
+     - 100,000, 2, RRC 0.1
+     - 100,000, 2, RRC 0.1
    * - Skew (symbols, XI XQ YI YQ)
      - 0.4, 0, 0, 0
      - 0.4, 0, 0, 0
@@ -609,19 +629,25 @@ those of the specification's point (2 GHz and 100 kHz at 64 GBd), expressed per 
    * - Group
      - Settings
    * - Timing loop
-     - closed, ``timing_kp_shift`` 10, ``timing_ki_shift`` 18, ``timing_clamp`` 65,535
-   * - Frequency estimator
-     - open with a zero word, then closed from a zero word by a commit at vector 4,096
-       (``block_log2`` 12), ``foe_gain_shift`` 9
+     - closed with the pull-in, ``timing_kp_shift`` 10, ``timing_ki_shift`` 18, ``timing_clamp``
+       65,535
+   * - Frequency unit
+     - staged mode, blocks of 256 data vectors, 12 blocks in the frequency stage (8 for 64-QAM),
+       ``foe_track_shift`` 1
    * - Phase search
      - 32 test phases, window 33
-   * - Butterfly
-     - 9 taps for 16-QAM, 7 for 64-QAM
+   * - Filters
+     - 15 MIMO taps (5 while blind, 7 for 64-QAM, cross-polarization filters held), 31 butterfly
+       taps (7 while blind, 11 for 64-QAM)
    * - Adaptation
-     - automatic mode, interval 88, 80 CMA updates at shift 3, no radius-directed updates, then
-       decision-directed at shift 7, MIMO shift 3, no guard
+     - automatic mode (staged), interval 88, CMA for 160 updates at shift 2 (64-QAM 200 updates,
+       shift 3 from update 100 and 4 from 150), no radius-directed stage, guard 60 updates, lock
+       timeout 200 updates, 5 attempts, decision-directed and data-aided shift 7 (64-QAM 8), MIMO
+       shift 2 while blind and 7 after (64-QAM 8)
 
-The settings follow from a study of the twin. With PRBS data every bit obeys the recursion of its
+The earlier tree ran these records with 9 and 7 butterfly taps, a count-driven mode sequence and
+a frequency loop closed by a commit at vector 4,096, and the settings of that tree followed from
+a study of the twin. With PRBS data every bit obeys the recursion of its
 polynomial (for PRBS23, b[n] = b[n-18] xor b[n-23]), so each 16-QAM symbol is fixed by the symbols
 5 and 6 places earlier, and each 64-QAM symbol by those 3 and 4 places earlier. Lags inside the
 span of the butterfly leave the CMA cost nearly flat in some directions: over 15 taps its
@@ -669,29 +695,27 @@ or leaves fewer than 4,096 symbols to measure, fails the target.
      - ``make accuracy``
    * - Output SNR of 16-QAM at 18 dB, block against twin
      - at most 0.3 dB below
-     - 0.32 dB below (target missed): block 13.95 / 14.53 dB, twin 14.26 / 14.72 dB (X / Y), block
-       locked from symbol 58,396, measured over symbols 59,420 to 63,936
+     - 0.11 dB below at most (target met): block 14.27 / 14.55 dB, twin 14.39 / 14.64 dB
+       (X / Y), block locked from symbol 60,228, measured over symbols 61,252 to 99,932
      - ``make accuracy``
    * - Output SNR of 64-QAM at 24 dB, block against twin
      - at most 0.3 dB below
-     - not measured, no PRBS lock held to the record's end (target missed)
+     - not measured, no PRBS lock held to the record's end in the block or the twin (target
+       missed)
      - ``make accuracy``
 
-The 16-QAM record locks in the block and in the twin (the twin from symbol 43,292), and the block
-falls short of the twin by 0.32 dB on X and 0.19 dB on Y over the 4,516 symbols after the block's
-lock, so the target is missed by 0.02 dB on a short measurement. The same record run to 100,000
-symbols, outside ``make accuracy``, loses the lock again and holds it only from symbol 98,180, too
-late to measure, so the lock at these settings is not stable. The 64-QAM record locks in neither:
-CMA with 7 taps reaches only 14 to 16 dB (measured in the twin with the true frequency removed),
-and at that quality the frequency loop either does not pull in or jitters around the offset. In
-the twin that record locks only when ``foe_freq`` is preset to the channel's exact offset with the
-frequency loop open (from symbol 77,704, 18.29 / 18.62 dB), which is not a blind acquisition and
-leaves the frequency estimator out, so it is not used here.
+The 16-QAM record locks at symbol 60,228 and holds the lock to the record's end, and the block
+stays within 0.11 dB of the twin over the 38,680 symbols measured. The 64-QAM record locks in
+neither the block nor the twin. Over the second half of the record the block's outputs measure
+-38.4 / -30.6 dB against the transmitted symbols and the twin's -14.6 / -10.4 dB, so neither has
+converged. The acquisition draws of 64-QAM fail the same way (see Acquisition).
 
-Before these settings both records ran with 31 butterfly taps, both loops closed from the start,
-30 CMA updates, 60 radius-directed updates and a MIMO shift of 9, and neither locked in the block
-or in the twin. Twelve other combinations of tap count, update counts and step shifts, tried in the
-twin, did not lock both records either.
+On the earlier tree, with the count-driven sequence, 9 and 7 butterfly taps and 64,000-symbol
+records, the 16-QAM record fell short of the twin by 0.32 dB on X over the 4,516 symbols after its
+lock at symbol 58,396, and the same record run to 100,000 symbols lost the lock again. Before
+those settings both records ran with 31 butterfly taps, both loops closed from the start, 30 CMA
+updates, 60 radius-directed updates and a MIMO shift of 9, and neither locked in the block or in
+the twin.
 
 Acquisition
 -----------
@@ -762,8 +786,12 @@ specification does not say what the count invariant allows while the loop acquir
      - Make target
    * - Cases locked within 100,000 symbols, staged acquisition (present tree)
      - at least 196 of 200
-     - Not run
-     - ``make acquisition ACQ_CASES=200``
+     - 85 of 200 (16-QAM 82 of 100, 64-QAM 3 of 100), target missed. Locks from symbol 58,900
+       (median 75,500, 24 after symbol 92,000). Every case was bit-exact with the model, the
+       symbol count within one of the channel's ratio included. The 115 misses did not lock:
+       16-QAM cases 4, 8, 10, 22, 38, 48, 70, 74, 110, 124, 126, 132, 136, 138, 156, 170, 188
+       and 190, and every 64-QAM case but 13, 75 and 105
+     - ``make acquisition ACQ_CASES=200 ACQ_JOBS=5``
    * - Cases locked within 100,000 symbols, count-driven sequence of the earlier tree with the
        settings of the accuracy records of that tree
      - at least 196 of 200
@@ -778,8 +806,18 @@ specification does not say what the count invariant allows while the loop acquir
        93,812); 82 cases failed the comparison on the symbol count alone, 114 did not lock
      - ``make acquisition ACQ_CASES=200`` with those settings in ``BLOCK``
 
-Both runs miss the target by far, and most locks come late in the record (18 of the 30 after
-symbol 92,000). The twin, run on the first eight draws with the current settings, locks one of
+The staged run took 39 minutes with ``ACQ_JOBS=5``. The twin, with its front ends computed
+afresh and on a tree whose twin differs from this one only in settings that are off by default,
+locks 109 of the same 200 draws (16-QAM 88, 64-QAM 21, ``make acquisition-twin ACQ_CASES=200
+ACQ_JOBS=2``). Of the block's misses, 9 of the 16-QAM and 18 of the 64-QAM draws lock in the
+twin, and the block locks three 16-QAM draws (36, 76 and 160) that the twin does not. So the
+fixed-point chain loses draws against the twin, mostly 64-QAM ones, and the cause is not found.
+The model's closed loops fall short of the twin as well (see the model's known failures). A first
+run on the tree before a restart's guard load moved to the restart's own vector, stopped after
+84 draws, gave the same outcome on each of them.
+
+The count-driven runs miss the target by far, and most locks come late in the record (18 of the
+30 after symbol 92,000). The twin, run on the first eight draws with the current settings, locks one of
 them (case 4, which the block also locks), so the algorithms at these settings and not the
 fixed-point arithmetic limit acquisition.
 

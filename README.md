@@ -129,11 +129,14 @@ make -j6 lint elab && make -j6 throughput test formal mutants coverage
 ```
 
 A run of `.ci/run` on a clean clone with an empty HOME took 28 minutes on an 8-core machine before
-the staged acquisition and the timing pull-in were built. On the present tree the C++ compile of
-each top level's Verilator model takes about 25 minutes on an idle 8-core machine, the two running
-side by side, so a clean-clone run takes longer than before; its full time has not been measured.
-The command before that, which built a second pair of Verilator models for coverage and ran the
-mutant rows one at a time, took 81 to 100 minutes.
+the staged acquisition and the timing pull-in were built. Those made the C++ of each top level's
+Verilator model about 100 MB, which at Verilator's default of one grouped file per job and -Os
+took about 25 minutes to compile. The models are now compiled file by file at -O1, and both build
+side by side in about 4.5 minutes on an idle machine. A clean-clone run of the present tree took
+61 minutes, on a machine that at the same time ran synthesis of both builds, the accuracy and
+acquisition runs and other work at a load of 15 to 39, so its time on an idle machine has not
+been measured. The command before that, which built a second pair of Verilator models for
+coverage and ran the mutant rows one at a time, took 81 to 100 minutes.
 
 | Target | What it runs |
 | --- | --- |
@@ -159,14 +162,14 @@ Build products go to `build/`. The tools and the commands for them are described
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Throughput, memory build, 1,000,000 symbols, 2 samples per symbol, 8-bit samples, 200-clock read latency, 10% of R and W beats stalled | at least 3.8 symbols per clock per polarization | 3.99 with the loops open and 3.99 with the timing loop and the coarse frequency estimate closed (1,000,000 symbols in 250,496 clocks each, results bit-exact with the model), on the present tree | `make throughput` |
-| Accuracy: output SNR against the double-precision twin, 16-QAM at 18 dB and 64-QAM at 24 dB with the full impairment set | within 0.3 dB | Not run on the present tree (staged acquisition, 100,000-symbol records). On the earlier tree with the count-driven sequence: 16-QAM 0.32 dB below the twin over 4,516 symbols after the lock, 64-QAM no lock held in the RTL or the twin | `make accuracy` |
-| Acquisition: seeded random polarization states and impairment sets locked within 100,000 symbols from center taps | at least 196 of 200 | Not run on the present tree. On the earlier tree with the count-driven sequence: 30 of 200 (all 16-QAM) | `make acquisition ACQ_CASES=200` |
-| Acquisition of the same 200 draws by the staged sequence in the double-precision twin, with the present block constants (frequency delay of 48 vectors) | at least 196 of 200 | Not met: 134 of 200 (16-QAM 81 of 100, 64-QAM 53 of 100) with the register reset values and the 64-QAM settings; 134 of 200 (85, 49) with the first-stage calibration of the twin, and 122 of 200 (87, 35) with it on draws 200 to 399, which no setting was tuned on | `make acquisition-twin ACQ_CASES=200 ACQ_JOBS=2`, with `ACQ_TWIN_SETTINGS='{"cal": 1}'` and `ACQ_FIRST=200` |
+| Throughput, memory build, 1,000,000 symbols, 2 samples per symbol, 8-bit samples, 200-clock read latency, 10% of R and W beats stalled | at least 3.8 symbols per clock per polarization | 3.99 with the loops open and 3.99 with the timing loop and the coarse frequency estimate closed (1,000,000 symbols in 250,506 clocks each, results bit-exact with the model), on the present tree | `make throughput` |
+| Accuracy: output SNR against the double-precision twin, 16-QAM at 18 dB and 64-QAM at 24 dB with the full impairment set | within 0.3 dB | 16-QAM met: 0.11 dB below the twin at most (block 14.27 / 14.55 dB, twin 14.39 / 14.64 dB, X / Y), locked from symbol 60,228 and measured over 38,680 symbols, bit-exact with the model. 64-QAM missed: no lock held in the block or the twin | `make accuracy` |
+| Acquisition: seeded random polarization states and impairment sets locked within 100,000 symbols from center taps | at least 196 of 200 | Not met: 85 of 200 (16-QAM 82 of 100, 64-QAM 3 of 100), every case bit-exact with the model and its symbol count within one of the channel's ratio. The twin locks 109 of the same draws. On the earlier tree with the count-driven sequence: 30 of 200 (all 16-QAM) | `make acquisition ACQ_CASES=200 ACQ_JOBS=5` |
+| Acquisition of the same 200 draws by the staged sequence in the double-precision twin, with the present block constants (frequency delay of 48 vectors) | at least 196 of 200 | Not met: 134 of 200 (16-QAM 81 of 100, 64-QAM 53 of 100) with the register reset values and the 64-QAM settings; 134 of 200 (85, 49) with the first-stage calibration of the twin, and 122 of 200 (87, 35) with it on draws 200 to 399, which no setting was tuned on. With the front ends computed afresh, on a tree whose twin differs only in settings that are off by default, the same draws gave 109 of 200 (88, 21) and 122 of 200 (93, 29) with the calibration, and draws 200 to 399 again 122 (87, 35). The cause of the difference on draws 0 to 199 is not found | `make acquisition-twin ACQ_CASES=200 ACQ_JOBS=2`, with `ACQ_TWIN_SETTINGS='{"cal": 1}'` and `ACQ_FIRST=200` |
 | The same draws with oracle settings of the twin, measured before the frequency delay changed from 24 to 48 vectors except the last | at least 196 of 200 | first stage at the channel's exact inverse 165 of 200 (96, 69), frequency word at the channel's offset 138 of 200 (82, 56), both 171 of 200 (99, 72) | `make acquisition-twin ACQ_CASES=200 ACQ_JOBS=2 ACQ_ORACLE=cal`, `freq`, `both` |
 | Symbol count within one of samples divided by the ratio, over the front end of the 200 acquisition draws, with the timing pull-in of the twin | 200 of 200 | 200 of 200, worst 0.544 symbol, no slip, measured before the twin read its settings in register units (its self-tests give the same behaviour since) | `make timing-twin ACQ_CASES=200 ACQ_JOBS=2` |
-| Setup slack at the ASAP7 slow corner, 2,500 ps clock, layout estimate of the synthesis tool, on the tree before the acquisition controller, the new frequency unit and the timing pull-in (not rerun since, but for the frequency unit alone, which meets the clock with 696 ps to spare in its run of `make synth`) | 0 ps or more | memory build 24.9 ps (MIMO window into the products), stream build 0.4 ps (resampler loop integrator). Every unit synthesized alone meets it, the least being the butterfly with 0.4 ps, the resampler with 3.8 ps and the frequency unit with 5.3 ps. The MIMO filter alone missed by 34.4 ps in its adder tree before the tree's carry-select levels, and meets it by 9.4 ps now | `make synth` |
-| Cells of the full-size builds, same earlier tree | | memory build 3.51 million (0.504 million registers), 0.708 mm2; stream build 3.38 million (0.487 million registers), 0.678 mm2 | `make synth` |
+| Setup slack at the ASAP7 slow corner, 2,500 ps clock, layout estimate of the synthesis tool, present tree (the units whose RTL is unchanged since the acquisition controller's first build were synthesized on that tree, and vn_eq_core was not rerun) | 0 ps or more | memory build met by 57 ps (butterfly adder tree into its output register); stream build missed by 13 ps on a path of the same kind. Every unit alone meets it, the least being the decision unit with 1 ps, the frequency unit with 2 ps, the MIMO filter with 4 ps, the resampler with 7 ps, the butterfly and the ingest with 8 ps and the adaptation engine with 10 ps | `make synth` |
+| Cells of the full-size builds, present tree | | memory build 3.63 million (0.522 million registers), 0.726 mm2; stream build 3.52 million (0.506 million registers), 0.698 mm2 | `make synth` |
 | In-band SNR at 8 samples per symbol, 64-QAM, 24 dB channel SNR with white receiver noise | within 1 dB of 24 dB | 24.04 dB (X), 24.09 dB (Y); 18.03 dB with the anti-alias filter bypassed | `make test-model` |
 | Loss of the phase-search distance quantization against the unquantized twin, QPSK, 16-QAM at 18 dB, 64-QAM at 24 dB | at most 0.1 dB (asserted) | at most 0.04 dB | `make test-model` |
 | Loss of the closed timing and frequency loops of the model against the twin | at most 0.3 dB (asserted) | Not met, a known failure of the model tests: QPSK at 14 dB and 100 ppm 9.52 / 9.40 dB against the twin's 10.21 / 10.02 dB, and 16-QAM at -100 ppm and 64-QAM from a start at the offset further off | `make test-model` |
@@ -175,7 +178,7 @@ Build products go to `build/`. The tools and the commands for them are described
 | Routed netlist proved equal to its RTL, from reset, on the earlier tree | every laid-out unit | 25 of the 27 units and submodules of the first table under Layout proved; vn_adapt_err and vn_foe without an answer after 1,500 s; the modules of the second table not run | `make pnr-equiv-<unit>` |
 | Synthesized netlist of each build (full size), top-level test `short_records` without the bound monitors, earlier tree | pass | pass on both builds, 12 records each bit-exact with the model | `make gate-test-mem`, `make gate-test-stream` |
 | Synthesized netlist of each build started from X: every ready, valid, response and interrupt output known after reset, earlier tree | pass | pass on both builds, 72 clocks through 4 writes and 7 reads | `make gate-xstart-mem`, `make gate-xstart-stream` |
-| Line and branch coverage of the RTL over the 60 top-level test runs, both builds | 90% of lines and of branches | 98.2% of 4,799 lines, 97.6% of 5,278 branches | `make coverage` |
+| Line and branch coverage of the RTL over the 87 top-level test runs, both builds | 90% of lines and of branches | 97.8% of 5,991 lines, 97.2% of 6,634 branches | `make coverage` |
 | Mutant table, 30 one-line faults, each on a copy of the tree | every row killed or proved equivalent, at most two waived | 27 killed, 2 proved equivalent (M06, M08), 1 waived (M27) | `make mutants` |
 
 ## Layout
@@ -254,20 +257,17 @@ minutes and 16.6 GB.
 
 Each line is a target not met, a check not run or a weakness found so far.
 
-- The acquisition target is not met. The staged acquisition is now specified, modelled and built
-  in both builds, with its settings as registers at the twin's values, but its double-precision
-  twin locks 134 of the 200 draws with the present block constants (122 of draws 200 to 399 with
-  the twin's first-stage calibration), against 196 required. Even with the first stage at the
-  channel's exact inverse and the frequency word at the channel's offset the twin locks 171 of
-  200: decision-directed adaptation does not converge from the marginal eye that blind
-  adaptation reaches on many 64-QAM draws. `make acquisition ACQ_CASES=200` and `make accuracy`
-  have not been run on the RTL of the present tree, so neither the block's count nor its SNR
-  against the twin is known.
-- `queue8-mem` and `queue8-stream` hang: the eighth of eight queued records delivers every vector
-  to the output queue, but its end is never reported, and the testbench's cycle watchdog stops the
-  run. Queues of the first two to five records and of the last one or two pass in the memory
-  build. The cause is not found, and both runs are listed in `dv/tests/known_failures.txt`. This is
-  a hang of the present tree.
+- The acquisition target is not met. The staged acquisition is specified, modelled and built in
+  both builds, with its settings as registers at the twin's values. Its double-precision twin
+  locks 109 to 134 of the 200 draws, depending on the run (see Measured results), against 196
+  required. Even with the first stage at the channel's exact inverse and the frequency word at the
+  channel's offset the twin locks 171 of 200: decision-directed adaptation does not converge from
+  the marginal eye that blind adaptation reaches on many 64-QAM draws. `make acquisition
+  ACQ_CASES=200` on the RTL locks 85 of 200, against 109 for the twin on the same draws, mostly a
+  loss on 64-QAM (3 of 100 against 21), with every case bit-exact with the model. So the
+  fixed-point chain loses draws that the twin locks, and the cause is not found.
+- `make accuracy` meets the target on 16-QAM (0.11 dB below the twin at most), but the 64-QAM
+  record locks in neither the block nor the twin.
 - The first-stage calibration, the skew alias schedule and the short blind loop exist only in
   the twin, as settings of `vn_twin_acq.py`. With an interval of 88 and a delay of 96 vectors no
   attempt times out before the record's end, so the alias schedule has not run in any study.
@@ -288,19 +288,10 @@ Each line is a target not met, a check not run or a weakness found so far.
   not found. The specification's deviations from the twin's pull-in (handover at P + 63, the
   measure on the smoothed matrix of the vector before, sub-blocks weighted alike) are candidates.
 - The weakest tone for which the pull-in is guaranteed rests on a sweep of 20 records per point.
-  No test reads the per-tributary tone port, which only a later calibration stage will use.
-- `pull_low` and `pull_high` run in the memory build only.
-- A restart loads the guard counter when it is decided. When an initializing commit within the
-  next 96 vectors voids that restart, the specification and the model undo the load, but the RTL
-  keeps it, so the next updates can differ from the model (in a forced mode, and in the automatic
-  mode for an update between the decision and the commit). No test covers the case.
-- After a determinant-monitor restart the next update still reads the center taps captured
-  before the load, so the monitor can fire again and use up a second attempt (`acq_monitor`
-  expects this double restart, as the specification reads).
-- `adapt_dd` runs in the automatic mode, which is now the staged acquisition, and its record ends
-  in the frequency stage, so it no longer covers decision-directed adaptation. The acquisition
-  tests cover that stage. On 64-QAM the data-aided reference is covered only by the decision
-  unit's reference logic in its top-level tests, because no short 64-QAM record locks.
+  The per-tributary tone port is checked against the model only in the resampler's unit
+  testbench, because no unit of the block reads it yet.
+- On 64-QAM the data-aided reference is covered only by the decision unit's reference logic in
+  its top-level tests, because no short 64-QAM record locks.
 - The frequency unit's testbench takes its expected values from a reference of the
   specification written apart from the model by the unit's designer.
 - Adaptation updates come at most every 88 vectors and apply 96 vectors late, because the engine
@@ -322,19 +313,19 @@ Each line is a target not met, a check not run or a weakness found so far.
 - A statistics clear takes 4,096 clocks, and symbols that arrive meanwhile are not counted. At most
   one snapshot capture starts per record, and one that runs past the record end continues into the
   next record. The power accumulators round once per vector, in units of 16 LSB squared.
-- `make synth` has not been run since the acquisition controller, the frequency unit, the decision
-  unit's reference and the timing pull-in were built, so whether both builds still meet the clock
-  is not known. The frequency unit alone meets it with 696 ps to spare (its run of `make synth`); the new resampler and
-  adaptation modules have not been synthesized. On the tree before, both builds met the clock on
-  the layout estimate, which counts the buffers that layout will add, but not by much: 0.4 ps in the stream build (resampler loop integrator) and 24.9 ps in the
-  memory build, and the butterfly alone by 0.4 ps. Their netlists timed with ideal clocks and
-  no buffering show -2,832 ps in both builds on the read address of
-  the adaptation engine's butterfly history RAM, one unbuffered net into the address pins of 28
-  macros. Synthesis still reports 28 nets that drive many register pins, the largest 274 pins in
-  the phase search's distance lanes, and leaves their buffers to layout. Units alone show negative
-  netlist slack in the phase search (-2,391 ps), the write DMA (-934 ps), the butterfly
-  (-365 ps), the resampler (-216 ps), the MIMO filter (-190 ps), the frequency unit (-179 ps),
-  the statistics unit (-158 ps), the ingest (-113 ps) and the decision unit (-74 ps).
+- The stream build misses the clock on the layout estimate by 13 ps (0.5%), on a path from the
+  butterfly's adder tree into its output register, and the memory build meets it by only 57 ps.
+  On the tree before the staged acquisition the stream build met it by 0.4 ps. The butterfly
+  alone meets it by 8 ps, with the same cell count before and after its adder tree took the
+  shared carry-save chain, so the miss comes from the build's context. It has not been mended,
+  and this is the first run of both builds on this tree. Both netlists timed with ideal clocks
+  and no buffering show about -2,850 ps on the read address of the adaptation engine's butterfly
+  history RAM, one unbuffered net into the address pins of 28 macros. Synthesis reports 28 nets
+  that drive many register pins in each build, the largest 455 pins in the acquisition controller
+  of the stream build, and leaves their buffers to layout. Units alone show negative netlist
+  slack in the adaptation engine (-2,888 ps), the phase search (-2,391 ps), the write DMA
+  (-934 ps), the butterfly (-358 ps), the MIMO filter (-225 ps), the resampler (-204 ps), the
+  frequency unit (-166 ps), the ingest (-113 ps) and the statistics unit (-95 ps).
 - Layout passes every unit and submodule of `syn/layout/units.txt` laid out so far (see Layout),
   but the rows were measured before the adder tree's carry-select levels and the butterfly
   gradient fix, so vn_adapt_grad_bfly, vn_mimo and vn_butterfly have not been laid out in their
@@ -350,8 +341,9 @@ Each line is a target not met, a check not run or a weakness found so far.
 - Hold repair in layout still adds many buffers with 20 ps of hold uncertainty: 24% of the routed
   cells of vn_outq, 20% of vn_wdma, and 16,380 in vn_adapt_grad_mimo.
 - Synthesis warns that the read of `vn_fifo_flop` can pass the end of its 24- and 40-entry
-  arrays. The pointers wrap at the last entry and never take those values, but no assertion
-  states it.
+  arrays, and the read of the 12-entry block store in `vn_ted_pull`. The pointers wrap at the
+  last entry, and the block index at the pull-in block count, which the commit check keeps at 12
+  or less, so they never take those values, but no assertion states it.
 - The RAM tiling follows least macro area, which gives 38 small macros for each write-DMA buffer
   and 192 register files for the phase-search window, and layout may prefer fewer, larger tiles.
 - Coverage counts lines and branches as Verilator defines them. The cover points of a test plan
