@@ -691,6 +691,11 @@ module vn_ted_pull
   `VN_ASSERT(pull_phase_aligned, tag_out.valid && tag_out.mode != LOOP_NONE |-> atan_valid)
   `VN_ASSERT(pull_target_ready, track_event |-> !target_busy)
   `VN_ASSERT(pull_rate_alone, rate_start_q |-> !(pass_sum_valid && kind_q[3] == PASS_PROJECT))
+  `VN_ASSERT(pull_blocks_range, cfg_q.blocks <= 4'(BLOCKS_MAX))
+  `VN_ASSERT(pull_lag_index, lag_pending_q |-> lag_block_q < 4'(BLOCKS_MAX))
+  `VN_ASSERT(pull_turn_index, turn_active_q |-> turn_block_q < 4'(BLOCKS_MAX))
+  `VN_ASSERT(pull_store_index,
+             stage_valid_q[0] && kind_q[0] == PASS_LAG |-> pass_block_q[0] < 4'(BLOCKS_MAX))
   `VN_ASSERT(pull_used_not_last, used_i |-> tones_i.valid && !tones_i.eor)
   `VN_ASSERT_KNOWN(pull_valid_known, valid_o)
   `VN_COVER(pull_cover_load, hand_event)
