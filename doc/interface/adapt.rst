@@ -517,17 +517,43 @@ after MIMO output vector ``w_b + L_q - 1``. The 32-vector gap covers both with v
 per clock, because the load is taken with MIMO input vector ``w + 1``, which arrives at least 33
 clocks after vector ``n_t`` and at least 24 clocks after MIMO output vector ``w_b + L_q - 1``.
 
-**Guaranteed range.** An I-Q skew s is calibrated when its read skew lies within
-``cal_alias_skew`` of s (no alias needed), or when the read lies beyond ``cal_alias_skew`` so that
-the alias schedule can reach the flip set that loads s. Near 0.8 symbol the read is biased towards
-zero by 0.01 to 0.02 symbol (a skew of 0.8 reads 0.18 to 0.19 symbol). With the reset value of
-``cal_alias_skew`` (51, 0.199 symbol) the guaranteed range is therefore 0.75 symbol in magnitude
-per polarization, and 0.8 symbol needs ``cal_alias_skew`` of 44 or less. A skew of up to 1 symbol
-can be loaded. The tone strength at which a skew is read is ``cal_tone_min / 2**12`` (0.00195 at the reset
-value), and the weakest strength seen in the acquisition draws was 0.0046 at a DGD of 0.48 symbol.
-Phase and gain imbalance move the read skew by a small amount that has not yet been measured. The
-twin's figures for the skew read and the imbalance step are in the verification section (First-stage
-calibration).
+**Accuracy.** The limits below hold for a tone strength of at least ``cal_tone_min / 2**12`` and
+the reset values of the stage-0 fields, with the channel generator's order of impairments (the
+receiver's phase error ahead of the tributary skew, the gain split between I and Q). They come
+from the twin's run over the 400 polarizations of acquisition draws 0 to 199 with no clock offset
+(verification section, Accuracy of stage 0), rounded up.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Quantity
+     - Limit
+   * - Read skew against the channel's I-Q skew, modulo one symbol
+     - 0.18 symbol
+   * - Share of that moved by gain and phase imbalance
+     - 0.025 symbol
+   * - Cross factor c against the tangent of the phase error
+     - 0.13
+   * - Gain factor g against the channel's I-Q gain ratio divided by the cosine of the phase
+       error, relative
+     - 7 %
+   * - Skew read back from the first-stage taps against the loaded skew, while the first stage
+       holds its calibration
+     - 1/128 symbol
+
+The cross and gain limits include the effect of the read skew's own error. Once the first stage
+adapts, its taps carry a delay, gain and rotation shared with the butterfly, and no accuracy is
+specified for figures read from them then.
+
+**Guaranteed range.** A skew s with ``|s| <= 0.5`` is calibrated when its read lies within
+``cal_alias_skew`` of it, or when the alias schedule reaches the flip set that loads it. A skew s
+with ``|s| > 0.5`` reads as ``s - 1`` or ``s + 1`` plus the read error e, and its own value is a
+candidate only if that read lies beyond ``cal_alias_skew``, that is when
+``|s| + |e| < 1 - cal_alias_skew / 2**8``. With the read limit of 0.18 symbol and the reset value
+of ``cal_alias_skew`` (51, 0.199 symbol) the guaranteed range is 0.62 symbol in magnitude per
+polarization. A skew of up to 1 symbol can be loaded. The weakest tone strength in acquisition
+draws 0 to 199 was 0.0098, at a DGD of 0.48 symbol.
 
 Acquisition controller
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -726,8 +752,9 @@ t = 15 (MIMO) or t = 31 (butterfly).
 The first stage converges to the inverse of the tributary skew and of the gain and phase imbalance
 only up to a common delay, gain and rotation that the butterfly can take over, so the taps show
 these impairments relative to each other. No accuracy is specified for skew or imbalance figures
-derived from the readout, and none has been measured. The readout itself is specified exactly
-above and is what tests compare with the reference model.
+derived from the adapted taps. The twin's figures for them are in the verification section
+(Accuracy of stage 0). The readout itself is specified exactly above and is what tests compare
+with the reference model.
 
 Host view
 ~~~~~~~~~
