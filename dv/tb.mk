@@ -107,6 +107,15 @@ TB_TESTS_CI += \
   acq_srst:stream:acq_reset:all \
   acq_rerun:mem:acq_rerun:all \
   acq_rerun:stream:acq_rerun:all
+TB_TESTS_CI += \
+  cal_commit:mem:cal_commit:all \
+  cal_commit:stream:cal_commit:all \
+  cal_freeze:mem:cal_freeze:all \
+  cal_freeze:stream:cal_freeze:all \
+  cal_srst:mem:cal_reset:all \
+  cal_srst:stream:cal_reset:all \
+  cal_readout:mem:cal_readout:all \
+  cal_readout:stream:cal_readout:all
 TB_TESTS_LONG = throughput:mem:tb_throughput:none loop_throughput:mem:loop_throughput:none \
   ratio_long:mem:ratio_long:none
 

@@ -19,7 +19,7 @@ SYM_BASE = 0x02_0000_0000
 DEC_BASE = 0x03_0000_0000
 REGION_STRIDE = 0x0100_0000
 CASE_KEYS = {"channel", "rec", "blk", "coef_init", "host_coef", "commits", "repeat",
-             "irq_on_done", "lag_samples", "expect_acq"}
+             "irq_on_done", "lag_samples", "expect_acq", "expect_cal"}
 
 
 def merge(base, extra):
@@ -159,7 +159,7 @@ def plan(case):
         records.append({"index": index, "channel": channel, "rec_cfg": rec_cfg, "blk": blk,
                         "coef_init": coef_init, "host_coef": start_window, "write_host": write_host,
                         "commits": commits, "irq_on_done": int(item.get("irq_on_done", 1)),
-                        "expect_acq": item.get("expect_acq")})
+                        "expect_acq": item.get("expect_acq"), "expect_cal": item.get("expect_cal")})
     return records
 
 
@@ -468,7 +468,7 @@ def compare_acq(report, record, result, status, before):
         report.mismatch(record, "status", "sampled stages", "pairs of seen_vidx and seen_status", len(words))
         return
     history = [(int(w), int(stage) << 8 | int(attempt) << 12) for w, stage, attempt in state["history"]]
-    stale = [(0, 0), before]
+    stale = [(0, 0x100), before]
     while vidx and (vidx[0], words[0] & 0x7700) in stale:
         vidx, words = vidx[1:], words[1:]
     # STAGE, ATTEMPT and ADAPT_STAGE_VIDX change together, so every sampled pair is a change of the model
@@ -516,11 +516,97 @@ def check_acq_points(report, record, entry, result, placed):
         writes = [int(vidx) for vidx, kind, _ in result.events["bfly"] if kind == "wr"]
         if writes != wanted["guard_writes"]:
             report.mismatch(record, "expect_acq", "vectors of the guard writes", wanted["guard_writes"], writes)
+    if "commit_vidx" in wanted:
+        if len(placed) != len(wanted["commit_vidx"]):
+            report.mismatch(record, "expect_acq", "commits inside the record", len(wanted["commit_vidx"]), len(placed))
+        for number, (vidx, (least, most)) in enumerate(zip(placed, wanted["commit_vidx"])):
+            if not least <= vidx <= most:
+                report.mismatch(record, "expect_acq", f"vector of commit {number}", f"{least} to {most}", vidx)
+    loads = [int(vidx) for vidx, _ in getattr(result, "cal_loads", [])]
+    if "cal_loads" in wanted and loads != wanted["cal_loads"]:
+        report.mismatch(record, "expect_acq", "vectors of the first-stage loads of stage 0", wanted["cal_loads"], loads)
+    if wanted.get("cal_at_commits"):
+        # every commit enters stage 0 at its vector and runs the blocks of its settings from there
+        history = [tuple(int(value) for value in item) for item in state["history"]]
+        if not placed:
+            report.mismatch(record, "expect_acq", "commits inside the record", "at least 1", 0)
+        for number, vidx in enumerate(placed):
+            if (vidx, 0, 0) not in history:
+                report.mismatch(record, "expect_acq", f"stage 0 entered at commit {number}", (vidx, 0, 0), history)
+            cut = placed[number + 1] if number + 1 < len(placed) else float("inf")
+            points = cal_load_points(entry["commits"][number]["blk"], vidx)
+            seen = [n for n in loads if vidx <= n < cut]
+            if seen != points:
+                report.mismatch(record, "expect_acq", f"first-stage loads after commit {number}", points, seen)
+    if "mimo_increments" in wanted:
+        # non-zero increments of the first stage, each with the stage in effect at its interval end
+        allowed = wanted["mimo_increments"]
+        taken = [(int(vidx), stage_at(state["history"], int(vidx) - vn_adapt.DELAY))
+                 for vidx, kind, value in result.events["mimo"] if kind == "inc" and np.any(value)]
+        wrong = [item for item in taken if item[1] not in allowed["stages"]]
+        if wrong:
+            report.mismatch(record, "expect_acq", "first-stage increments by stage", allowed["stages"], wrong[:4])
+        if len(taken) < allowed.get("least", 0):
+            report.mismatch(record, "expect_acq", "first-stage increments", f"at least {allowed['least']}", len(taken))
     if "aided_changes_min" in wanted:
         counts = [len(changes([0] + [int(flag) for _, flag in state["aided_history"][pol]])) - 1 for pol in range(2)]
         if any(count < least for count, least in zip(counts, wanted["aided_changes_min"])):
             report.mismatch(record, "expect_acq", "data-aided entries and exits", f"at least {wanted['aided_changes_min']}",
                             counts)
+
+
+def cal_load_points(settings, e):
+    # the skew load and the imbalance loads of a stage-0 run entered at vector e
+    first = e + (int(settings["cal_tone_blocks"]) << int(settings["cal_tone_log2"])) + 31
+    step = (1 << int(settings["cal_iq_log2"])) + 31
+    return [first + block * step for block in range(int(settings["cal_iq_blocks"]) + 1)]
+
+
+def stage_at(history, v):
+    found = history[0]
+    for item in history:
+        if item[0] > v:
+            break
+        found = item
+    return int(found[1])
+
+
+def signed16(value):
+    value &= 0xFFFF
+    return value - 0x10000 if value & 0x8000 else value
+
+
+def check_cal_readout(report, record, entry, status):
+    # the read I-Q skew against the channel's: within cal_alias_skew of it, directly or through
+    # the alias a whole symbol away, which is when the specification counts a skew as calibrated
+    wanted = entry.get("expect_cal")
+    if not wanted:
+        return
+    if "cal_status" not in status or "cal_skew" not in status:
+        report.mismatch(record, "expect_cal", "CAL_STATUS and CAL_SKEW", "read after the record", "absent")
+        return
+    word = status["cal_status"][-1]
+    if "done" in wanted and (word & 1) != int(wanted["done"]):
+        report.mismatch(record, "expect_cal", "CAL_STATUS.DONE", wanted["done"], word & 1)
+    if not wanted.get("skew_calibrated"):
+        return
+    alias_skew = int(entry["blk"]["cal_alias_skew"])
+    skews = entry["channel"]["skew"]
+    for pol in range(2):
+        name = "XY"[pol]
+        phi = signed16(status["cal_skew"][-1] >> (16 * pol))
+        weak = (word >> (1 + pol)) & 1
+        candidate = (word >> (3 + pol)) & 1
+        rule = int(not weak and abs(phi) > 256 * alias_skew)
+        if candidate != rule:
+            report.mismatch(record, "expect_cal", f"CAND_{name} for read skew {phi}", rule, candidate)
+        channel_skew = float(skews[2 * pol]) - float(skews[2 * pol + 1])
+        read = phi / 65536
+        near = abs(read - channel_skew) <= alias_skew / 256
+        flipped = candidate and abs(read - np.sign(read) - channel_skew) <= alias_skew / 256
+        if not (near or flipped):
+            report.mismatch(record, "expect_cal", f"read I-Q skew of {name} in symbols",
+                            f"{channel_skew:.4f} within {alias_skew / 256:.4f}, or its alias", f"{read:.4f}")
 
 
 def compare_snapshot(report, record, result, status):
@@ -896,6 +982,7 @@ def check(case_path, sim_dir, build, limit, monitors):
             compare_acq(report, index, result, adapt, before)
         compare_cal(report, index, entry, result, adapt)
         check_acq_points(report, index, entry, result, placed)
+        check_cal_readout(report, index, entry, adapt)
         if "stage" in result.adapt:
             before = (result.adapt["stage_vidx"], acq_status(result.adapt) & 0x7700)
         if "adapt_snap_vidx" in adapt or index in case.get("coef_readout", []):

@@ -241,10 +241,12 @@ package vn_tb_tests_pkg;
         "adapt_cma", "adapt_rde", "adapt_dd", "adapt_guard", "adapt_commit", "adapt_mimo": adapt_test();
         "adapt_hw_reset": reset_test(0);
         "adapt_srst": reset_test(1);
-        "acq_stages", "acq_restart", "acq_monitor", "acq_aided", "acq_commit", "acq_commit_guard", "acq_freq":
+        "acq_stages", "acq_restart", "acq_monitor", "acq_aided", "acq_commit", "acq_commit_guard", "acq_freq",
+          "cal_commit", "cal_freeze", "cal_readout":
           acq_test();
         "acq_hw_reset": reset_test(0, 1);
         "acq_srst": reset_test(1, 1);
+        "cal_srst": reset_test(1, 1, 1);
         "acq_rerun": rerun();
         "loop_throughput": throughput();
         default: fail($sformatf("no test named %s", env.test_name));
@@ -554,7 +556,7 @@ package vn_tb_tests_pkg;
     endtask
 
     // hardware reset or soft reset in mid-traffic, then the case checked from there
-    task automatic reset_test(bit soft_reset, bit staged = 0);
+    task automatic reset_test(bit soft_reset, bit staged = 0, bit calibrating = 0);
       run_opts_t opt = options();
       word_t value;
       word_t count_before;
@@ -566,7 +568,14 @@ package vn_tb_tests_pkg;
       wait_traffic(soft_reset ? "soft reset" : "hardware reset");
 
       // a staged case resets in its frequency stage, so that the reset has a stage to undo
-      if (staged) env.poll(REG_ADAPT, 32'h700, 32'h300, "stage 3 before the reset", 2_000_000, 0);
+      if (staged && !calibrating)
+        env.poll(REG_ADAPT, 32'h700, 32'h300, "stage 3 before the reset", 2_000_000, 0);
+
+      // a calibrating case resets between the skew load and the end of stage 0
+      if (calibrating) begin
+        env.poll(REG_CAL, 32'h1, 32'h1, "CAL_STATUS.DONE before the reset", 2_000_000, 0);
+        env.expect_reg(REG_ADAPT, 32'h0, 32'h700, "stage 0 just before the reset");
+      end
 
       if (!soft_reset) begin
         env.armed = 0;
@@ -626,6 +635,12 @@ package vn_tb_tests_pkg;
       if (staged) begin
         env.expect_reg(REG_ADAPT, 32'h0000_0100, 32'h000F_773F, "ADAPT_STATUS after the reset");
         env.expect_reg(REG_STAGE_VIDX, 0, '1, "ADAPT_STAGE_VIDX after the reset");
+      end
+      if (calibrating) begin
+        env.expect_reg(REG_CAL, 0, '1, "CAL_STATUS after the reset");
+        env.expect_reg(REG_CAL + 20'h4, 0, '1, "CAL_SKEW after the reset");
+        env.expect_reg(REG_CAL + 20'h8, 32'h4000_0000, '1, "CAL_X after the reset");
+        env.expect_reg(REG_CAL + 20'hC, 32'h4000_0000, '1, "CAL_Y after the reset");
       end
 
       drop_traffic();
