@@ -578,10 +578,12 @@ Accuracy
 
 The accuracy target compares the output SNR of the block with that of a double-precision twin of
 the same algorithms, and the block may fall short of the twin by at most 0.3 dB on either
-polarization. ``make accuracy`` runs the two records of ``dv/tests/cases/accuracy.json`` through
-the memory build under Verilator in the normal case flow, one record at a time with the loop
-registers read after each (the sequence of ``loop_dgd``), so the outputs of every unit must first
-be bit-exact with the reference model. The twin is the staged acquisition of
+polarization. ``make accuracy`` runs the channels of the two records of
+``dv/tests/cases/accuracy.json`` through the memory build under Verilator in the normal case flow,
+with the block settings of the acquisition draws of their format (``accuracy_case`` of
+``vn_targets.py``, stage 0 included). The records run one at a time with the loop, controller and
+stage-0 registers read after each (the sequence of ``acq_stages``), so the outputs of every unit
+must first be bit-exact with the reference model. The twin is the staged acquisition of
 ``dv/model/vn_twin_acq.py``, given the record's block-class settings (``twin_settings`` in
 ``vn_targets.py``) and the record's own front end through the twin's timing pull-in. Both records
 run 100,000 symbols, and the SNR is measured over the symbols from 1,024 after the block's lock to
@@ -644,6 +646,9 @@ frequency offset, linewidth and symbol rate are those of the specification's poi
        shift 3 from update 100 and 4 from 150), no radius-directed stage, guard 60 updates, lock
        timeout 200 updates, 5 attempts, decision-directed and data-aided shift 7 (64-QAM 8), MIMO
        shift 2 while blind and 7 after (64-QAM 8)
+   * - Stage 0 and blind loop
+     - stage 0 enabled at the twin's defaults and the blind stages at interval 88 and delay 96
+       (see Acquisition for the fields)
 
 The earlier tree ran these records with 9 and 7 butterfly taps, a count-driven mode sequence and
 a frequency loop closed by a commit at vector 4,096, and the settings of that tree followed from
@@ -704,6 +709,15 @@ or leaves fewer than 4,096 symbols to measure, fails the target.
        missed)
      - ``make accuracy``
 
+These figures were measured with stage 0 off. With stage 0 enabled in both records, at the
+twin's defaults, both records were bit-exact with the model once its comparison accepted the
+reset state as the first sampled status (see Acquisition). The 16-QAM record then locked from
+symbol 98,396, too late to leave the 16,384 symbols that the measurement needs, so the target was
+not measured, and the 64-QAM record did not lock (second half -23.5 / -28.1 dB in the block,
+-13.6 / -17.7 dB in the twin). Stage 0 loads zero skew for the ambiguous read of X (an I-Q skew of
+0.4 symbol) and moves the lock about 12,000 symbols later, as on the acquisition draws, which
+leaves this record too little time.
+
 The 16-QAM record locks at symbol 60,228 and holds the lock to the record's end, and the block
 stays within 0.11 dB of the twin over the 38,680 symbols measured. The 64-QAM record locks in
 neither the block nor the twin. Over the second half of the record the block's outputs measure
@@ -727,6 +741,72 @@ the memory build
 under Verilator with the model comparison of every unit. A case passes when the simulation and the
 comparison pass and both polarizations are locked from a symbol before 100,000 to the record's
 end. The misses are printed as a list with their reason. The draws of case n depend on n alone.
+
+The block settings enable stage 0 in every record, whatever its reset value, and set stage 0 and
+the blind loop to the twin's defaults (``DEFAULTS`` of ``vn_twin_cal.py`` and ``vn_twin_acq.py``)
+in the units of the registers. ``twin_settings`` maps the fields back, so the twin run of a
+planned record uses the same settings to the registers' resolution.
+
+.. list-table:: Stage-0 and blind-loop fields of the acquisition and accuracy records
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Field
+     - Value
+     - Twin setting
+   * - ``cal_enable``, ``cal_hold``, ``cal_alias_zero``
+     - 1, 0, 1
+     - ``cal``, ``cal_hold``, ``alias_zero``
+   * - ``cal_tone_log2``, ``cal_tone_blocks``
+     - 10, 2
+     - ``cal_block_log2``, ``cal_blocks``
+   * - ``cal_iq_log2``, ``cal_iq_blocks``, ``cal_iq_shift``
+     - 7, 8, 1
+     - the same names
+   * - ``cal_tone_min``
+     - 8 (0.00195)
+     - ``cal_tone_min`` 0.002
+   * - ``cal_alias_skew``
+     - 51 (0.199 symbol)
+     - ``alias_skew`` 0.2
+   * - ``cal_alias_eye``
+     - 1,639 for 16-QAM, 390 for 64-QAM
+     - ``alias_eye`` 0.5 squared level unit
+   * - ``acq_blind_interval``, ``acq_blind_delay``
+     - 88, 96
+     - ``blind_interval``, ``blind_delay``
+
+The accuracy records and the acquisition cases run the top-level test ``acq_stages``
+(``TARGETS_TEST`` of ``dv/accuracy.mk``), which reads the controller and stage-0 registers after
+each record, so the model comparison also covers ADAPT_STATUS, ADAPT_MEASURE, CAL_STATUS,
+CAL_SKEW, CAL_X, CAL_Y and the sampled stage history. Each case then prints the host's readout against the channel's settings and writes it to
+``readout.json`` in its folder.
+
+.. list-table:: Readout of an acquisition case
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Figure
+     - From
+   * - Read skew per polarization
+     - CAL_SKEW, against the channel's I skew less its Q skew, modulo one symbol
+   * - Loaded skew
+     - CAL_SKEW with the FLIP and CAND bits of CAL_STATUS and ``cal_alias_zero``
+   * - Cross and gain factors
+     - CAL_X and CAL_Y, against the tangent of the channel's phase error and its gain ratio over
+       the cosine of that error
+   * - Frequency error
+     - FOE_EST against the channel's offset, modulo one turn per symbol
+   * - Eye
+     - ADAPT_MEASURE as ``SUM * 2**15 / COUNT`` over the squared level unit, when STAGE is 3 or 4
+       (in the blind stages it is the dispersion and is printed as such)
+
+The summary gives the largest and the rms error of the read skew and of both factors over all
+polarizations. The specification states no accuracy for these readouts, so they are figures and
+not a pass or fail. A miss is classed by the rule of the twin (``cause`` of ``vn_twin_acq.py``),
+first by a loaded skew more than a quarter symbol from the channel's, then by a frequency word
+more than 1e-3 of the symbol rate off, then by the eye at the record's end (open below 0.5). A case
+whose registers were not read back counts as failed.
 
 .. list-table:: Draws of an acquisition case
    :header-rows: 1
@@ -784,7 +864,8 @@ specification does not say what the count invariant allows while the loop acquir
      - Target
      - Measured
      - Make target
-   * - Cases locked within 100,000 symbols, staged acquisition (present tree)
+   * - Cases locked within 100,000 symbols, staged acquisition without stage 0, which the
+       harness did not yet program
      - at least 196 of 200
      - 85 of 200 (16-QAM 82 of 100, 64-QAM 3 of 100), target missed. Locks from symbol 58,900
        (median 75,500, 24 after symbol 92,000). Every case was bit-exact with the model, the
@@ -815,6 +896,47 @@ fixed-point chain loses draws against the twin, mostly 64-QAM ones, and the caus
 The model's closed loops fall short of the twin as well (see the model's known failures). A first
 run on the tree before a restart's guard load moved to the restart's own vector, stopped after
 84 draws, gave the same outcome on each of them.
+
+With stage 0 programmed, ``make acquisition ACQ_CASES=2 ACQ_JOBS=2`` has been run on cases 0 and
+1 only. Both simulations passed. The model comparison of that tree rejected the first sampled
+status of each record, which is the reset state (stage 1 at vector 0) read before the record's
+first vector reached the engine, because its list of stale samples did not yet hold that state.
+With the reset state accepted, both records were bit-exact with the model. Case 0 locked from
+symbol 81,060 and case 1 missed with a closed eye (0.60). The readout of the two cases is below.
+
+.. list-table:: Stage-0 readout of acquisition cases 0 and 1 (X / Y)
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Figure
+     - Case 0 (16-QAM)
+     - Case 1 (64-QAM)
+   * - Channel's I-Q skew
+     - +0.266 / -0.612 symbol
+     - -0.297 / +0.430 symbol
+   * - Read skew (CAL_SKEW)
+     - +0.268 / +0.411 symbol
+     - -0.296 / +0.437 symbol
+   * - Loaded skew
+     - 0 / 0 (both ambiguous)
+     - 0 / 0 (both ambiguous)
+   * - Cross factor against the channel's
+     - +0.110 / -0.046 against -0.011 / +0.115
+     - +0.122 / +0.011 against +0.092 / +0.053
+   * - Gain factor against the channel's
+     - 1.102 / 0.989 against 1.122 / 1.020
+     - 0.987 / 0.913 against 1.021 / 0.945
+   * - Frequency error at the record's end
+     - -1.3e-5 turn per symbol
+     - +4.8e-5 turn per symbol
+   * - Eye at the record's end
+     - 0.35
+     - 0.60
+
+The read skews lie within 0.023 symbol of the channel's. The factors were formed with zero skew
+loaded for both polarizations, so they carry the error of the missing deskew. The twin with the
+stage-0 defaults locks case 0 from symbol 75,332 and case 1 from 99,480. The 200-case run with stage 0 has not been
+made.
 
 The count-driven runs miss the target by far, and most locks come late in the record (18 of the
 30 after symbol 92,000). The twin, run on the first eight draws with the current settings, locks one of
@@ -1502,15 +1624,15 @@ butterfly state. An alias restart reruns the imbalance step from the restart vec
 flipped polarization's cross factor at zero, and the butterfly holds its initial state until it
 ends. The frequency alias of the coarse estimate is unchanged.
 
-.. list-table:: Stage-0 settings (``DEFAULTS`` of ``vn_twin_acq.py`` and ``vn_twin_cal.py``)
+.. list-table:: Stage-0 settings (``DEFAULTS`` of ``vn_twin_cal.py``, part of those of ``vn_twin_acq.py``)
    :header-rows: 1
    :widths: 36 64
 
    * - Setting
      - Value
    * - ``cal``
-     - 0 in ``DEFAULTS``, so that the twin without stage 0 still matches the settings that the
-       registers hold, and 1 for every run of this section
+     - 0 in ``DEFAULTS``, which the twin's self-tests assume, and 1 for every run of this
+       section
    * - ``cal_block_log2``, ``cal_blocks``
      - 2 tone blocks of 1,024 vectors
    * - ``cal_tone_min``
@@ -1752,11 +1874,14 @@ error 0.530, worst jitter 0.051 symbol rms, ``python3 dv/model/vn_twin_timing.py
 row can be reproduced with ``make acquisition-twin ACQ_CASES=20 ACQ_JOBS=2`` and its settings in
 ``ACQ_TWIN_SETTINGS``.
 
-The specification of the adaptation engine supports a blind delay of 96 only and a blind interval
-of at least 88 (Adaptation, section Intervals and updates), so the short loop of these rows cannot
-run in the block. At K = 88 and D = 96 the blind stage alone takes most of the record, no restart
-fits, and the alias schedule is not exercised. The nearer candidate then loses the draws whose
-skew lies beyond half a symbol, which is why the defaults keep zero skew for an ambiguous read.
+When these rows ran, the specification of the adaptation engine allowed a blind delay of 96 only
+and a blind interval of at least 88. It now also has the short blind loop, with a delay of 32 and
+an interval of at least 8 while the first stage is held or frozen (Adaptation, section Intervals
+and updates). The rows above let the first stage adapt while blind, so they still do not describe
+a setting of the block. At K = 88 and D = 96 the blind stage alone takes most of the record, no
+restart fits, and the alias schedule is not exercised. The nearer candidate then loses the draws
+whose skew lies beyond half a symbol, which is why the defaults keep zero skew for an ambiguous
+read.
 
 .. list-table:: Length of an attempt in vectors (a record of 100,000 symbols has 25,000)
    :header-rows: 1
@@ -1787,6 +1912,136 @@ fit. The schedule of four attempts that the alias order needs (see Results with 
 after the walk, which can end as late as vector 15,000. Four attempts of the short loop then get
 about 2,500 vectors each, less than the blind and frequency stages of one attempt, so the worst
 schedule fits only with a shorter walk or a shorter attempt than any tried here.
+
+Short blind loop of the engine
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The engine's short loop runs the blind stages at a delay of 32 vectors and an interval of at least
+8, with the first stage held (``cal`` and ``cal_hold`` both 1) or frozen. The twin applies the
+decisions of a short update 32 vectors after it, where the engine applies them after 96 and
+passes over the short updates while a decision is pending. Both move a stage change by less than
+one interval of the decision-directed stage, against blind stages of thousands of vectors, so the
+twin keeps its simpler timing. Each row ran draws 0 to 39 with ``make acquisition-twin ACQ_CASES=40
+ACQ_JOBS=2`` and the row's settings in ``ACQ_TWIN_SETTINGS``. The short loop keeps the blind span
+of the defaults in vectors. CMA runs over 1,760 updates (64-QAM 2,200, shift 3 from update 1,100
+and 4 from 1,650) and the guard over 660, at the defaults' shifts, because the increment is the
+gradient summed over the interval and its rate per vector does not depend on K.
+
+.. list-table:: Draws 0 to 39 with stage 0
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Settings
+     - 16-QAM
+     - 64-QAM
+     - Total
+   * - Stage-0 defaults (``{"cal": 1}``)
+     - 19 of 20
+     - 5 of 20
+     - 24 of 40
+   * - First stage held (``cal_hold`` 1), K = 88 and D = 96
+     - 3 of 20
+     - 2 of 20
+     - 5 of 40
+   * - Short loop, K = 8 and D = 32, first stage held
+     - 4 of 20
+     - 2 of 20
+     - 6 of 40
+   * - The same with the nearer candidate for an ambiguous read (``alias_zero`` 0)
+     - 13 of 20
+     - 5 of 20
+     - 18 of 40
+
+.. list-table:: Misses on draws 0 to 39 by loaded skew, frequency word and eye at the record's end
+   :header-rows: 1
+   :widths: 16 16 16 13 13 13 13
+
+   * - Loaded skew
+     - Frequency word
+     - Eye
+     - Defaults
+     - Held
+     - Short loop
+     - Short loop, nearer candidate
+   * - Right
+     - Within 1e-3
+     - Open
+     - 0 / 0
+     - 2 / 0
+     - 1 / 0
+     - 0 / 0
+   * - Right
+     - Within 1e-3
+     - Closed
+     - 0 / 3
+     - 0 / 2
+     - 0 / 3
+     - 0 / 6
+   * - Right
+     - Off
+     - Closed
+     - 0 / 1
+     - 0 / 1
+     - 0 / 0
+     - 0 / 2
+   * - Zero
+     - Within 1e-3
+     - Open
+     - 0 / 0
+     - 1 / 0
+     - 2 / 0
+     - 0 / 0
+   * - Zero
+     - Within 1e-3
+     - Closed
+     - 0 / 7
+     - 5 / 5
+     - 5 / 3
+     - 0 / 0
+   * - Zero
+     - Off
+     - Closed
+     - 1 / 3
+     - 9 / 9
+     - 8 / 11
+     - 0 / 0
+   * - Wrong
+     - Within 1e-3
+     - Closed
+     - 0 / 0
+     - 0 / 0
+     - 0 / 0
+     - 2 / 1
+   * - Wrong
+     - Off
+     - Closed
+     - 0 / 1
+     - 0 / 1
+     - 0 / 1
+     - 5 / 6
+   * - All
+     -
+     -
+     - 1 / 15
+     - 17 / 18
+     - 16 / 18
+     - 7 / 15
+
+The cells give 16-QAM / 64-QAM misses, classed as in Results with stage 0. The eye is the mean
+measure of the last 8 updates. Holding the first stage loses most draws whether the blind loop
+is long or short (5 and 6 of 40 against 24). With zero skew loaded for an ambiguous read, which
+more than half of the polarizations have, a held first stage never learns the I-Q pairing,
+and 29 of the misses of either run carry such a zero. The frequency word was also off in 20 of
+them, against 6 at the defaults. With the nearer candidate loaded the short loop locks 18 of 40
+and its locks come earlier (median symbol 77,880 against 84,728 over all locks), but 14 misses carry the
+wrong candidate, which only alias restarts could correct, and none fits in the record. The short
+loop alone changed the count by one draw (6 against 5 of 40, both with the first stage held). No
+run gained on the subset, so no 200-draw run was made and the defaults stay at K = 88 and
+D = 96. The settings of the short-loop rows, as ``ACQ_TWIN_SETTINGS``, are
+``{"cal": 1, "cal_hold": 1, "blind_interval": 8, "blind_delay": 32, "cma_limit": 1760,
+"guard_updates": 660, "qam64": {"acq_taps": 11, "mimo_acq_taps": 7, "cma_limit": 2200,
+"cma_steps": [[1100, 3], [1650, 4]], "foe_blocks": 8, "dd_shift": 8, "mimo_dd_shift": 8}}``,
+with ``"alias_zero": 0`` added for the last row.
 
 Results with stage 0
 ^^^^^^^^^^^^^^^^^^^^
@@ -1852,6 +2107,13 @@ difference was not found.
        (median 71,476), the 64-QAM locks from symbol 81,072 (median 96,628). Stage 0 gains 13
        draws on this tree
      - ``make acquisition-twin ACQ_CASES=200 ACQ_JOBS=2``
+   * - Draws 200 to 399 without stage 0, present tree
+     - at least 196 of 200
+     - 117 of 200 (16-QAM 89 of 100, 64-QAM 28 of 100), target missed. Locks from symbol 52,796
+       (median 71,868), the 64-QAM locks from symbol 86,752 (median 96,748). Stage 0 gains 5
+       draws on this set (16-QAM loses 2, 64-QAM gains 7)
+     - ``make acquisition-twin ACQ_CASES=200 ACQ_FIRST=200 ACQ_JOBS=2
+       ACQ_TWIN_SETTINGS='{"cal": 0}'``
 
 A miss is classed by the skew loaded at the record's end against the channel's I-Q skew. It is
 right when both polarizations lie within a quarter symbol of the channel's, zero when a
@@ -2033,9 +2295,24 @@ candidates, in 133 draws, the second in 53, the third in 7 and the fourth in 7. 
 the nearer candidates can therefore lock at most 133 of 200, and at least 196 needs the fourth
 entry in some draws, so four attempts (three alias restarts, each with its imbalance step) must
 fit in the record after the timing walk has ended. The runs above reached one restart at most.
-No setting tried beat the defaults, so they are kept. On the present tree stage 0 gains 13 of
-draws 0 to 199, but the run without stage 0 on draws 200 to 399 has not been made, so the
-registers keep stage 0 off (``cal`` 0) for now.
+No setting tried beat the defaults, so they are kept.
+
+On the present tree stage 0 gains on both sets of draws, 13 draws of 0 to 199 (122 against 109)
+and 5 of 200 to 399 (122 against 117), so stage 0 is to be enabled at reset (BLK_CAL.ENABLE 1).
+The run with stage 0 on draws 200 to 399 was repeated on the tree of the run without it and gave
+the same 122 draws with the same miss classes. The gain is a net figure. Of draws 200 to 399,
+stage 0 locks 25 that miss without it and misses 20 that lock without it.
+The twin's ``DEFAULTS`` keep ``cal`` at 0, which its self-tests assume, and the runs set it. Without stage 0 the 83 misses of
+draws 200 to 399 ended in the decision-directed stage of the first attempt. The frequency word was
+off in 7 of them (16-QAM 3, 64-QAM 4), the eye was open in 9 (16-QAM 7, 64-QAM 2) and closed in the
+other 67 (16-QAM 1, 64-QAM 66).
+
+The figures of the present tree are lower than those recorded earlier for the same draws 0 to
+199. Without stage 0 the earlier tree locked 113 (the defaults of Oracle runs, measured before the
+frequency delay changed) and 134 (after it), and the present tree locks 109. With stage 0 the
+earlier tree locked 134 and the present tree locks 122. Draws 0 to 19 give the same result on
+both trees, and the cause of the difference was not found. Every comparison of settings in this
+section is therefore made on one tree.
 
 The model files changed while this study ran. The frequency delay of ``vn_foe.py``, which the
 twin takes as its own, went from 24 to 48 vectors, and draws 0 to 19 without stage 0 then

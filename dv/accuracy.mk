@@ -1,8 +1,9 @@
 # accuracy and acquisition targets, memory build under Verilator
 TARGETS_OUT = $(BUILD)/targets
 TARGETS_SIM = $(TB_OUT)/verilator/mem/V$(TB_TOP_mem) $(TB_VL_RUN_FLAGS)
-# the accuracy and acquisition tests run records one at a time and read the loop registers after each
-TARGETS_TEST ?= accuracy
+# records one at a time, with the loop, controller and stage-0 registers read after each, which
+# the model comparison needs once stage 0 is enabled
+TARGETS_TEST ?= acq_stages
 ACQ_CASES ?= 4
 ACQ_FIRST ?= 0
 ACQ_JOBS ?= 1

@@ -1,3 +1,6 @@
+import os
+import shutil
+import tempfile
 import unittest
 
 import numpy as np
@@ -10,6 +13,7 @@ import vn_ingest
 import vn_model
 import vn_snr
 import vn_twin
+import vn_twin_acq
 import vn_twin_chain
 import vn_targets
 import vn_vectors
@@ -177,12 +181,62 @@ class TwinChainTest(unittest.TestCase):
     def test_accuracy_records_use_the_acquisition_settings(self):
         # the accuracy records run the block with the settings of the acquisition draws of their
         # format, which is also what the twin is given
-        with open(vn_targets.os.path.join(vn_targets.CASES, "accuracy.json")) as handle:
-            entries = vn_case.plan(vn_targets.json.load(handle))
+        entries = vn_case.plan(vn_targets.accuracy_case())
         for entry, (modulation, _) in zip(entries, vn_targets.POINTS):
             expected = vn_config.blk_settings(None, vn_targets.block_settings(modulation))
+            self.assertEqual(entry["channel"]["modulation"], modulation)
             self.assertEqual(entry["blk"], expected)
-            self.assertEqual(vn_targets.twin_settings(entry["blk"])["acq_taps"], expected["acq_bfly_taps"])
+            self.assertTrue(vn_config.blk_valid(entry["blk"]))
+            self.assertEqual(vn_targets.twin_settings(entry["blk"], modulation)["acq_taps"], expected["acq_bfly_taps"])
+
+    def test_records_program_the_twin_stage0_and_blind_loop(self):
+        # register fields mapped back give the twin's own defaults, to the registers' resolution
+        for modulation in ("qam16", "qam64"):
+            blk = vn_config.blk_settings(None, vn_targets.block_settings(modulation))
+            settings = vn_targets.twin_settings(blk, modulation)
+            self.assertEqual(blk["cal_enable"], 1)
+            self.assertEqual(settings["cal"], 1)
+            for name, resolution in (("cal_hold", 0), ("alias_zero", 0), ("cal_block_log2", 0), ("cal_blocks", 0),
+                                     ("cal_iq_log2", 0), ("cal_iq_blocks", 0), ("cal_iq_shift", 0),
+                                     ("cal_tone_min", 2**-13), ("alias_skew", 2**-9), ("alias_eye", 2e-3),
+                                     ("blind_interval", 0), ("blind_delay", 0)):
+                self.assertLessEqual(abs(settings[name] - vn_twin_acq.DEFAULTS[name]), resolution, (modulation, name))
+        self.assertEqual(vn_targets.block_settings("qam16")["cal_alias_eye"], 1639)
+        self.assertEqual(vn_targets.block_settings("qam64")["cal_alias_eye"], 390)
+
+    def test_readout_decodes_the_stage0_and_loop_registers(self):
+        # register words written from chosen values, decoded against the channel's settings
+        entry = vn_case.plan(vn_targets.random_case(3))[0]
+        channel = entry["channel"]
+        true_skew, true_cross, true_gain = vn_twin_acq.vn_twin_cal.channel_inverse(channel)
+        read = [-0.3125, 0.25]
+        folder = tempfile.mkdtemp()
+        try:
+            with open(os.path.join(folder, "result_0_adapt.txt"), "w") as handle:
+                handle.write("adapt_status 0x%08x\n" % (4 << 8 | 2 << 12))
+                handle.write("adapt_measure %d\n" % (100 << 12 | 1600))
+                # X a candidate loaded at zero, Y a candidate flipped, alias index 1
+                handle.write("cal_status 0x%08x\n" % (1 | 1 << 3 | 1 << 4 | 1 << 6 | 1 << 8))
+                handle.write("cal_skew 0x%08x\n" % ((int(read[0] * 2**16) & 0xFFFF) | int(read[1] * 2**16) << 16))
+                handle.write("cal_x 0x%08x\n" % ((-2048 & 0xFFFF) | 18432 << 16))
+                handle.write("cal_y 0x%08x\n" % (1024 | 16384 << 16))
+            with open(os.path.join(folder, "result_0_loops.txt"), "w") as handle:
+                word = int(round((channel["freq_offset"] + 1e-3) * 2**32)) & 0xFFFFFFFF
+                handle.write("foe_est 0x%08x\n" % word)
+            view = vn_targets.readout(folder, entry)
+        finally:
+            shutil.rmtree(folder)
+        self.assertEqual(view["skew_read"], read)
+        self.assertEqual(view["skew_loaded"], [0.0, -0.75])
+        self.assertEqual((view["stage"], view["attempts"], view["alias"]), (4, 3, 1))
+        self.assertEqual(view["cross"], [-0.125, 0.0625])
+        self.assertEqual(view["gain"], [1.125, 1.0])
+        self.assertAlmostEqual(view["cross_error"][0], -0.125 - true_cross[0])
+        self.assertAlmostEqual(view["gain_error"][1], 1.0 / true_gain[1] - 1)
+        self.assertAlmostEqual(view["read_error"][1], (0.25 - true_skew[1] + 0.5) % 1.0 - 0.5)
+        self.assertAlmostEqual(view["freq_error"], 1e-3, places=8)
+        self.assertEqual(channel["modulation"], "qam64")
+        self.assertAlmostEqual(view["eye"], 100 * 2**15 / 1600 / 447**2)
 
     def test_acquisition_cases_repeat(self):
         self.assertEqual(vn_targets.random_case(17), vn_targets.random_case(17))

@@ -8,11 +8,14 @@ import time
 
 import numpy as np
 
+import vn_adapt
 import vn_case
+import vn_const
 import vn_ingest
 import vn_pack
 import vn_snr
 import vn_twin_acq
+import vn_twin_cal
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(HERE))
@@ -38,12 +41,35 @@ BLOCK = {
     "adapt_mu_cma_shift": 2, "adapt_mu_rde_shift": 4, "adapt_mu_dd_shift": 7, "adapt_mu_mimo_shift": 2,
     "adapt_mu_da_shift": 7, "adapt_mu_mimo_dd_shift": 7,
 }
+
+
+def level_unit(modulation):
+    return vn_adapt.LEVEL_UNIT[vn_const.MODULATIONS[modulation]]
+
+
+def stage0_block(settings, modulation):
+    # the twin's stage 0 and blind-loop settings in register units, with stage 0 enabled in every
+    # record whatever its reset value
+    return {
+        "cal_enable": 1, "cal_hold": int(settings["cal_hold"]), "cal_alias_zero": int(settings["alias_zero"]),
+        "cal_tone_log2": int(settings["cal_block_log2"]), "cal_tone_blocks": int(settings["cal_blocks"]),
+        "cal_iq_log2": int(settings["cal_iq_log2"]), "cal_iq_blocks": int(settings["cal_iq_blocks"]),
+        "cal_iq_shift": int(settings["cal_iq_shift"]),
+        "cal_tone_min": int(round(settings["cal_tone_min"] * 2**12)),
+        "cal_alias_skew": int(round(settings["alias_skew"] * 2**8)),
+        "cal_alias_eye": int(round(settings["alias_eye"] * level_unit(modulation)**2 / 2**8)),
+        "acq_blind_interval": int(vn_adapt.MIN_INTERVAL), "acq_blind_delay": int(vn_adapt.DELAY),
+    }
+
+
+BLOCK.update(stage0_block(vn_twin_cal.DEFAULTS, "qam16"))
 FORMATS = {
     "qam16": {},
     "qam64": {"acq_bfly_taps": 11, "acq_mimo_taps": 7, "adapt_cma_updates": 200, "acq_foe_blocks": 8,
               "adapt_cma_step1_updates": 100, "adapt_mu_cma_step1_shift": 3,
               "adapt_cma_step2_updates": 150, "adapt_mu_cma_step2_shift": 4,
-              "adapt_mu_dd_shift": 8, "adapt_mu_mimo_dd_shift": 8},
+              "adapt_mu_dd_shift": 8, "adapt_mu_mimo_dd_shift": 8,
+              "cal_alias_eye": stage0_block(vn_twin_cal.DEFAULTS, "qam64")["cal_alias_eye"]},
 }
 
 
@@ -94,7 +120,7 @@ def random_case(seed):
 INITIAL_NAMES = ("identity", "rotation", "circular", "rotation_minus", "circular_minus")
 
 
-def twin_settings(blk):
+def twin_settings(blk, modulation="qam16"):
     # the twin's settings for a record's block-class set, for the settings the twin has
     for name in ("acq_cma_thresh", "acq_rde_thresh", "acq_eye_thresh", "adapt_det_thresh"):
         if int(blk[name]):
@@ -104,7 +130,7 @@ def twin_settings(blk):
     attempts = int(blk["acq_attempts"])
     settings = {
         "acq_taps": int(blk["acq_bfly_taps"]), "bfly_taps": int(blk["bfly_taps"]),
-        "interval": max(int(blk["adapt_interval"]), 88), "blind_interval": max(int(blk["adapt_interval"]), 88),
+        "interval": max(int(blk["adapt_interval"]), 88),
         "cma_shift": int(blk["adapt_mu_cma_shift"]), "rde_shift": int(blk["adapt_mu_rde_shift"]),
         "dd_shift": int(blk["adapt_mu_dd_shift"]), "da_shift": int(blk["adapt_mu_da_shift"]),
         "mimo_shift": int(blk["adapt_mu_mimo_shift"]), "mimo_dd_shift": int(blk["adapt_mu_mimo_dd_shift"]),
@@ -119,6 +145,14 @@ def twin_settings(blk):
         "attempts": attempts, "alias_margin": int(blk["foe_alias_margin"]) / 2.0**32,
         "start_word": int(vn_ingest.signed(int(blk["foe_freq"]), 32)) / 2.0**32,
         "qpsk": {}, "qam16": {}, "qam64": {},
+        "cal": int(blk["cal_enable"]), "cal_hold": int(blk["cal_hold"]), "alias_zero": int(blk["cal_alias_zero"]),
+        "cal_block_log2": int(blk["cal_tone_log2"]), "cal_blocks": int(blk["cal_tone_blocks"]),
+        "cal_iq_log2": int(blk["cal_iq_log2"]), "cal_iq_blocks": int(blk["cal_iq_blocks"]),
+        "cal_iq_shift": int(blk["cal_iq_shift"]), "cal_tone_min": int(blk["cal_tone_min"]) / 2**12,
+        "alias_skew": int(blk["cal_alias_skew"]) / 2**8,
+        "alias_eye": int(blk["cal_alias_eye"]) * 2**8 / level_unit(modulation)**2,
+        "blind_interval": int(blk["acq_blind_interval"]) or max(int(blk["adapt_interval"]), 88),
+        "blind_delay": int(blk["acq_blind_delay"]),
     }
     return settings
 
@@ -126,7 +160,8 @@ def twin_settings(blk):
 def twin_symbols(entry):
     # phase-search output of the staged acquisition in the twin, for one planned record
     record = vn_twin_acq.front_of_entry(entry)
-    case = vn_twin_acq.Case(record, twin_settings(entry["blk"]))
+    modulation = vn_twin_acq.FORMATS[int(entry["rec_cfg"]["modulation"])]
+    case = vn_twin_acq.Case(dict(record, channel=entry["channel"]), twin_settings(entry["blk"], modulation))
     case.run()
     return case.z
 
@@ -206,10 +241,23 @@ def record_entry(case_path, index):
     return vn_case.plan(case)[index]
 
 
+def accuracy_case():
+    # the channels of the accuracy case file, with the block-class sets of the acquisition draws
+    with open(os.path.join(CASES, "accuracy.json")) as handle:
+        case = json.load(handle)
+    case["defaults"]["blk"] = dict(BLOCK)
+    for record, (modulation, _) in zip(case["records"], POINTS):
+        record["blk"] = dict(FORMATS[modulation])
+    return case
+
+
 def accuracy(args):
     simulator = args.simulator.split()
-    case_path = os.path.join(CASES, "accuracy.json")
     out_dir = os.path.join(args.out, "accuracy")
+    os.makedirs(out_dir, exist_ok=True)
+    case_path = os.path.join(out_dir, "case.json")
+    with open(case_path, "w") as handle:
+        json.dump(accuracy_case(), handle, indent=1)
     started = time.time()
     reasons = simulate(case_path, out_dir, simulator, args.test, args.seed)
     print(f"simulation and model comparison: {'; '.join(reasons) or 'bit-exact'} "
@@ -252,41 +300,152 @@ def accuracy(args):
     return 1 if failed else 0
 
 
+def signed(value, bits):
+    return int(vn_ingest.signed(int(value) & ((1 << bits) - 1), bits))
+
+
+def wrapped(value):
+    return (value + 0.5) % 1.0 - 0.5
+
+
+def readout(out_dir, entry):
+    # the host's view of a record after it, with the stage-0 results against the channel's I-Q
+    # skew and imbalance, the frequency word against its offset and the last smoothed measure
+    adapt = vn_case.read_status(os.path.join(out_dir, "result_0_adapt.txt"))
+    loops = vn_case.read_status(os.path.join(out_dir, "result_0_loops.txt"))
+    needed = ("adapt_status", "adapt_measure", "cal_status", "cal_skew", "cal_x", "cal_y")
+    missing = [name for name in needed if name not in adapt] + [name for name in ("foe_est",) if name not in loops]
+    if missing:
+        raise ValueError("registers not read back: " + ", ".join(missing))
+    channel, blk = entry["channel"], entry["blk"]
+    modulation = channel["modulation"]
+    status, cal = adapt["adapt_status"][-1], adapt["cal_status"][-1]
+    read = [signed(adapt["cal_skew"][-1] >> 16 * pol, 16) / 2**16 for pol in range(2)]
+    words = (adapt["cal_x"][-1], adapt["cal_y"][-1])
+    cross = [signed(word, 16) / 2**14 for word in words]
+    gain = [(word >> 16 & 0xFFFF) / 2**14 for word in words]
+    weak = [bool(cal >> 1 + pol & 1) for pol in range(2)]
+    candidate = [bool(cal >> 3 + pol & 1) for pol in range(2)]
+    flip = [bool(cal >> 5 + pol & 1) for pol in range(2)]
+    loaded = []
+    for pol in range(2):
+        if flip[pol]:
+            loaded.append(read[pol] - np.sign(read[pol]))
+        elif candidate[pol] and int(blk["cal_alias_zero"]):
+            loaded.append(0.0)
+        else:
+            loaded.append(read[pol])
+    true_skew, true_cross, true_gain = vn_twin_cal.channel_inverse(channel)
+    measure = adapt["adapt_measure"][-1]
+    count, total = measure & 0xFFF, measure >> 12
+    stage = status >> 8 & 7
+    eye = total * 2**15 / count / level_unit(modulation)**2 if count else None
+    return {
+        "modulation": vn_const.MODULATIONS[modulation], "cal_done": bool(cal & 1), "weak": weak,
+        "candidate": candidate, "flip": flip, "alias": cal >> 8 & 3, "state": cal >> 12 & 7,
+        "skew_true": true_skew, "skew_read": read, "skew_loaded": loaded,
+        "read_error": [wrapped(r - s) for r, s in zip(read, true_skew)],
+        "cross": cross, "cross_error": [c - s for c, s in zip(cross, true_cross)],
+        "gain": gain, "gain_error": [g / s - 1 for g, s in zip(gain, true_gain)],
+        "freq_error": wrapped(signed(loops["foe_est"][-1], 32) / 2**32 - float(channel["freq_offset"])),
+        "stage": stage, "attempts": (status >> 12 & 7) + 1, "acquired": bool(status >> 19 & 1),
+        "failed": bool(status >> 18 & 1),
+        # the measure is the dispersion in the blind stages and the decision error from stage 3 on
+        "eye": eye if stage >= 3 else None, "dispersion": eye if stage < 3 else None,
+        "diverged": False, "constant": False,
+    }
+
+
+def describe(seed, lock, view):
+    if lock is not None and lock < ACQ_LIMIT:
+        text = f"case {seed}: locked at symbol {lock}"
+    else:
+        text = (f"case {seed}: no lock within {ACQ_LIMIT} symbols, "
+                f"{vn_twin_acq.STAGE_NAMES[view['stage']]} in attempt {view['attempts']}")
+    text += ", frequency error {:+.2e}, I-Q skew X {:+.3f} Y {:+.3f} read {:+.3f} {:+.3f} loaded {:+.3f} {:+.3f}".format(
+        view["freq_error"], *view["skew_true"], *view["skew_read"], *view["skew_loaded"])
+    text += ", cross {:+.3f} {:+.3f} gain {:.3f} {:.3f} against {:+.3f} {:+.3f} and {:.3f} {:.3f}".format(
+        *view["cross"], *view["gain"], *[c - e for c, e in zip(view["cross"], view["cross_error"])],
+        *[g / (1 + e) for g, e in zip(view["gain"], view["gain_error"])])
+    if view["eye"] is not None:
+        text += f", eye {view['eye']:.2f}"
+    elif view["dispersion"] is not None:
+        text += f", dispersion {view['dispersion']:.2f}"
+    return text
+
+
 def acquisition_case(seed, args):
     out_dir = os.path.join(args.out, "acquisition", f"case_{seed}")
     os.makedirs(out_dir, exist_ok=True)
     case_path = os.path.join(out_dir, "case.json")
+    case = random_case(seed)
     with open(case_path, "w") as handle:
-        json.dump(random_case(seed), handle, indent=1)
+        json.dump(case, handle, indent=1)
     started = time.time()
     reasons = simulate(case_path, out_dir, args.simulator.split(), args.test, args.seed)
-    lock = None if reasons else first_lock(rtl_lock(out_dir)[0])
-    return reasons, lock, time.time() - started
+    lock = view = None
+    if not reasons:
+        lock = first_lock(rtl_lock(out_dir)[0])
+        try:
+            view = readout(out_dir, vn_case.plan(case)[0])
+        except (OSError, ValueError) as problem:
+            reasons.append(str(problem))
+        else:
+            with open(os.path.join(out_dir, "readout.json"), "w") as handle:
+                json.dump(dict(view, seed=seed, lock=lock), handle, indent=1)
+    return reasons, lock, view, time.time() - started
+
+
+def spread(values):
+    values = np.abs(np.asarray(values, dtype=float))
+    return f"largest {values.max():.4f}, rms {np.sqrt(np.mean(values ** 2)):.4f}"
 
 
 def acquisition(args):
     misses = []
+    failures = []
+    views = []
+    causes = {}
     passes = 0
     seeds = range(args.first, args.first + args.cases)
+    names = {0: "QPSK", 1: "16-QAM", 2: "64-QAM"}
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         outcomes = pool.map(lambda seed: acquisition_case(seed, args), seeds)
-        for seed, (reasons, lock, seconds) in zip(seeds, outcomes):
+        for seed, (reasons, lock, view, seconds) in zip(seeds, outcomes):
             if reasons:
-                misses.append((seed, "; ".join(reasons)))
+                failures.append((seed, "; ".join(reasons)))
                 print(f"case {seed}: FAIL ({'; '.join(reasons)}, {seconds:.0f} s)", flush=True)
-            elif lock is None or lock >= ACQ_LIMIT:
-                misses.append((seed, "no lock"))
-                print(f"case {seed}: no lock within {ACQ_LIMIT} symbols ({seconds:.0f} s)", flush=True)
-            else:
+                continue
+            views.append(view)
+            line = describe(seed, lock, view)
+            print(f"{line} ({seconds:.0f} s)", flush=True)
+            if lock is not None and lock < ACQ_LIMIT:
                 passes += 1
-                print(f"case {seed}: locked at symbol {lock} ({seconds:.0f} s)", flush=True)
+            else:
+                misses.append(line)
+                key = (vn_twin_acq.cause(view), view["modulation"])
+                causes[key] = causes.get(key, 0) + 1
     print(f"{passes} of {args.cases} cases locked within {ACQ_LIMIT} symbols")
+    if views:
+        # no accuracy is specified for these, so they are figures and not a verdict
+        print(f"stage-0 readout over {2 * len(views)} polarizations against the channel:")
+        print("  read skew error, symbol (mod 1): " + spread([e for v in views for e in v["read_error"]]))
+        print("  cross factor error: " + spread([e for v in views for e in v["cross_error"]]))
+        print("  gain factor error, relative: " + spread([e for v in views for e in v["gain_error"]]))
+        print("  weak tones {}, stage 0 not done in {} records".format(
+            sum(sum(v["weak"]) for v in views), sum(not v["cal_done"] for v in views)))
+    if failures:
+        print("failed runs:")
+        for seed, reason in failures:
+            print(f"  case {seed}: {reason}")
     if misses:
         print("misses:")
-        for seed, reason in misses:
-            print(f"  case {seed}: {reason}")
+        for line in misses:
+            print("  " + line)
+        print("misses by cause: " + ", ".join(
+            f"{what} {names[m]} {count}" for (what, m), count in sorted(causes.items())))
     required = args.cases - args.cases * 4 // 200
-    return 0 if passes >= required else 1
+    return 0 if passes >= required and not failures else 1
 
 
 def main(argv=None):

@@ -74,7 +74,6 @@ DEFAULTS = {
     "attempts": 5,
     "alias_margin": 0.01,
     "start_word": 0.0,
-    "cal": 0, "cal_hold": 0, "alias_eye": 0.5, "alias_zero": 1,
     **vn_twin_cal.DEFAULTS,
     "oracle": "",
     "timing_ramp_shift": 0,

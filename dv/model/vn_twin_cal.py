@@ -19,8 +19,12 @@ DELAY_STEPS = 64
 # symbols of the generated records of the accuracy study
 STUDY_SYMBOLS = 14_000
 
-# stage 0 settings, which a block-class set can override
+# stage 0 settings, which a block-class set can override (alias_eye in squared level units)
 DEFAULTS = {
+    "cal": 0,
+    "cal_hold": 0,
+    "alias_zero": 1,
+    "alias_eye": 0.5,
     "cal_block_log2": 10,
     "cal_blocks": 2,
     "cal_tone_min": 0.002,
