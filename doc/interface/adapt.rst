@@ -542,7 +542,8 @@ from the twin's run over the 400 polarizations of acquisition draws 0 to 199 wit
        holds its calibration
      - 1/128 symbol
 
-The cross and gain limits include the effect of the read skew's own error. Once the first stage
+The cross and gain limits hold when the loaded skew is the candidate nearest the channel's, and
+they include the effect of the read skew's own error. Once the first stage
 adapts, its taps carry a delay, gain and rotation shared with the butterfly, and no accuracy is
 specified for figures read from them then.
 

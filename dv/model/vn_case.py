@@ -576,14 +576,22 @@ def signed16(value):
     return value - 0x10000 if value & 0x8000 else value
 
 
+# the specification's accuracy of stage 0 (adaptation, First-stage calibration)
+CAL_READ_LIMIT = 0.18
+CAL_CROSS_LIMIT = 0.13
+CAL_GAIN_LIMIT = 0.07
+
+
 def check_cal_readout(report, record, entry, status):
-    # the read I-Q skew against the channel's: within cal_alias_skew of it, directly or through
-    # the alias a whole symbol away, which is when the specification counts a skew as calibrated
+    # the read I-Q skew against the channel's modulo one symbol, and for a polarization whose read
+    # loads as it stands (neither weak nor a candidate) the cross and gain factors against the
+    # channel's tangent of the phase error and gain ratio over its cosine
     wanted = entry.get("expect_cal")
     if not wanted:
         return
-    if "cal_status" not in status or "cal_skew" not in status:
-        report.mismatch(record, "expect_cal", "CAL_STATUS and CAL_SKEW", "read after the record", "absent")
+    labels = ("cal_status", "cal_skew", "cal_x", "cal_y")
+    if any(label not in status for label in labels):
+        report.mismatch(record, "expect_cal", "CAL_STATUS, CAL_SKEW, CAL_X and CAL_Y", "read after the record", "absent")
         return
     word = status["cal_status"][-1]
     if "done" in wanted and (word & 1) != int(wanted["done"]):
@@ -591,7 +599,8 @@ def check_cal_readout(report, record, entry, status):
     if not wanted.get("skew_calibrated"):
         return
     alias_skew = int(entry["blk"]["cal_alias_skew"])
-    skews = entry["channel"]["skew"]
+    channel = entry["channel"]
+    skews = channel["skew"]
     for pol in range(2):
         name = "XY"[pol]
         phi = signed16(status["cal_skew"][-1] >> (16 * pol))
@@ -602,11 +611,26 @@ def check_cal_readout(report, record, entry, status):
             report.mismatch(record, "expect_cal", f"CAND_{name} for read skew {phi}", rule, candidate)
         channel_skew = float(skews[2 * pol]) - float(skews[2 * pol + 1])
         read = phi / 65536
-        near = abs(read - channel_skew) <= alias_skew / 256
-        flipped = candidate and abs(read - np.sign(read) - channel_skew) <= alias_skew / 256
-        if not (near or flipped):
-            report.mismatch(record, "expect_cal", f"read I-Q skew of {name} in symbols",
-                            f"{channel_skew:.4f} within {alias_skew / 256:.4f}, or its alias", f"{read:.4f}")
+        error = (read - channel_skew + 0.5) % 1.0 - 0.5
+        print(f"record {record} {name}: read skew {read:+.4f} against {channel_skew:+.4f}, error {error:+.4f} symbol")
+        if weak or abs(error) > CAL_READ_LIMIT:
+            report.mismatch(record, "expect_cal", f"read I-Q skew of {name} in symbols, modulo one",
+                            f"{channel_skew:.4f} within {CAL_READ_LIMIT}", f"{read:.4f}")
+        if weak or candidate:
+            continue
+        factors = status[labels[2 + pol]][-1]
+        cross = signed16(factors) / 2.0**14
+        gain = signed16(factors >> 16) / 2.0**14
+        phase = np.deg2rad(float(channel.get("iq_phase_deg", [0.0, 0.0])[pol]))
+        ratio = 10 ** (float(channel.get("iq_gain_db", [0.0, 0.0])[pol]) / 20)
+        print(f"record {record} {name}: cross {cross:+.4f} against {np.tan(phase):+.4f}, "
+              f"gain {gain:.4f} against {ratio / np.cos(phase):.4f}")
+        if abs(cross - np.tan(phase)) > CAL_CROSS_LIMIT:
+            report.mismatch(record, "expect_cal", f"cross factor of {name}",
+                            f"{np.tan(phase):.4f} within {CAL_CROSS_LIMIT}", f"{cross:.4f}")
+        if abs(gain * np.cos(phase) / ratio - 1.0) > CAL_GAIN_LIMIT:
+            report.mismatch(record, "expect_cal", f"gain factor of {name}",
+                            f"{ratio / np.cos(phase):.4f} within {CAL_GAIN_LIMIT:.0%}", f"{gain:.4f}")
 
 
 def compare_snapshot(report, record, result, status):
