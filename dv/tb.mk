@@ -107,6 +107,15 @@ TB_TESTS_CI += \
   acq_srst:stream:acq_reset:all \
   acq_rerun:mem:acq_rerun:all \
   acq_rerun:stream:acq_rerun:all
+TB_TESTS_CI += \
+  cal_skew:mem:cal_skew:all \
+  cal_skew:stream:cal_skew:all \
+  cal_restart:mem:cal_restart:all \
+  cal_restart:stream:cal_restart:all \
+  cal_imbalance:mem:cal_imbalance:all \
+  cal_imbalance:stream:cal_imbalance:all \
+  cal_pair:mem:cal_pair:all \
+  cal_pair:stream:cal_pair:all
 TB_TESTS_LONG = throughput:mem:tb_throughput:none loop_throughput:mem:loop_throughput:none \
   ratio_long:mem:ratio_long:none
 

@@ -7,6 +7,7 @@ import sys
 import numpy as np
 
 import vn_adapt
+import vn_cal
 import vn_channel
 import vn_config
 import vn_fixed
@@ -19,7 +20,7 @@ SYM_BASE = 0x02_0000_0000
 DEC_BASE = 0x03_0000_0000
 REGION_STRIDE = 0x0100_0000
 CASE_KEYS = {"channel", "rec", "blk", "coef_init", "host_coef", "commits", "repeat",
-             "irq_on_done", "lag_samples", "expect_acq"}
+             "irq_on_done", "lag_samples", "expect_acq", "expect_stage0"}
 
 
 def merge(base, extra):
@@ -159,7 +160,7 @@ def plan(case):
         records.append({"index": index, "channel": channel, "rec_cfg": rec_cfg, "blk": blk,
                         "coef_init": coef_init, "host_coef": start_window, "write_host": write_host,
                         "commits": commits, "irq_on_done": int(item.get("irq_on_done", 1)),
-                        "expect_acq": item.get("expect_acq")})
+                        "expect_acq": item.get("expect_acq"), "expect_stage0": item.get("expect_stage0")})
     return records
 
 
@@ -428,6 +429,114 @@ def compare_cal(report, record, entry, result, status):
             report.mismatch(record, "status", label, f"0x{expected:08x}", f"0x{status[label][-1]:08x}")
 
 
+def signed16(value):
+    return vn_fixed.wrap(value & 0xFFFF, 16)
+
+
+def channel_iq_skew(entry):
+    # delay of Q less delay of I in symbols; a tributary with a larger skew setting is sampled later
+    skew = entry["channel"]["skew"]
+    return [float(skew[2 * pol]) - float(skew[2 * pol + 1]) for pol in range(2)]
+
+
+def turn_error(read, wanted):
+    # difference modulo one symbol, in -0.5 to 0.5
+    return (read - wanted + 0.5) % 1.0 - 0.5
+
+
+def cal_readout(result, status):
+    # CAL_* as the host read them, the model's where the testbench wrote none (compare_cal fails those)
+    words = {label: status[label][-1] if label in status else result.adapt[label] for label in CAL_FIELDS}
+    flags = words["cal_status"]
+    return {"phi": [signed16(words["cal_skew"]), signed16(words["cal_skew"] >> 16)],
+            "weak": [(flags >> 1) & 1, (flags >> 2) & 1], "candidate": [(flags >> 3) & 1, (flags >> 4) & 1],
+            "flips": [pol for pol in range(2) if (flags >> (5 + pol)) & 1], "alias": (flags >> 8) & 3,
+            "done": flags & 1, "cross": [signed16(words["cal_x"]), signed16(words["cal_y"])],
+            "gain": [signed16(words["cal_x"] >> 16), signed16(words["cal_y"] >> 16)]}
+
+
+def check_cal_points(report, record, entry, result, status, stored):
+    # stage 0 against the channel: the read skew, the alias list and the loaded skew, with the
+    # only bound that the specification states, its guaranteed range (a read within ALIAS_SKEW of
+    # the channel's skew modulo one symbol, or a flip set that loads it)
+    wanted = entry.get("expect_stage0")
+    if not wanted:
+        return
+    blk = entry["blk"]
+    bound = blk["cal_alias_skew"] / 256.0
+    skew = channel_iq_skew(entry)
+    seen = cal_readout(result, status)
+    if not seen["done"]:
+        report.mismatch(record, "expect_stage0", "CAL_STATUS.DONE", 1, 0)
+        return
+    for pol in range(2):
+        read = seen["phi"][pol] / vn_cal.TURN
+        error = turn_error(read, skew[pol])
+        print(f"record {record} {'XY'[pol]}: channel skew {skew[pol]:+.4f}, read {read:+.4f}, "
+              f"error {error:+.4f} symbol modulo one")
+        if seen["weak"][pol] or abs(error) > bound:
+            report.mismatch(record, "expect_stage0", f"read skew of {'XY'[pol]} modulo one symbol",
+                            f"{skew[pol]:+.4f} within {bound:.4f}", "weak" if seen["weak"][pol] else f"{read:+.4f}")
+
+    if "candidates" in wanted and seen["candidate"] != [int(flag) for flag in wanted["candidates"]]:
+        report.mismatch(record, "expect_stage0", "alias candidates", wanted["candidates"], seen["candidate"])
+    aliases = [sorted(flips) for flips in stored.aliases]
+    if "aliases" in wanted and aliases != [sorted(flips) for flips in wanted["aliases"]]:
+        report.mismatch(record, "expect_stage0", "alias list", wanted["aliases"], aliases)
+    if "alias" in wanted and seen["alias"] != int(wanted["alias"]):
+        report.mismatch(record, "expect_stage0", "alias index", wanted["alias"], seen["alias"])
+
+    def loaded(flips):
+        return [value / vn_cal.TURN for value in
+                vn_cal.loaded_skew(seen["phi"], seen["candidate"], flips, int(blk["cal_alias_zero"]))]
+
+    def fits(values):
+        return all(abs(value - target) <= bound for value, target in zip(values, skew))
+
+    if not blk["cal_alias_zero"]:
+        # the range holds at ALIAS_ZERO 0 only, because with it set a candidate loads zero until flipped
+        options = [[round(float(value), 4) for value in loaded(flips)] for flips in stored.aliases]
+        if not any(fits(values) for values in options):
+            report.mismatch(record, "expect_stage0", "a flip set that loads the channel's skews",
+                            f"{skew} within {bound:.4f}", options)
+    if wanted.get("loaded"):
+        values = loaded(seen["flips"])
+        if not fits(values):
+            report.mismatch(record, "expect_stage0", "loaded skew after the record", f"{skew} within {bound:.4f}",
+                            [round(float(value), 4) for value in values])
+
+    if wanted.get("restart_loads"):
+        # every alias restart loads the first stage and reruns the imbalance blocks, one load each
+        history = result.adapt["history"]
+        loads = [vidx for vidx, _ in result.cal_loads]
+        restarts = [(w, history[number + 1][0] if number + 1 < len(history) else None)
+                    for number, (w, stage, attempt) in enumerate(history) if stage == 0 and attempt > 0]
+        if not restarts:
+            report.mismatch(record, "expect_stage0", "alias restarts", "at least one", 0)
+        for w, end in restarts:
+            count = len([vidx for vidx in loads if vidx > w and (end is None or vidx <= end)])
+            if end is None or count != blk["cal_iq_blocks"]:
+                report.mismatch(record, "expect_stage0", f"imbalance loads after the alias restart at {w}",
+                                blk["cal_iq_blocks"], f"{count}, stage 0 {'unfinished' if end is None else 'ended'}")
+
+    # the specification states no accuracy for the factors, so only their direction is held
+    phase = entry["channel"]["iq_phase_deg"]
+    gain_db = entry["channel"]["iq_gain_db"]
+    for pol in range(2):
+        cross = seen["cross"][pol] / vn_cal.UNIT
+        gain = seen["gain"][pol] / vn_cal.UNIT
+        angle = np.deg2rad(float(phase[pol]))
+        ideal = 10 ** (float(gain_db[pol]) / 20) / np.cos(angle)
+        print(f"record {record} {'XY'[pol]}: c {cross:+.4f} against tan {np.tan(angle):+.4f}, "
+              f"g {gain:.4f} against {ideal:.4f}")
+        if wanted.get("imbalance"):
+            if phase[pol] and np.sign(cross) != np.sign(phase[pol]):
+                report.mismatch(record, "expect_stage0", f"sign of CROSS of {'XY'[pol]}", np.sign(phase[pol]), cross)
+            if gain_db[pol] and np.sign(gain - 1.0) != np.sign(gain_db[pol]):
+                report.mismatch(record, "expect_stage0", f"GAIN of {'XY'[pol]} against 1.0", np.sign(gain_db[pol]),
+                                gain)
+
+
 def follows(seen, allowed):
     # seen values, each change once, must appear in the order of the allowed sequence
     position = 0
@@ -468,7 +577,7 @@ def compare_acq(report, record, result, status, before):
         report.mismatch(record, "status", "sampled stages", "pairs of seen_vidx and seen_status", len(words))
         return
     history = [(int(w), int(stage) << 8 | int(attempt) << 12) for w, stage, attempt in state["history"]]
-    stale = [(0, 0), before]
+    stale = [(0, 0), (0, 0x100), before]
     while vidx and (vidx[0], words[0] & 0x7700) in stale:
         vidx, words = vidx[1:], words[1:]
     # STAGE, ATTEMPT and ADAPT_STAGE_VIDX change together, so every sampled pair is a change of the model
@@ -895,6 +1004,7 @@ def check(case_path, sim_dir, build, limit, monitors):
         if "seen_status" in adapt or "adapt_stage_vidx" in adapt:
             compare_acq(report, index, result, adapt, before)
         compare_cal(report, index, entry, result, adapt)
+        check_cal_points(report, index, entry, result, adapt, model.adapt.cal)
         check_acq_points(report, index, entry, result, placed)
         if "stage" in result.adapt:
             before = (result.adapt["stage_vidx"], acq_status(result.adapt) & 0x7700)

@@ -243,6 +243,7 @@ package vn_tb_tests_pkg;
         "adapt_srst": reset_test(1);
         "acq_stages", "acq_restart", "acq_monitor", "acq_aided", "acq_commit", "acq_commit_guard", "acq_freq":
           acq_test();
+        "cal_skew", "cal_restart", "cal_imbalance", "cal_pair": acq_test();
         "acq_hw_reset": reset_test(0, 1);
         "acq_srst": reset_test(1, 1);
         "acq_rerun": rerun();
