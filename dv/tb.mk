@@ -115,7 +115,15 @@ TB_TESTS_CI += \
   cal_srst:mem:cal_reset:all \
   cal_srst:stream:cal_reset:all \
   cal_readout:mem:cal_readout:all \
-  cal_readout:stream:cal_readout:all
+  cal_readout:stream:cal_readout:all \
+  cal_skew:mem:cal_skew:all \
+  cal_skew:stream:cal_skew:all \
+  cal_restart:mem:cal_restart:all \
+  cal_restart:stream:cal_restart:all \
+  cal_imbalance:mem:cal_imbalance:all \
+  cal_imbalance:stream:cal_imbalance:all \
+  cal_pair:mem:cal_pair:all \
+  cal_pair:stream:cal_pair:all
 TB_TESTS_LONG = throughput:mem:tb_throughput:none loop_throughput:mem:loop_throughput:none \
   ratio_long:mem:ratio_long:none
 
