@@ -553,7 +553,9 @@ with ``|s| > 0.5`` reads as ``s - 1`` or ``s + 1`` plus the read error e, and it
 candidate only if that read lies beyond ``cal_alias_skew``, that is when
 ``|s| + |e| < 1 - cal_alias_skew / 2**8``. With the read limit of 0.18 symbol and the reset value
 of ``cal_alias_skew`` (51, 0.199 symbol) the guaranteed range is 0.62 symbol in magnitude per
-polarization. A skew of up to 1 symbol can be loaded. The weakest tone strength in acquisition
+polarization. The range holds with ``cal_alias_zero`` 0. With it set, a candidate that is not
+flipped loads zero skew, so an ambiguous skew within half a symbol is never loaded by stage 0
+and the first stage must learn it while it adapts. A skew of up to 1 symbol can be loaded. The weakest tone strength in acquisition
 draws 0 to 199 was 0.0098, at a DGD of 0.48 symbol.
 
 Acquisition controller

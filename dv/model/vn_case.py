@@ -476,9 +476,9 @@ def check_cal_points(report, record, entry, result, status, stored):
         error = turn_error(read, skew[pol])
         print(f"record {record} {'XY'[pol]}: channel skew {skew[pol]:+.4f}, read {read:+.4f}, "
               f"error {error:+.4f} symbol modulo one")
-        if seen["weak"][pol] or abs(error) > bound:
+        if seen["weak"][pol] or abs(error) > CAL_READ_LIMIT:
             report.mismatch(record, "expect_stage0", f"read skew of {'XY'[pol]} modulo one symbol",
-                            f"{skew[pol]:+.4f} within {bound:.4f}", "weak" if seen["weak"][pol] else f"{read:+.4f}")
+                            f"{skew[pol]:+.4f} within {CAL_READ_LIMIT}", "weak" if seen["weak"][pol] else f"{read:+.4f}")
 
     if "candidates" in wanted and seen["candidate"] != [int(flag) for flag in wanted["candidates"]]:
         report.mismatch(record, "expect_stage0", "alias candidates", wanted["candidates"], seen["candidate"])
@@ -521,7 +521,7 @@ def check_cal_points(report, record, entry, result, status, stored):
                 report.mismatch(record, "expect_stage0", f"imbalance loads after the alias restart at {w}",
                                 blk["cal_iq_blocks"], f"{count}, stage 0 {'unfinished' if end is None else 'ended'}")
 
-    # the specification states no accuracy for the factors, so only their direction is held
+    # the factors against the channel within the specification's accuracy, and their direction
     phase = entry["channel"]["iq_phase_deg"]
     gain_db = entry["channel"]["iq_gain_db"]
     for pol in range(2):
@@ -537,6 +537,12 @@ def check_cal_points(report, record, entry, result, status, stored):
             if gain_db[pol] and np.sign(gain - 1.0) != np.sign(gain_db[pol]):
                 report.mismatch(record, "expect_stage0", f"GAIN of {'XY'[pol]} against 1.0", np.sign(gain_db[pol]),
                                 gain)
+            if abs(cross - np.tan(angle)) > CAL_CROSS_LIMIT:
+                report.mismatch(record, "expect_stage0", f"CROSS of {'XY'[pol]}",
+                                f"{np.tan(angle):+.4f} within {CAL_CROSS_LIMIT}", f"{cross:+.4f}")
+            if abs(gain / ideal - 1.0) > CAL_GAIN_LIMIT:
+                report.mismatch(record, "expect_stage0", f"GAIN of {'XY'[pol]}",
+                                f"{ideal:.4f} within {CAL_GAIN_LIMIT:.0%}", f"{gain:.4f}")
 
 
 def follows(seen, allowed):
