@@ -81,6 +81,8 @@ rtl/adapt/vn_adapt_seq.sv
 rtl/adapt/vn_adapt_ctl.sv
 rtl/adapt/vn_adapt_ctap.sv
 rtl/adapt/vn_adapt_sched.sv
+rtl/adapt/vn_adapt_short_err.sv
+rtl/adapt/vn_adapt_short.sv
 rtl/adapt/vn_adapt_snap.sv
 rtl/adapt/vn_adapt_cal_iq.sv
 rtl/adapt/vn_adapt_cal_image.sv

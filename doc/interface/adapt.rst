@@ -239,6 +239,10 @@ stages 1 to 3 before this one (see Acquisition controller). It is ``adapt_mu_cma
 ``adapt_cma_step2_updates`` is not zero and ``B >= adapt_cma_step2_updates``, otherwise
 ``adapt_mu_cma_step1_shift`` when ``adapt_cma_step1_updates`` is not zero and
 ``B >= adapt_cma_step1_updates``, and ``adapt_mu_cma_shift`` in every other case.
+For a short update (see Intervals and updates) B is replaced by the number of earlier updates
+whose interval ends lie at or after the latest record start, initializing commit or restart that
+took effect at or before m. The short loop chooses its shift before the controller has seen the
+preceding updates, so it cannot use the controller's count.
 
 The filters drop the increments of taps that are inactive at the vector where they take effect,
 so a tap count changed by commit applies to increments from the same vector as to the filter
@@ -276,24 +280,29 @@ Intervals and updates
 
 An interval ends at data vector v when the number of data vectors since the previous interval end
 (or since the record start), v included, reaches ``K = max(adapt_interval, 88)`` with the
-``adapt_interval`` of vector v. In the automatic mode, while the controller's current stage after
-its latest decision (or after the latest record start, initializing commit or end of stage 0) is 0
-to 3, and ``acq_blind_interval`` of vector v is not zero, K is that value instead. The interval
-end makes an update when the mode in use at v is not
-frozen. Otherwise its sums are discarded and nothing else happens. Sums of an interval that the
-record ends before completing are discarded too.
+``adapt_interval`` of vector v. In the automatic mode, while the stage in effect at v (see
+Acquisition controller) is 0 to 3 and ``acq_blind_interval`` of vector v is not zero, K is that
+value instead. The interval end makes an update when the mode in use at v is not frozen.
+Otherwise its sums are discarded and nothing else happens. Sums of an interval that the record
+ends before completing are discarded too.
 
-The increments of an update whose interval ends at vector m take effect on MIMO output vector
-``m + D`` and butterfly output vector ``m + D``, with **D = 96**. The filters accept them with MIMO
-input vector ``m + 97`` and butterfly input vector ``m + 98``. A filter that receives no vector
-with that index before the next record starts drops the increments. For a record of N data vectors
-the MIMO input sees indices up to N + 10 and the butterfly input up to N + 9, so an update at
-m = N - 88 still reaches the MIMO filter but not the butterfly.
+An update whose interval ends at vector m is short when the mode is automatic, the stage in effect
+at m is 1, 2 or 3 and ``acq_blind_delay`` of vector m is 32. Its delay is then **D = 32**. Every
+other update has **D = 96**. The increments of the update take effect on MIMO output vector
+``m + D`` and butterfly output vector ``m + D``, and the filters accept them with MIMO input vector
+``m + D + 1`` and butterfly input vector ``m + D + 2``. A short update has no MIMO increments (see
+Registers for the commit check that ensures it). A filter that receives no vector with that index
+before the next record starts drops the increments. For a record of N data vectors the MIMO input
+sees indices up to N + 10 and the butterfly input up to N + 9, so an update at m = N - 88 with
+D = 96 still reaches the MIMO filter but not the butterfly.
 
-D covers the latency from a butterfly input vector to the update that its error feeds. The count
-below is in clocks from butterfly input vector ``m + 10``, the last one that the error of vector m
-needs (2 vectors of butterfly look-ahead and 8 of phase-search look-ahead), with vectors arriving
-one per clock, which is the worst case.
+The decision that the controller makes at an update takes effect at ``w = m + 96`` whatever the
+delay of the update (see Acquisition controller).
+
+D = 96 covers the latency from a butterfly input vector to the update that its error feeds. The
+count below is in clocks from butterfly input vector ``m + 10``, the last one that the error of
+vector m needs (2 vectors of butterfly look-ahead and 8 of phase-search look-ahead), with vectors
+arriving one per clock, which is the worst case.
 
 .. list-table:: Delay count
    :header-rows: 1
@@ -319,19 +328,63 @@ one per clock, which is the worst case.
 The data-aided reference of vector m leaves the decision unit 4 clocks after m leaves the phase
 search and is taken in the fourth clock of error forming, so it adds nothing to the count.
 
-The increments of one update are held in the gradient engine until both filters have taken them,
-so the next interval must not end before butterfly input vector ``m + 98`` has been accepted. This
-sets the minimum interval of 88 vectors (D - 8), and smaller values of ``adapt_interval`` are
-applied as 88.
+The increments of an update with D = 96 are held in the gradient engine until both filters have
+taken them, so the next such interval must not end before butterfly input vector ``m + 98`` has
+been accepted. This sets the minimum interval of 88 vectors (D - 8), and smaller values of
+``adapt_interval`` are applied as 88.
 
-The blind stages have an interval and a delay of their own, ``acq_blind_interval`` and
-``acq_blind_delay``. The engine forms the blind error at the same point as the decision-directed
-one, after the phase search, so the delay count above applies to it and the only blind delay it
-supports is 96. The increments of all taps of an update are scaled and retired in 8 clocks whatever
-the tap count, so the shortest interval at delay D is ``K_min(N) = D - 8`` for every active tap
-count N from 3 to 31, which is 88. A commit with ``acq_blind_delay`` other than 96, or with
-``acq_blind_interval`` neither zero nor at least ``K_min``, is rejected (REJ_ADAPT_INTERVAL, see
-Registers). The regressor histories hold 128 vectors, which covers D and the spans of both filters.
+**Short blind loop.** The blind error needs neither the phase-search look-ahead nor the carrier
+path. For short updates the engine forms the CMA or radius-directed error of each vector from the
+butterfly output as the vector leaves the butterfly, with the values of Errors, and sums and
+scales the butterfly gradient in a loop of its own. The count below is in clocks from butterfly
+input vector ``m + 2``, the last one that the blind error of vector m needs.
+
+.. list-table:: Delay count of the short loop
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Step
+     - Clocks
+   * - Butterfly
+     - 10
+   * - Error forming and error queue
+     - 8
+   * - Gradient summing, scaling and increment registers
+     - 14
+   * - Needed
+     - 32
+   * - Butterfly input vector ``m + D + 2``
+     - at least D
+
+The short loop takes the error of vector v into its gradient sums when butterfly input vector
+``v + 20`` arrives, so that the sums of the update at m are complete 14 clocks after butterfly
+input vector ``m + 20``. At most two short updates are then in flight, whatever the vector rate.
+The loop keeps its own copy of the settings, the stage and the guard counter, taken as the vectors
+leave the butterfly, which gives the same values as after the phase search.
+
+The short loop scales the increments of all 31 taps of the four butterfly filters in 8 clocks
+whatever the acquisition tap count, so its minimum interval is ``K_min(N) = 8`` for every
+acquisition tap count N from 3 to 31. It runs at the single delay of 32 vectors, because a queue
+position that depends on the delay would let a commit reorder the errors in the queue. The MIMO
+filter is frozen or held while the short loop runs, because its gradient needs the center-tap
+mapping and could not meet a delay of 32. Where the increments of a short update and of an update
+with D = 96 that uses vectors would take effect at the same butterfly vector, which only a commit
+that changes the delay or the mode within a record can cause, the butterfly takes those with
+D = 96 and the short update's increments and guard write are dropped. An update with D = 96 that
+uses no vector sends nothing and leaves that vector to the short update, which is the case after
+every restart out of stage 4.
+
+The blind stages take their interval and delay from ``acq_blind_interval`` and
+``acq_blind_delay`` (BLK_ACQ_BLIND). A commit is rejected (REJ_ADAPT_INTERVAL, see Registers) when
+the delay is neither 96 nor 32, when it is 96 and ``acq_blind_interval`` is neither zero nor at
+least 88, when it is 32 and ``acq_blind_interval`` is neither zero nor at least 8, and when it is 32
+in the automatic mode while the MIMO filter would adapt in the blind stages
+(``adapt_mimo_frozen`` clear and not both ``cal_enable`` and ``cal_hold`` set). The
+decision-directed and data-aided stages always run with D = 96 and ``K >= 88``.
+
+The regressor histories of the butterfly and of the MIMO filter hold 128 vectors each, which
+covers the largest delay of 96 vectors and the spans of both filters (4 and 2 vectors). The short
+loop reads a butterfly history of its own of 64 vectors, which covers its lead of 20 vectors.
 
 Modes
 ~~~~~
@@ -559,9 +612,10 @@ Every attempt starts in stage 1 from an initial butterfly state (see the equaliz
 first-stage image, which is center taps unless stage 0 has run (see First-stage calibration). An
 attempt whose restart advances the alias index starts in stage 0 instead. The controller acts only
 at updates. The decision made at the update of the interval that ends at vector m takes effect from
-vector ``w = m + D`` on, together with the increments of that update, and every unit applies it when
-its own vector w passes. The stage and attempt in effect at a vector are therefore those of the
-latest decision whose w the vector has reached, or those set by the latest record start or
+vector ``w = m + 96`` on, and every unit applies it when its own vector w passes. An update with
+D = 96 sends its increments to the filters with its decision. A short update sends them at
+``m + D``, before the decision. The stage and attempt in effect at a vector are therefore those of
+the latest decision whose w the vector has reached, or those set by the latest record start or
 initializing commit.
 
 **Stage 0.** Stage 0 is in effect at vector v when the latest entry of stage 0 or alias restart
@@ -571,15 +625,31 @@ write, no decision and no measure entry, and U, n, B and the guard counter keep 
 end of stage 0 is a change to stage 1 at ``w_end``, which sets n to 0, clears the measure history
 and sets r to ``w_end - 1``. It sends no decision to the filters, whose stage is already 1.
 
-**Vectors used.** An update uses only vectors of the stage and attempt that it runs in. The
-restart point r is the largest of w - 1 over the changes (stage changes, ends of stage 0 and
-restarts) that the record has decided and not voided, and of c over its initializing commits with
-``adapt_mode`` 4 (see Record start and reset), and -1 without either. The gradient sums and the
-update values below restart after r, so the update at m uses the vectors of its interval that lie
-after r and whose slot contributes. An update with ``m <= r`` uses no vector. Its increments are
-zero, it makes no guard write, it adds no measure entry and the determinant monitor does not judge
-it, but it counts as an update everywhere else. With K below 96 the first update after a change is
-such an update.
+**Vectors used.** An update never applies increments formed in one stage or attempt to the
+coefficients of another. For the update at m with delay D, the restart point ``r(m)`` is the
+largest of
+
+* w - 1 over the changes (stage changes, ends of stage 0 and restarts) that the record decided at
+  earlier updates, did not void and that take effect at ``w <= m + D``,
+* c over the initializing commits ``c <= m`` with ``adapt_mode`` 4 (see Record start and reset),
+
+and -1 without either. A change decided at an earlier update but taking effect after ``m + D``
+does not count, because the increments of the update land before it. The gradient sums and the
+update values below restart after the point of every change and commit, so the update at m uses
+the vectors of its interval that lie after ``r(m)`` and whose slot contributes. An update with
+``m <= r(m)`` uses no vector. Its increments are zero, it makes no guard write, it adds no measure
+entry and the determinant monitor does not judge it, but it counts as an update everywhere else.
+With D = 96 every change decided before m counts, so ``r(m)`` is the latest restart point, and
+with K below 96 the first update after a change is such an update. A short update after a change
+that is decided but not yet in effect uses its vectors when it lands before the change
+(``m + D < w``) and none when it lands at or after it.
+
+**Pending decision.** A short update at m while the latest decision of the controller that the
+record has not voided takes effect after m (``m < w``) is passed over by the controller. It counts
+in U and for the guard counter and the monitor as usual, but not in n or B, adds no measure entry
+and takes none of the steps of Decision below, so it decides nothing and sets neither ACQUIRED nor
+ACQ_FAILED. A firing of the monitor at such an update sets SINGULAR, pulses the guard event and
+rearms the guard, but restarts nothing. Updates with D = 96 are never passed over.
 
 **Update values.** For the vectors v that the update uses, the engine forms
 
@@ -610,7 +680,8 @@ vector ``w3`` at which the current stage 3 took effect and m:
 
 ``F = max(floor((m + 1) / N) - ceil(w3 / N), 0)``
 
-**Decision.** At every update of the automatic mode the controller takes these steps in order.
+**Decision.** At every update of the automatic mode that it does not pass over, the controller
+takes these steps in order.
 
 1. It chooses the step shift with the present B, then adds 1 to n, and adds 1 to B when the current
    stage is 1 to 3.
@@ -655,7 +726,8 @@ First-stage calibration), and stage 1 follows at its ``w_end``.
 
 At vector w the butterfly loads the initial state ``acq_initial[i]`` of the new attempt and the
 MIMO the first-stage image. Without stage 0, i equals a and the image is center taps. The loads
-replace the increments and the guard write of the restarting update. Settings are those of the
+replace the increments and the guard write of a restarting update with D = 96. A short restarting
+update has already sent them at ``m + D``. Settings are those of the
 engine's copy at m throughout.
 
 The decision leaves the engine on ``acq_o`` (``vn_acq_event_t``) with w, the new stage and attempt,
@@ -674,8 +746,8 @@ update made while the counter is not zero is guarded, and it decrements the coun
 counter is not zero the guard is active.
 
 A guarded update writes filters 2 and 3 of the butterfly at the vector where its increments take
-effect (butterfly output vector ``w = m + D``), from the X filters as they stood for butterfly
-output vector ``w - 8``:
+effect (butterfly output vector ``m + D``, with the D of the update), from the X filters as they
+stood for butterfly output vector ``m + D - 8``:
 
 * ``h_yy(k).re = h_xx(30 - k).re``, ``h_yy(k).im = sat(-h_xx(30 - k).im, 32)``
 * ``h_yx(k).re = sat(-h_xy(30 - k).re, 32)``, ``h_yx(k).im = h_xy(30 - k).im``
@@ -693,15 +765,15 @@ vector m uses for the MIMO mapping (the capture at butterfly output vector ``64 
 * ``t.re = sat(rnd(det.re, 14), 16)``, ``t.im = sat(rnd(det.im, 14), 16)``
 * ``mag = min(|t.re| + |t.im|, 65535)``, 1.0 is 16384
 
-``mag`` is ADAPT_DET from that update on. The monitor judges an update that is not guarded and
-whose capture block starts after the restart point r (see Acquisition controller), which is
-``64 floor(m / 64) > r``. An update with an earlier capture is not judged, because that capture
-can hold center taps that a restart or an initializing commit has since replaced. At a judged
-update the monitor fires when ``mag < adapt_det_thresh``. A firing sets SINGULAR, pulses the guard
-interrupt event (INT_STATUS bit 23) and, when ``adapt_guard_rearm`` is set, loads the guard counter
-with ``adapt_guard_updates`` again, so the following updates are guarded. A judged update that
-does not fire clears SINGULAR, and an update that is not judged leaves it. A threshold of 0 never
-fires. In the automatic mode a firing while ACQUIRED is 0 also restarts the attempt (see
+``mag`` is ADAPT_DET from that update on. The monitor judges an update that is not guarded, uses
+vectors, and whose capture block starts after its restart point (see Acquisition controller), which
+is ``64 floor(m / 64) > r(m)``. An update with an earlier capture is not judged, because that
+capture can hold center taps that a restart or an initializing commit has since replaced. At a
+judged update the monitor fires when ``mag < adapt_det_thresh``. A firing sets SINGULAR, pulses the
+guard interrupt event (INT_STATUS bit 23) and, when ``adapt_guard_rearm`` is set, loads the guard
+counter with ``adapt_guard_updates`` again, so the following updates are guarded. A judged update
+that does not fire clears SINGULAR, and an update that is not judged leaves it. A threshold of 0
+never fires. In the automatic mode a firing while ACQUIRED is 0 also restarts the attempt (see
 Acquisition controller).
 
 Coefficient snapshot and readout
@@ -843,12 +915,13 @@ coefficients into the next record and adaptation continues from them.
 
 A commit vector c with ``blk_pend_i.coef_load`` = 1 is an initializing commit. It returns the
 controller and every unit to stage 1 with attempt 0 as a record start does, but keeps U, the
-interval count, SINGULAR, ADAPT_DET, ADAPT_MEASURE and the aided flags, and sets ADAPT_STAGE_VIDX
-to c. The updates of the interval ends m from c - 96 to c - 1 take effect at or after c but were
-formed before it, so their decisions are dropped. A dropped restart does not load the guard
-counter, in either mode. When ``blk_pend_i.adapt_mode`` is 4 the commit also
+interval count, SINGULAR, ADAPT_DET, ADAPT_MEASURE and the aided flags, and sets ADAPT_STAGE_VIDX to
+c. The decisions of the interval ends m from c - 96 to c - 1 take effect at or after c but were
+formed before it, so they are dropped. A dropped restart does not load the guard counter, in either
+mode. When ``blk_pend_i.adapt_mode`` is 4 the commit also
 
-* drops the increments and guard writes of those updates, which still count in U,
+* drops the increments and guard writes of the updates at ``m < c`` with ``m + D >= c``, which
+  still count in U,
 * sets r to c, so that the sums restart after the commit vector,
 * loads the guard counter,
 * sets i and j to 0 and enters stage 0 when ``cal_enable`` is set in the pending set.
@@ -934,11 +1007,11 @@ Ports
    * - ``mimo_inc_valid_o``, ``mimo_inc_o``
      - out
      - 1, ``vn_mimo_acc_t``
-     - Increments for the MIMO filter, valid with MIMO input vector ``m + 97``.
+     - Increments for the MIMO filter, valid with MIMO input vector ``m + D + 1``.
    * - ``bfly_inc_valid_o``, ``bfly_inc_o``
      - out
      - 1, ``vn_bfly_acc_t``
-     - Increments for the butterfly, valid with butterfly input vector ``m + 98``.
+     - Increments for the butterfly, valid with butterfly input vector ``m + D + 2``.
    * - ``bfly_wr_valid_o``, ``bfly_wr_o``
      - out
      - 1, ``vn_bfly_acc_t``
@@ -946,13 +1019,13 @@ Ports
    * - ``mimo_acq_valid_o``
      - out
      - 1
-     - Decision of the update for the MIMO filter, with its increments. The fields are on
-       ``acq_o``.
+     - Decision of the update for the MIMO filter, valid with MIMO input vector ``w + 1``. The
+       fields are on ``acq_o``.
    * - ``bfly_acq_valid_o``
      - out
      - 1
-     - Decision of the update for the butterfly, with its increments. The fields are on
-       ``acq_o``.
+     - Decision of the update for the butterfly, valid with butterfly input vector ``w + 2``.
+       The fields are on ``acq_o``.
    * - ``acq_o``
      - out
      - ``vn_acq_event_t``

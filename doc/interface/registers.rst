@@ -442,16 +442,22 @@ the 64-QAM values).
    * - 0x60
      - BLK_ACQ_BLIND
      - 0x00006000
-     - Bits 7:0 INTERVAL of the blind stages (0 takes BLK_ADAPT.INTERVAL), bits 15:8 DELAY of the
-       blind stages.
+     - Bits 7:0 INTERVAL of the blind stages in vectors (0 takes BLK_ADAPT.INTERVAL), bits 15:8
+       DELAY of the blind stages in vectors (96, or 32 for the short blind loop, see
+       Adaptation).
 
 A COMMIT is rejected when MIMO_TAPS is not odd in 1 to 15, BFLY_TAPS is not odd in 3 to 31,
 WINDOW is not odd in 9 to 65, MODE is above 4, INTERVAL is zero (REJ_ADAPT_INTERVAL),
 ACQ_BFLY_TAPS is not odd in 3 to 31, ACQ_MIMO_TAPS is not odd, ATTEMPTS is outside 1 to 8 or
 MEASURE_UPDATES is zero (REJ_ACQ), or LAG is zero or not below BLOCKS, or BLOCKS is above 12
-(REJ_TIMING_PULL). A COMMIT is also rejected when the blind DELAY is not 96 or the blind
-INTERVAL is neither 0 nor at least 88 (REJ_ADAPT_INTERVAL), and when TONE_LOG2 is outside 6 to
-12, TONE_BLOCKS is zero or IQ_LOG2 is outside 4 to 10 (REJ_ACQ). Offsets 0x64 to 0x7C of each
+(REJ_TIMING_PULL). A COMMIT is also rejected when TONE_LOG2 is outside 6 to 12, TONE_BLOCKS is
+zero or IQ_LOG2 is outside 4 to 10 (REJ_ACQ).
+
+The blind DELAY and INTERVAL of BLK_ACQ_BLIND are checked together (REJ_ADAPT_INTERVAL). A
+COMMIT is rejected when DELAY is neither 96 nor 32, when DELAY is 96 and INTERVAL is neither 0
+nor at least 88, when DELAY is 32 and INTERVAL is neither 0 nor at least 8, and when DELAY is 32
+with MODE 4 while MIMO_FROZEN is clear and ENABLE and HOLD of BLK_CAL are
+not both set. Offsets 0x64 to 0x7C of each
 copy (0x00724 to 0x0073C of the shadow's second bank) answer SLVERR.
 
 Estimates and loops

@@ -153,7 +153,7 @@ module vn_adapt
   logic                                   ctl_alias;
   logic           [ GEN_W-1:0]            ctl_alias_gen;
   logic                                   ctl_cal;
-  vn_acq_stage_e                          ctl_stage;
+  logic                                   ctl_short;
   logic           [       2:0]            ctl_attempt;
   logic           [       2:0]            ctl_state;
   logic                                   cal_end_valid;
@@ -177,7 +177,6 @@ module vn_adapt
       .ctl_guard_i      (ctl_guard),
       .blind_i          (ctl_blind),
       .ctl_cal_i        (ctl_cal),
-      .ctl_stage_i      (ctl_stage),
       .ctl_attempt_i    (ctl_attempt),
       .cal_end_valid_i  (cal_end_valid),
       .cal_end_vidx_i   (cal_end_vidx),
@@ -244,12 +243,12 @@ module vn_adapt
       .bfly_shift_o   (bfly_shift),
       .acq_valid_o    (ctl_valid),
       .acq_o          (ctl_event),
+      .acq_short_o    (ctl_short),
       .guard_updates_o(ctl_guard),
       .blind_o        (ctl_blind),
       .alias_o        (ctl_alias),
       .alias_gen_o    (ctl_alias_gen),
       .cal_o          (ctl_cal),
-      .stage_o        (ctl_stage),
       .attempt_o      (ctl_attempt),
       .state_o        (ctl_state),
       .acquired_o     (ctl_acquired),
@@ -284,7 +283,11 @@ module vn_adapt
   vn_mimo_acc_t mimo_inc;
   vn_bfly_acc_t bfly_inc;
 
-  assign upd_valid = err_valid && decision.upd;
+  // the short loop sends the increments of its updates itself
+  logic long_upd;
+
+  assign long_upd  = decision.upd && !decision.short_loop;
+  assign upd_valid = err_valid && long_upd;
 
   vn_adapt_grad u_grad (
       .clk_i       (clk_i),
@@ -298,7 +301,7 @@ module vn_adapt
       .err_i       (err),
       .ctap_i      (ctap[err_vidx[CTAP_BLOCK_LOG2]]),
       .int_end_i   (decision.discard),
-      .upd_i       (decision.upd),
+      .upd_i       (long_upd),
       .bfly_shift_i(bfly_shift),
       .mimo_shift_i(decision.mimo_shift),
       .inc_valid_o (inc_valid),
@@ -307,6 +310,11 @@ module vn_adapt
   );
 
   // update schedule, masks, decisions and guard writes
+  logic         long_inc_valid;
+  vn_bfly_acc_t long_inc;
+  logic         long_wr_valid;
+  vn_bfly_acc_t long_wr;
+
   vn_adapt_sched u_sched (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -317,6 +325,8 @@ module vn_adapt
       .upd_i           (decision),
       .acq_valid_i     (ctl_valid),
       .acq_restart_i   (ctl_event.restart),
+      .acq_short_i     (ctl_short),
+      .acq_vidx_i      (ctl_event.vidx),
       .inc_valid_i     (inc_valid),
       .mimo_inc_i      (mimo_inc),
       .bfly_inc_i      (bfly_inc),
@@ -331,13 +341,54 @@ module vn_adapt
       .bfly_coef_i     (bfly_coef_i),
       .mimo_inc_valid_o(mimo_inc_valid_o),
       .mimo_inc_o      (mimo_inc_o),
-      .bfly_inc_valid_o(bfly_inc_valid_o),
-      .bfly_inc_o      (bfly_inc_o),
-      .bfly_wr_valid_o (bfly_wr_valid_o),
-      .bfly_wr_o       (bfly_wr_o),
+      .bfly_inc_valid_o(long_inc_valid),
+      .bfly_inc_o      (long_inc),
+      .bfly_wr_valid_o (long_wr_valid),
+      .bfly_wr_o       (long_wr),
       .mimo_acq_valid_o(mimo_acq_valid_o),
       .bfly_acq_valid_o(bfly_acq_valid_o)
   );
+
+  // short blind loop from the butterfly output
+  logic         short_inc_valid;
+  vn_bfly_acc_t short_inc;
+  logic         short_wr_valid;
+  vn_bfly_acc_t short_wr;
+
+  vn_adapt_short u_short (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (clear_i),
+      .modulation_i   (rec_cfg_i.modulation),
+      .blk_act_i      (blk_act_i),
+      .blk_pend_i     (blk_pend_i),
+      .bfly_vec_i     (bfly_vec_i),
+      .mimo_vec_i     (mimo_vec_i),
+      .bf_valid_i     (bf_valid),
+      .bf_sor_i       (mimo_vec_i.side.sor),
+      .bf_commit_i    (mimo_vec_i.side.commit),
+      .bf_idx_i       (bf_idx),
+      .det_mag_i      (det_mag),
+      .ctl_valid_i    (ctl_valid),
+      .ctl_i          (ctl_event),
+      .ctl_guard_i    (ctl_guard),
+      .blind_i        (ctl_blind),
+      .ctl_cal_i      (ctl_cal),
+      .ctl_attempt_i  (ctl_attempt),
+      .cal_end_valid_i(cal_end_valid),
+      .cal_end_vidx_i (cal_end_vidx),
+      .bfly_coef_i    (bfly_coef_i),
+      .inc_valid_o    (short_inc_valid),
+      .inc_o          (short_inc),
+      .wr_valid_o     (short_wr_valid),
+      .wr_o           (short_wr)
+  );
+
+  // increments of the long loop landing on the same vector take precedence
+  assign bfly_inc_valid_o = long_inc_valid || short_inc_valid;
+  assign bfly_inc_o       = long_inc_valid ? long_inc : short_inc;
+  assign bfly_wr_valid_o  = long_inc_valid ? long_wr_valid : short_wr_valid;
+  assign bfly_wr_o        = long_inc_valid ? long_wr : short_wr;
 
   // first-stage calibration
   logic                           cal_done;
@@ -439,6 +490,7 @@ module vn_adapt
   `VN_ASSERT(adapt_inc_with_vector, mimo_inc_valid_o |-> rs_vec_i.valid)
   `VN_ASSERT(adapt_bfly_with_vector, bfly_inc_valid_o |-> mimo_vec_i.valid)
   `VN_ASSERT(adapt_write_with_update, bfly_wr_valid_o |-> bfly_inc_valid_o)
+  `VN_COVER(adapt_short_and_long_c, long_inc_valid && short_inc_valid)
   `VN_ASSERT(adapt_acq_with_vector, bfly_acq_valid_o |-> mimo_vec_i.valid)
   `VN_ASSERT(adapt_cal_load_with_vector, cal_load_valid_o |-> rs_vec_i.valid)
 

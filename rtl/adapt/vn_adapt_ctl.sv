@@ -43,12 +43,12 @@ module vn_adapt_ctl
     // decisions
     output logic                 acq_valid_o,
     output vn_acq_event_t        acq_o,
+    output logic                 acq_short_o,
     output logic          [15:0] guard_updates_o,
     output logic          [15:0] blind_o,
     output logic                 alias_o,
     output logic [    GEN_W-1:0] alias_gen_o,
     output logic                 cal_o,
-    output vn_acq_stage_e        stage_o,
     output logic          [ 2:0] attempt_o,
     output logic          [ 2:0] state_o,
 
@@ -113,11 +113,25 @@ module vn_adapt_ctl
 
   assign bfly_shift_o = (dec_i.da_allowed && &aided_any) ? dec_i.da_shift : dec_i.bfly_shift;
 
-  // update taken at its last vector, stable until the decision
+  // Update taken at its last vector and moved on with that vector's error, so that the next
+  // update can arrive while this one is being decided.
+  logic          upd_move;
+  logic          upd_pend_q;
+  vn_adapt_upd_t upd_next_q;
   vn_adapt_upd_t upd_q;
 
+  assign upd_move = err_valid_i && dec_i.upd;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) upd_pend_q <= 1'b0;
+    else if (clear_i) upd_pend_q <= 1'b0;
+    else if (upd_valid_i) upd_pend_q <= 1'b1;
+    else if (upd_move) upd_pend_q <= 1'b0;
+  end
+
   always_ff @(posedge clk_i) begin
-    if (upd_valid_i) upd_q <= upd_i;
+    if (upd_valid_i) upd_next_q <= upd_i;
+    if (upd_move) upd_q <= upd_next_q;
   end
 
   // controller state
@@ -139,8 +153,8 @@ module vn_adapt_ctl
   logic          [BLOCK_W-1:0] start1_q;
   logic          [        3:0] block_log2;
 
-  assign block_log2 = upd_q.cfg.foe_block_log2 < 4'(FOE_BLOCK_LOG2_MIN) ?
-      4'(FOE_BLOCK_LOG2_MIN) : upd_q.cfg.foe_block_log2;
+  assign block_log2 = upd_next_q.cfg.foe_block_log2 < 4'(FOE_BLOCK_LOG2_MIN) ?
+      4'(FOE_BLOCK_LOG2_MIN) : upd_next_q.cfg.foe_block_log2;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) valid1_q <= 1'b0;
@@ -151,7 +165,7 @@ module vn_adapt_ctl
     s1_q     <= (dec_i.stage == STAGE_CMA || dec_i.stage == STAGE_RDE) ? vsum : esum;
     c1_q     <= count;
     lock1_q  <= &err_lock_i;
-    done1_q  <= (BLOCK_W'(upd_q.vidx) + 1'b1) >> block_log2;
+    done1_q  <= (BLOCK_W'(upd_next_q.vidx) + 1'b1) >> block_log2;
     start1_q <= (BLOCK_W'(w3_q) + (BLOCK_W'(1) << block_log2) - 1'b1) >> block_log2;
   end
 
@@ -166,8 +180,14 @@ module vn_adapt_ctl
   logic                                          lock2_q;
   logic signed [       BLOCK_W:0]                blocks2_q;
 
-  assign live = upd_q.gen == gen_i && upd_q.auto_mode;
-  assign push = valid1_q && live && !upd_q.empty && c1_q != '0;
+  // A short update before the latest decision takes effect is passed over.
+  logic              passed;
+  logic              wlast_valid_q;
+  logic [VIDX_W-1:0] wlast_q;
+
+  assign passed = upd_q.short_loop && wlast_valid_q && upd_q.vidx < wlast_q;
+  assign live   = upd_q.gen == gen_i && upd_q.auto_mode;
+  assign push   = valid1_q && live && !passed && !upd_q.empty && c1_q != '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -325,7 +345,7 @@ module vn_adapt_ctl
   logic          [       2:0] next_state;
   logic          [VIDX_W-1:0] w;
 
-  assign decide       = valid6_q && live;
+  assign decide       = valid6_q && live && !passed;
   assign n_next       = n_q == '1 ? n_q : n_q + 1'b1;
   assign acquired     = acquired_q || (stage_q == STAGE_DD && lock6_q);
   assign timeout      = stage_q == STAGE_DD && !acquired && n_next >= upd_q.cfg.lock_updates;
@@ -377,12 +397,16 @@ module vn_adapt_ctl
       failed_q        <= 1'b0;
       w3_q            <= '0;
       acq_valid_o     <= 1'b0;
+      acq_short_o     <= 1'b0;
       alias_o         <= 1'b0;
       cal_o           <= 1'b0;
       acq_o           <= '0;
       fail_o          <= 1'b0;
       guard_updates_o <= '0;
+      wlast_valid_q   <= 1'b0;
+      wlast_q         <= '0;
     end else if (clear_i || init_i) begin
+      wlast_valid_q <= 1'b0;
       stage_q     <= STAGE_CMA;
       attempt_q   <= '0;
       state_q     <= '0;
@@ -414,6 +438,7 @@ module vn_adapt_ctl
           state_q <= next_state;
           n_q <= '0;
           acq_valid_o <= 1'b1;
+          acq_short_o <= upd_q.short_loop;
           alias_o <= alias_advance;
           cal_o <= alias_advance && rerun_i;
           acq_o <= '{
@@ -426,6 +451,8 @@ module vn_adapt_ctl
               initial_state: upd_q.cfg.acq_initial[next_state]
           };
           guard_updates_o <= upd_q.cfg.guard_updates;
+          wlast_valid_q   <= 1'b1;
+          wlast_q         <= w;
         end
         if (change && next_stage == STAGE_FOE) w3_q <= w;
         if (restart) begin
@@ -461,7 +488,6 @@ module vn_adapt_ctl
 
   assign blind_o     = blind_q;
   assign alias_gen_o = upd_q.gen;
-  assign stage_o    = stage_q;
   assign attempt_o  = attempt_q;
   assign state_o    = state_q;
   assign acquired_o = acquired_q;
@@ -470,9 +496,11 @@ module vn_adapt_ctl
   assign measure_o  = measure_q;
 
   `VN_ASSERT_KNOWN(ctl_acq_valid_known, acq_valid_o)
-  `VN_ASSERT(
-      ctl_one_update_in_flight,
-      upd_valid_i |-> !valid1_q && !valid2_q && !valid3_q && !valid4_q && !valid5_q && !valid6_q)
+  `VN_ASSERT(ctl_update_slot_free, upd_valid_i |-> !upd_pend_q)
+  `VN_ASSERT(ctl_update_taken, upd_move |-> upd_pend_q)
+  `VN_ASSERT(ctl_one_update_deciding,
+             upd_move |-> !valid1_q && !valid2_q && !valid3_q && !valid4_q && !valid5_q && !valid6_q)
+  `VN_COVER(ctl_passed_c, valid6_q && live && passed)
   `VN_ASSERT(ctl_event_is_change, acq_valid_o |-> acq_o.restart || acq_o.stage != STAGE_CMA)
   `VN_ASSERT(ctl_stage_in_range, stage_q inside {STAGE_CMA, STAGE_RDE, STAGE_FOE, STAGE_DD})
   `VN_ASSERT(ctl_state_behind_attempt, state_q <= attempt_q)

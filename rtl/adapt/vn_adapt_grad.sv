@@ -28,7 +28,7 @@ module vn_adapt_grad
 
   localparam int unsigned CHUNKS = 8;
   localparam int unsigned CHUNK_W = $clog2(CHUNKS);
-  localparam int unsigned BFLY_DEPTH = 64;
+  localparam int unsigned BFLY_DEPTH = 128;
   localparam int unsigned MIMO_DEPTH = 128;
 
   // error register
@@ -72,6 +72,7 @@ module vn_adapt_grad
 
   // engines
   logic held;
+  logic held_bfly;
   logic scan_q;
 
   vn_adapt_grad_bfly #(
@@ -93,6 +94,7 @@ module vn_adapt_grad
       .step_load_i (step_load),
       .step_i      (bfly_shift_i),
       .scan_i      (scan_q),
+      .held_o      (held_bfly),
       .inc_o       (bfly_inc_o)
   );
 
@@ -152,6 +154,7 @@ module vn_adapt_grad
   `VN_ASSERT_KNOWN(inc_valid_known_a, inc_valid_o)
   `VN_ASSERT_KNOWN(err_valid_known_a, err_valid_i)
   `VN_ASSERT(one_update_at_a_time_a, held |-> !scan_q && !last_q)
+  `VN_ASSERT(bfly_held_in_scan_a, held_bfly |-> !scan_q && !last_q)
   `VN_COVER(update_c, inc_valid_o)
 
 endmodule

@@ -25,6 +25,7 @@ module vn_adapt_grad_bfly
     input  logic                       step_load_i,
     input  logic         [SHIFT_W-1:0] step_i,
     input  logic                       scan_i,
+    output logic                       held_o,
     output vn_bfly_acc_t               inc_o
 );
 
@@ -217,6 +218,8 @@ module vn_adapt_grad_bfly
   end
 
   // hold, scale and shift out
+  assign held_o = flags3_q.valid && flags3_q.last && flags3_q.upd;
+
   vn_adapt_grad_drain #(
       .WORDS (WORDS),
       .CHUNKS(CHUNKS),
@@ -227,7 +230,7 @@ module vn_adapt_grad_bfly
       .clear_i    (clear_i),
       .step_load_i(step_load_i),
       .step_i     (step_i),
-      .load_i     (flags3_q.valid && flags3_q.last && flags3_q.upd),
+      .load_i     (held_o),
       .sum_i      (sum),
       .scan_i     (scan_i),
       .inc_o      (inc_o)

@@ -72,7 +72,19 @@ module vn_adapt_grad_drain
     $error("vn_adapt_grad_drain: CHUNKS must divide the word count");
   end
 
-  `VN_ASSERT(scan_after_load_a, load_i |-> !scan_i)
+  // a new hold may replace the register while its last chunk is read
+`ifndef SYNTHESIS
+  logic [$clog2(CHUNKS+1)-1:0] scans_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) scans_q <= '0;
+    else if (load_i) scans_q <= '0;
+    else if (scan_i) scans_q <= scans_q + 1'b1;
+  end
+
+  `VN_ASSERT(scan_after_load_a, load_i |-> !scan_i || scans_q == ($clog2(CHUNKS+1))'(CHUNKS - 1))
+  `VN_ASSERT(scan_bound_a, scans_q <= ($clog2(CHUNKS+1))'(CHUNKS))
+`endif
   `VN_ASSERT_KNOWN(load_known_a, load_i)
   `VN_ASSERT_KNOWN(scan_known_a, scan_i)
 

@@ -4,7 +4,9 @@ package vn_adapt_pkg;
 
   // update schedule in vectors
   localparam int unsigned ADAPT_D = 96;
+  localparam int unsigned ADAPT_D_SHORT = 32;
   localparam int unsigned ADAPT_K_MIN = 88;
+  localparam int unsigned DELAY_W = 7;
 
   // clocks from a filter's vec_i to its coef_o showing that vector
   localparam int unsigned COEF_O_LAT = 2;
@@ -75,6 +77,7 @@ package vn_adapt_pkg;
     logic                   cal_hold;
     logic [15:0]            alias_eye;
     logic [7:0]             blind_interval;
+    logic [7:0]             blind_delay;
   } vn_adapt_cfg_t;
 
   // verilator lint_off UNUSEDSIGNAL
@@ -115,6 +118,7 @@ package vn_adapt_pkg;
     cfg.cal_hold           = blk.cal_hold;
     cfg.alias_eye          = blk.cal_alias_eye;
     cfg.blind_interval     = blk.acq_blind_interval;
+    cfg.blind_delay        = blk.acq_blind_delay;
     return cfg;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
@@ -123,6 +127,8 @@ package vn_adapt_pkg;
   typedef struct packed {
     logic                   int_end;
     logic                   upd;
+    logic                   short_loop;
+    logic [DELAY_W-1:0]     delay;
     logic                   discard;
     logic                   empty;
     logic                   guarded;
@@ -146,6 +152,7 @@ package vn_adapt_pkg;
     logic              empty;
     logic              fire;
     logic              auto_mode;
+    logic              short_loop;
     vn_adapt_cfg_t     cfg;
   } vn_adapt_upd_t;
 

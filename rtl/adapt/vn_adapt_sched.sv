@@ -23,9 +23,11 @@ module vn_adapt_sched
     input vn_adapt_dec_t              upd_i,
     // verilator lint_on UNUSEDSIGNAL
 
-    // controller decision of that update, a few clocks later
-    input logic acq_valid_i,
-    input logic acq_restart_i,
+    // controller decision of that update, a few clocks later, or of a short update alone
+    input logic              acq_valid_i,
+    input logic              acq_restart_i,
+    input logic              acq_short_i,
+    input logic [VIDX_W-1:0] acq_vidx_i,
 
     // increments loaded by the gradient engine
     input logic         inc_valid_i,
@@ -105,6 +107,12 @@ module vn_adapt_sched
   assign mimo_init   = rs_valid_i && !rs_sor_i && rs_commit_i && blk_pend_i.coef_load;
   assign bfly_init   = bf_valid_i && !bf_sor_i && bf_commit_i && blk_pend_i.coef_load;
 
+  // The butterfly takes an update one input vector after the commit vector when it lands on the
+  // output vector just before the commit, so the commit leaves that one alone.
+  logic bfly_before;
+
+  assign bfly_before = bf_idx_i + 1'b1 == bfly_target_q;
+
   // an update formed before an initializing commit that the filter has already passed
   assign mimo_void = mimo_commit_q && upd_vidx_i < mimo_commit_idx_q;
   assign bfly_void = bfly_commit_q && upd_vidx_i < bfly_commit_idx_q;
@@ -167,7 +175,7 @@ module vn_adapt_sched
           mimo_acq_ok_q <= 1'b0;
           mimo_acq_q    <= 1'b0;
           if (commit_auto) mimo_inc_ok_q <= 1'b0;
-        end else if (acq_valid_i) begin
+        end else if (acq_valid_i && !acq_short_i) begin
           mimo_acq_q <= mimo_acq_ok_q && mimo_pend_q;
         end
         if (mimo_init) begin
@@ -195,11 +203,11 @@ module vn_adapt_sched
           if (bfly_hit) begin
             bfly_pend_q <= 1'b0;
             bfly_acq_q  <= 1'b0;
-          end else if (bfly_init && bfly_pend_q) begin
+          end else if (bfly_init && bfly_pend_q && !bfly_before) begin
             bfly_acq_ok_q <= 1'b0;
             bfly_acq_q    <= 1'b0;
             if (commit_auto) bfly_inc_ok_q <= 1'b0;
-          end else if (acq_valid_i) begin
+          end else if (acq_valid_i && !acq_short_i) begin
             bfly_acq_q <= bfly_acq_ok_q && bfly_pend_q;
             restart_q  <= acq_restart_i;
           end
@@ -230,8 +238,45 @@ module vn_adapt_sched
   assign mimo_inc_valid_o = mimo_hit && mimo_inc_ok_q;
   assign bfly_inc_valid_o = bfly_hit && bfly_inc_ok_q;
   assign bfly_wr_valid_o  = bfly_hit && bfly_inc_ok_q && guarded_q && !(bfly_acq_q && restart_q);
-  assign mimo_acq_valid_o = mimo_hit && mimo_acq_q;
-  assign bfly_acq_valid_o = bfly_hit && bfly_acq_q;
+  // Decisions of short updates travel on their own, because the increments have already left
+  // through the short loop. An initializing commit before the decision's vector drops it.
+  logic              mimo_dpend_q;
+  logic              bfly_dpend_q;
+  logic [VIDX_W-1:0] mimo_dtarget_q;
+  logic [VIDX_W-1:0] bfly_dtarget_q;
+  logic              mimo_dhit;
+  logic              bfly_dhit;
+  logic              short_acq;
+
+  assign short_acq = acq_valid_i && acq_short_i;
+  assign mimo_dhit = mimo_dpend_q && rs_valid_i && !rs_sor_i && rs_idx_i == mimo_dtarget_q;
+  assign bfly_dhit = bfly_dpend_q && bf_valid_i && !bf_sor_i && bf_idx_i == bfly_dtarget_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mimo_dpend_q <= 1'b0;
+      bfly_dpend_q <= 1'b0;
+    end else if (clear_i) begin
+      mimo_dpend_q <= 1'b0;
+      bfly_dpend_q <= 1'b0;
+    end else begin
+      if (short_acq) mimo_dpend_q <= 1'b1;
+      else if (mimo_dhit || (rs_valid_i && (rs_sor_i || mimo_init))) mimo_dpend_q <= 1'b0;
+      if (short_acq) bfly_dpend_q <= 1'b1;
+      else if (bfly_dhit || (bf_valid_i && bf_sor_i)) bfly_dpend_q <= 1'b0;
+      else if (bfly_init && bf_idx_i + 1'b1 != bfly_dtarget_q) bfly_dpend_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (short_acq) begin
+      mimo_dtarget_q <= acq_vidx_i + VIDX_W'(MIMO_LEAD);
+      bfly_dtarget_q <= acq_vidx_i + VIDX_W'(BFLY_LEAD);
+    end
+  end
+
+  assign mimo_acq_valid_o = (mimo_hit && mimo_acq_q) || mimo_dhit;
+  assign bfly_acq_valid_o = (bfly_hit && bfly_acq_q) || bfly_dhit;
 
   // increment masks of the automatic mode, from the stage at the interval's last vector
   typedef struct packed {
@@ -332,7 +377,12 @@ module vn_adapt_sched
   `VN_ASSERT(sched_one_pending, upd_valid_i |-> !mimo_pend_q && !bfly_pend_q && !mirror_pend_q)
   `VN_ASSERT(sched_mimo_inc_ready, mimo_hit |-> inc_ready_q || inc_valid_i)
   `VN_ASSERT(sched_bfly_inc_ready, bfly_hit |-> inc_ready_q || inc_valid_i)
-  `VN_ASSERT(sched_decision_in_time, acq_valid_i |-> !upd_valid_i && mimo_pend_q && bfly_pend_q)
+  `VN_ASSERT(sched_decision_in_time,
+             acq_valid_i && !acq_short_i |-> !upd_valid_i && mimo_pend_q && bfly_pend_q)
+  `VN_ASSERT(sched_short_decision_room, short_acq |-> !mimo_dpend_q && !bfly_dpend_q)
+  `VN_ASSERT(sched_short_decision_alone, mimo_dhit |-> !(mimo_hit && mimo_acq_q))
+  `VN_ASSERT(sched_short_decision_alone_bfly, bfly_dhit |-> !(bfly_hit && bfly_acq_q))
+  `VN_COVER(sched_short_decision_c, bfly_dhit)
   `VN_ASSERT(sched_mirror_first, bfly_hit && guarded_q |-> !mirror_pend_q && mirror_q == '0)
   `VN_COVER(sched_guard_write_c, bfly_wr_valid_o)
   `VN_COVER(sched_mimo_apply_c, mimo_inc_valid_o)

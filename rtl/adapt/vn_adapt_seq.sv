@@ -33,9 +33,8 @@ module vn_adapt_seq
     // verilator lint_on UNUSEDSIGNAL
     input logic          [15:0] ctl_guard_i,
     input logic          [15:0] blind_i,
-    // a restart that enters stage 0, the controller's current stage and attempt
+    // a restart that enters stage 0, the controller's current attempt
     input logic                 ctl_cal_i,
-    input vn_acq_stage_e        ctl_stage_i,
     input logic          [ 2:0] ctl_attempt_i,
 
     // end of stage 0, from that vector on
@@ -73,6 +72,7 @@ module vn_adapt_seq
 );
 
   localparam logic [COUNT_W-1:0] K_MIN = COUNT_W'(ADAPT_K_MIN);
+  localparam logic [DELAY_W-1:0] D_LONG = DELAY_W'(ADAPT_D);
   localparam int unsigned QUEUE = 2;
   // restart points, newest first: an initializing commit can void the latest two
   localparam int unsigned POINTS = 3;
@@ -186,6 +186,29 @@ module vn_adapt_seq
   assign point_valid = points_valid[0];
   assign point       = points[0];
 
+  // Restart point of the update: changes that take effect after its increments land do not
+  // count, so the short loop never waits for a decision that is still in flight.
+  logic [              DELAY_W-1:0] delay;
+  logic                             pending;
+  logic                             earlier_valid;
+  logic [VIDX_W-CTAP_BLOCK_LOG2-1:0] earlier_block;
+
+  always_comb begin
+    pending       = 1'b0;
+    earlier_valid = 1'b0;
+    earlier_block = '0;
+    for (int i = POINTS - 1; i >= 0; i--) begin
+      if (points_valid[i] && points[i] >= vec_idx_i &&
+          points[i] - vec_idx_i < VIDX_W'(delay)) begin
+        pending = 1'b1;
+      end
+      if (points_valid[i] && points[i] < vec_idx_i) begin
+        earlier_valid = 1'b1;
+        earlier_block = points[i][VIDX_W-1:CTAP_BLOCK_LOG2];
+      end
+    end
+  end
+
   // mode in use
   logic           auto_mode;
   vn_adapt_mode_e mode;
@@ -218,20 +241,21 @@ module vn_adapt_seq
   logic               discard;
   logic [  DET_W-1:0] mag;
 
-  // the blind interval follows the controller's current stage, which a record start or an
-  // initializing commit of this vector sets to a blind one
+  // the blind interval and delay follow the stage in effect at the vector
   logic blind_interval;
+  logic short_loop;
   logic hold;
 
-  assign blind_interval = auto_mode && cfg.blind_interval != '0 &&
-      (init || ctl_stage_i != STAGE_DD);
-  assign interval   = blind_interval ? COUNT_W'(cfg.blind_interval) :
+  assign blind_interval = auto_mode && cfg.blind_interval != '0 && stage != STAGE_DD;
+  assign short_loop     = auto_mode && cfg.blind_delay == 8'(ADAPT_D_SHORT) &&
+      stage inside {STAGE_CMA, STAGE_RDE, STAGE_FOE};
+  assign delay          = short_loop ? DELAY_W'(ADAPT_D_SHORT) : D_LONG;
+  assign interval       = blind_interval ? COUNT_W'(cfg.blind_interval) :
       (COUNT_W'(cfg.interval) < K_MIN) ? K_MIN : COUNT_W'(cfg.interval);
 
   // The monitor skips an update whose capture block starts at or before the restart point,
   // because that capture still holds the center taps that the restart or commit replaced.
   logic [VIDX_W-CTAP_BLOCK_LOG2-1:0] capture_block;
-  logic [VIDX_W-CTAP_BLOCK_LOG2-1:0] point_block;
 
   assign count_next = count + 1'b1;
   assign int_end    = count_next >= interval;
@@ -240,27 +264,34 @@ module vn_adapt_seq
       stage inside {STAGE_CMA, STAGE_RDE, STAGE_FOE};
   assign guarded    = upd && guard != '0;
   assign mag        = det_mag_i[vec_idx_i[CTAP_BLOCK_LOG2]];
-  assign empty      = point_valid && vec_idx_i <= point;
+  assign empty      = pending;
   assign discard    = int_end || (point_valid && vec_idx_i == point);
 
   assign capture_block = vec_idx_i[VIDX_W-1:CTAP_BLOCK_LOG2];
-  assign point_block   = point[VIDX_W-1:CTAP_BLOCK_LOG2];
-  assign judged        = upd && !guarded && !(point_valid && capture_block <= point_block);
+  assign judged        = upd && !guarded && !empty &&
+      !(earlier_valid && capture_block <= earlier_block);
   assign fire          = judged && mag < cfg.det_thresh;
 
-  // step shifts, the data-aided one is chosen with the last error
+  // Step shifts, the data-aided one is chosen with the last error. The short loop counts the
+  // updates of the attempt in effect itself, because the controller's count lags by up to an
+  // interval there.
   logic               blind_stage;
+  logic [       15:0] attempt_updates_q;
+  logic [       15:0] attempt_updates;
+  logic [       15:0] blind_count;
   logic [SHIFT_W-1:0] cma_shift;
   logic [SHIFT_W-1:0] bfly_shift;
 
-  assign blind_stage = stage != STAGE_DD;
+  assign blind_stage     = stage != STAGE_DD;
+  assign attempt_updates = (init || (apply && queue_q[0].restart)) ? '0 : attempt_updates_q;
+  assign blind_count     = short_loop ? attempt_updates : blind_i;
 
   always_comb begin
     cma_shift = cfg.mu_cma_shift;
     if (auto_mode) begin
-      if (cfg.cma_step2_updates != '0 && blind_i >= cfg.cma_step2_updates) begin
+      if (cfg.cma_step2_updates != '0 && blind_count >= cfg.cma_step2_updates) begin
         cma_shift = cfg.mu_cma_step2_shift;
-      end else if (cfg.cma_step1_updates != '0 && blind_i >= cfg.cma_step1_updates) begin
+      end else if (cfg.cma_step1_updates != '0 && blind_count >= cfg.cma_step1_updates) begin
         cma_shift = cfg.mu_cma_step1_shift;
       end
     end
@@ -317,6 +348,7 @@ module vn_adapt_seq
       stage_vidx_q  <= '0;
       queue_valid_q <= '0;
       queue_q       <= '0;
+      attempt_updates_q <= '0;
     end else if (clear_i) begin
       cfg_q         <= '0;
       count_q       <= '0;
@@ -333,9 +365,12 @@ module vn_adapt_seq
       stage_vidx_q  <= '0;
       queue_valid_q <= '0;
       queue_q       <= '0;
+      attempt_updates_q <= '0;
     end else begin
       if (vec_valid_i) begin
         cfg_q        <= cfg;
+        if (upd && attempt_updates != '1) attempt_updates_q <= attempt_updates + 1'b1;
+        else attempt_updates_q <= attempt_updates;
         count_q      <= int_end ? '0 : count_next;
         updates_q    <= updates + 32'(upd);
         mode_q       <= mode;
@@ -409,6 +444,8 @@ module vn_adapt_seq
     dec_o <= '{
         int_end: int_end,
         upd: upd,
+        short_loop: short_loop,
+        delay: delay,
         discard: discard,
         empty: empty,
         guarded: guarded,
@@ -430,6 +467,7 @@ module vn_adapt_seq
         empty: empty,
         fire: fire,
         auto_mode: auto_mode,
+        short_loop: short_loop,
         cfg: cfg
     };
   end

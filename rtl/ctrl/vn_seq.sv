@@ -252,6 +252,26 @@ module vn_seq
   assign rec_cfg_o   = rec_cfg_q;
   assign src_stop_o  = src_stop_q;
 
+  // blind delay and interval: 96 with K_min 88, or the short loop with K_min 8, which needs the
+  // first stage frozen or held in the automatic mode
+  logic blind_short;
+  logic blind_bad;
+
+  assign blind_short = blk_shadow_i.acq_blind_delay == 8'(ACQ_SHORT_DELAY);
+
+  always_comb begin
+    if (blind_short) begin
+      blind_bad = ((blk_shadow_i.acq_blind_interval != '0) &&
+                   (blk_shadow_i.acq_blind_interval < 8'(ACQ_SHORT_INTERVAL_MIN))) ||
+                  ((blk_shadow_i.adapt_mode == ADAPT_AUTO) && !blk_shadow_i.adapt_mimo_frozen &&
+                   !(blk_shadow_i.cal_enable && blk_shadow_i.cal_hold));
+    end else begin
+      blind_bad = (blk_shadow_i.acq_blind_delay != 8'(ACQ_BLIND_DELAY)) ||
+                  ((blk_shadow_i.acq_blind_interval != '0) &&
+                   (blk_shadow_i.acq_blind_interval < 8'(ACQ_BLIND_INTERVAL_MIN)));
+    end
+  end
+
   // block-class commit
   always_comb begin
     commit_rej = '0;
@@ -262,11 +282,7 @@ module vn_seq
                                (blk_shadow_i.bps_window < BPS_WIN_W'(BPS_WINDOW_LO)) ||
                                (blk_shadow_i.bps_window > BPS_WIN_W'(BPS_WINDOW_HI));
     commit_rej[REJ_MODE] = blk_shadow_i.adapt_mode > vn_adapt_mode_e'(ADAPT_MODE_HI);
-    // the blind stages support only the delay of the decision-directed error and K_min = D - 8
-    commit_rej[REJ_INTERVAL] = (blk_shadow_i.adapt_interval == '0) ||
-                               (blk_shadow_i.acq_blind_delay != 8'(ACQ_BLIND_DELAY)) ||
-                               ((blk_shadow_i.acq_blind_interval != '0) &&
-                                (blk_shadow_i.acq_blind_interval < 8'(ACQ_BLIND_INTERVAL_MIN)));
+    commit_rej[REJ_INTERVAL] = (blk_shadow_i.adapt_interval == '0) || blind_bad;
     commit_rej[REJ_ACQ]      = !blk_shadow_i.acq_bfly_taps[0] ||
                                (blk_shadow_i.acq_bfly_taps < BFLY_TAPS_W'(BFLY_TAPS_LO)) ||
                                !blk_shadow_i.acq_mimo_taps[0] ||

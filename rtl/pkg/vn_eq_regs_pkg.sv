@@ -396,6 +396,8 @@ package vn_eq_regs_pkg;
   localparam int unsigned CAL_IQ_LOG2_HI = 10;
   localparam int unsigned ACQ_BLIND_DELAY = 96;
   localparam int unsigned ACQ_BLIND_INTERVAL_MIN = 88;
+  localparam int unsigned ACQ_SHORT_DELAY = 32;
+  localparam int unsigned ACQ_SHORT_INTERVAL_MIN = 8;
 
   // BER_STATUS
   localparam int unsigned BER_STATUS_LOCK = 0;

@@ -109,8 +109,14 @@ module vn_seq_formal_tb;
         blk_shadow.acq_measure_updates[0] = 1'b1;
         blk_shadow.timing_pull_blocks = 4'($urandom_range(2, 12));
         blk_shadow.timing_pull_lag = 4'($urandom_range(1, int'(blk_shadow.timing_pull_blocks) - 1));
-        blk_shadow.acq_blind_delay = 8'(ACQ_BLIND_DELAY);
-        blk_shadow.acq_blind_interval = 8'($urandom_range(ACQ_BLIND_INTERVAL_MIN, 255));
+        if ($urandom_range(1) == 0) begin
+          blk_shadow.acq_blind_delay = 8'(ACQ_BLIND_DELAY);
+          blk_shadow.acq_blind_interval = 8'($urandom_range(ACQ_BLIND_INTERVAL_MIN, 255));
+        end else begin
+          blk_shadow.acq_blind_delay = 8'(ACQ_SHORT_DELAY);
+          blk_shadow.acq_blind_interval = 8'($urandom_range(ACQ_SHORT_INTERVAL_MIN, 255));
+          blk_shadow.adapt_mimo_frozen = 1'b1;
+        end
         blk_shadow.cal_tone_log2 = 4'($urandom_range(CAL_TONE_LOG2_LO, CAL_TONE_LOG2_HI));
         blk_shadow.cal_tone_blocks = 4'($urandom_range(1, 15));
         blk_shadow.cal_iq_log2 = 4'($urandom_range(CAL_IQ_LOG2_LO, CAL_IQ_LOG2_HI));
