@@ -748,8 +748,13 @@ one whose interval ends at w on are guarded.
 A restart chooses between the two schedules of the next attempt. With J the length of the alias
 list of the latest stage 0 (1 when stage 0 has not run since the record start or initializing
 commit), a restart for the lock timeout advances the alias index, ``j = (j + 1) mod J``, when J is
-above 1 and the smoothed measure exists and is below ``cal_alias_eye``. That is an eye that opened
-without a lock, which a wrong I-Q pairing produces. Every other restart adds 1 to i. An alias
+above 1 and either the smoothed measure exists and is below ``cal_alias_eye``, or the attempt that
+timed out began with an alias restart and ``j + 1 < J``. The first is an eye that opened without a
+lock, which a wrong I-Q pairing produces. The second rejects the pairing on trial even with a
+closed eye, because the pairing it replaced may have been right for one polarization only (skews
+of 0.7 and 0.3 symbol read as -0.3 and +0.3 need the second entry of the list after the first has
+closed the eye). Every other restart adds 1 to i. Whether an attempt began with an alias restart is
+cleared by every record start, initializing commit and other restart. An alias
 restart enters stage 0 at w and reruns its imbalance blocks with the new flip set (see
 First-stage calibration), and stage 1 follows at its ``w_end``.
 

@@ -522,6 +522,7 @@ class Adapt:
         self.foe_start = 0
         self.acquired = 0
         self.acq_failed = 0
+        self.alias_trial = False
         self.history = []
         self.restart_point = -1
 
@@ -624,10 +625,12 @@ class Adapt:
         timeout = self.stage == 4 and self.stage_updates >= int(settings["adapt_lock_updates"])
         if not self.acquired and (fired or timeout):
             if self.attempt + 1 < int(settings["acq_attempts"]):
-                # an eye that opened without a lock tries the next alias of the I-Q pairing,
-                # anything else the next initial state
+                # an eye that opened without a lock tries the next alias of the I-Q pairing, and so
+                # does a timeout of an attempt that an alias restart began while the list has
+                # entries left; anything else tries the next initial state
                 aliases = len(self.cal.aliases) if self.cal_ran else 1
-                alias = not fired and aliases > 1 and bool(below.get("cal_alias_eye"))
+                trial = self.alias_trial and self.cal.alias + 1 < aliases
+                alias = not fired and aliases > 1 and (bool(below.get("cal_alias_eye")) or trial)
                 state = self.cal.state if alias else self.cal.state + 1
                 return {"w": w, "stage": 1, "attempt": self.attempt + 1, "restart": 1, "timeout": int(not fired),
                         "initial": int(settings["acq_initial"][state]), "alias": int(alias),
@@ -665,6 +668,7 @@ class Adapt:
         if decision["restart"]:
             self.blind_updates = 0
             self.acquired = 0
+            self.alias_trial = bool(decision["alias"])
             if decision["alias"]:
                 self.cal.alias = (self.cal.alias + 1) % len(self.cal.aliases)
             else:

@@ -159,6 +159,7 @@ module vn_adapt
   logic                                   cal_end_valid;
   logic           [VIDX_W-1:0]            cal_end_vidx;
   logic           [       2:0]            cal_alias_count;
+  logic           [       1:0]            cal_alias;
   logic                                   cal_rerun;
 
   vn_adapt_seq u_seq (
@@ -239,6 +240,7 @@ module vn_adapt
       .err_eye_i      (err_eye),
       .err_disp_i     (err_disp),
       .alias_count_i  (cal_alias_count),
+      .alias_index_i  (cal_alias),
       .rerun_i        (cal_rerun),
       .bfly_shift_o   (bfly_shift),
       .acq_valid_o    (ctl_valid),
@@ -395,7 +397,6 @@ module vn_adapt
   logic [NUM_POL-1:0]             cal_weak;
   logic [NUM_POL-1:0]             cal_cand;
   logic [NUM_POL-1:0]             cal_flip;
-  logic [        1:0]             cal_alias;
   logic [NUM_POL-1:0][      15:0] cal_skew;
   logic [NUM_POL-1:0][COEF_W-1:0] cal_cross;
   logic [NUM_POL-1:0][COEF_W-1:0] cal_gain;

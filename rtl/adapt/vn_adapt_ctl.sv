@@ -35,6 +35,7 @@ module vn_adapt_ctl
 
     // alias list of stage 0 and whether an alias restart reruns its imbalance step
     input logic [2:0] alias_count_i,
+    input logic [1:0] alias_index_i,
     input logic       rerun_i,
 
     // butterfly step shift of the update ending with this error
@@ -353,9 +354,15 @@ module vn_adapt_ctl
   assign restart      = due && 4'(attempt_q) + 1'b1 < upd_q.cfg.attempts;
   assign next_attempt = restart ? attempt_q + 1'b1 : attempt_q;
 
-  // an open eye without a lock at the timeout moves the alias schedule on, anything else the
-  // initial state
-  assign alias_advance = restart && !upd_q.fire && alias_count_i > 3'd1 && below6_q;
+  // An open eye without a lock at the timeout moves the alias schedule on, and so does any
+  // timeout of an attempt that an alias restart began while the list has entries left, because
+  // a closed eye there rejects the pairing on trial. Anything else moves the initial state.
+  logic alias_left;
+  logic alias_trial_q;
+
+  assign alias_left    = 3'(alias_index_i) + 3'd1 < alias_count_i;
+  assign alias_advance = restart && !upd_q.fire && alias_count_i > 3'd1 &&
+      (below6_q || (alias_trial_q && alias_left));
   assign next_state    = (restart && !alias_advance) ? state_q + 1'b1 : state_q;
   assign w            = upd_q.vidx + VIDX_W'(ADAPT_D);
 
@@ -399,6 +406,7 @@ module vn_adapt_ctl
       acq_valid_o     <= 1'b0;
       acq_short_o     <= 1'b0;
       alias_o         <= 1'b0;
+      alias_trial_q   <= 1'b0;
       cal_o           <= 1'b0;
       acq_o           <= '0;
       fail_o          <= 1'b0;
@@ -416,8 +424,9 @@ module vn_adapt_ctl
       failed_q    <= 1'b0;
       w3_q        <= '0;
       acq_valid_o <= 1'b0;
-      alias_o     <= 1'b0;
-      cal_o       <= 1'b0;
+      alias_o       <= 1'b0;
+      alias_trial_q <= 1'b0;
+      cal_o         <= 1'b0;
       fail_o      <= 1'b0;
     end else begin
       acq_valid_o <= 1'b0;
@@ -440,6 +449,7 @@ module vn_adapt_ctl
           acq_valid_o <= 1'b1;
           acq_short_o <= upd_q.short_loop;
           alias_o <= alias_advance;
+          if (restart) alias_trial_q <= alias_advance;
           cal_o <= alias_advance && rerun_i;
           acq_o <= '{
               valid: 1'b1,
@@ -506,6 +516,7 @@ module vn_adapt_ctl
   `VN_ASSERT(ctl_state_behind_attempt, state_q <= attempt_q)
   `VN_ASSERT(ctl_alias_on_restart, alias_o |-> acq_valid_o && acq_o.restart && acq_o.timeout)
   `VN_COVER(ctl_alias_c, alias_o)
+  `VN_COVER(ctl_alias_trial_c, decide && alias_advance && !below6_q)
   `VN_ASSERT(ctl_cal_end_alone, cal_end_i |-> !decide)
   `VN_COVER(ctl_restart_c, acq_valid_o && acq_o.restart)
   `VN_COVER(ctl_change_c, acq_valid_o && !acq_o.restart)
