@@ -148,12 +148,14 @@ module vn_adapt_cal_iq
   endfunction
 
   // rnd(v, s) with ties away from zero on the magnitude, the rounding add and the shift taking
-  // one stage each
+  // one stage each. The magnitude is taken as v ^ sign with the sign as carry in, so that the
+  // negation and the rounding add share one carry-select add.
   logic done5_q;
   logic [NUM_POL-1:0] ok5_q;
   logic [NUM_POL-1:0][POS_W:0] shift5_q;
   logic [NUM_POL-1:0] cross_neg5_q, diff_neg5_q;
   logic [NUM_POL-1:0][SUM_W:0] cross_mag5_q, diff_mag5_q;
+  logic [NUM_POL-1:0][SUM_W:0] cross_mag, diff_mag;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) done5_q <= 1'b0;
@@ -161,16 +163,38 @@ module vn_adapt_cal_iq
     else done5_q <= done4_q;
   end
 
+  for (genvar p = 0; p < NUM_POL; p++) begin : g_round
+    logic           cross_neg, diff_neg;
+    logic [SUM_W:0] cross_half, diff_half;
+
+    assign cross_neg  = cross4_q[p][SUM_W-1];
+    assign diff_neg   = diff4_q[p][SUM_W-1];
+    assign cross_half = shift4_q[p] == '0 ? '0 : (SUM_W + 1)'(1) << (shift4_q[p] - 1'b1);
+    assign diff_half  = (SUM_W + 1)'(1) << shift4_q[p];
+
+    vn_csel_add #(
+        .WIDTH(SUM_W + 1)
+    ) u_cross (
+        .a_i    ((SUM_W + 1)'($signed(cross4_q[p])) ^ {(SUM_W + 1){cross_neg}}),
+        .b_i    (cross_half),
+        .carry_i(cross_neg),
+        .sum_o  (cross_mag[p])
+    );
+
+    vn_csel_add #(
+        .WIDTH(SUM_W + 1)
+    ) u_diff (
+        .a_i    ((SUM_W + 1)'($signed(diff4_q[p])) ^ {(SUM_W + 1){diff_neg}}),
+        .b_i    (diff_half),
+        .carry_i(diff_neg),
+        .sum_o  (diff_mag[p])
+    );
+  end
+
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < NUM_POL; p++) begin
-      logic [POS_W:0] gain_shift;
-      logic [SUM_W:0] cross_mag, diff_mag;
-      gain_shift = shift4_q[p] + 1'b1;
-      cross_mag = cross4_q[p][SUM_W-1] ? (SUM_W + 1)'(-cross4_q[p]) : (SUM_W + 1)'(cross4_q[p]);
-      diff_mag = diff4_q[p][SUM_W-1] ? (SUM_W + 1)'(-diff4_q[p]) : (SUM_W + 1)'(diff4_q[p]);
-      cross_mag5_q[p] <= cross_mag + (shift4_q[p] == '0 ? '0 :
-          (SUM_W + 1)'(1) << (shift4_q[p] - 1'b1));
-      diff_mag5_q[p] <= diff_mag + ((SUM_W + 1)'(1) << (gain_shift - 1'b1));
+      cross_mag5_q[p] <= cross_mag[p];
+      diff_mag5_q[p] <= diff_mag[p];
       cross_neg5_q[p] <= cross4_q[p][SUM_W-1];
       diff_neg5_q[p] <= diff4_q[p][SUM_W-1];
       shift5_q[p] <= shift4_q[p];

@@ -187,20 +187,23 @@ module vn_butterfly
     return set;
   endfunction
 
+  // Rounds half away from zero from the fraction alone and saturates on the whole part, which
+  // leaves only an increment of EQ_W bits after re_q and im_q.
   function automatic vn_eq_t out_round(logic signed [OUT_W-1:0] sum);
-    logic signed [          OUT_W:0] extended;
-    logic signed [          OUT_W:0] biased;
-    logic signed [OUT_W-OUT_SHIFT:0] rounded;
-    extended = (OUT_W + 1)'(sum);
-    biased   = extended + (OUT_W + 1)'((1 << (OUT_SHIFT - 1)) - 1) + (OUT_W + 1)'(!extended[OUT_W]);
-    rounded  = (OUT_W - OUT_SHIFT + 1)'(biased >>> OUT_SHIFT);
-    if (rounded > (OUT_W - OUT_SHIFT + 1)'((1 << (EQ_W - 1)) - 1)) begin
-      return vn_eq_t'((1 << (EQ_W - 1)) - 1);
+    logic signed [OUT_W-OUT_SHIFT-1:0] whole;
+    logic        [    OUT_SHIFT-1:0] fraction;
+    logic                            up;
+    logic                            fits;
+    logic signed [           EQ_W:0] rounded;
+    whole    = sum[OUT_W-1:OUT_SHIFT];
+    fraction = sum[OUT_SHIFT-1:0];
+    up       = fraction[OUT_SHIFT-1] && (fraction[OUT_SHIFT-2:0] != '0 || !sum[OUT_W-1]);
+    fits     = whole[OUT_W-OUT_SHIFT-1:EQ_W-1] == '0 || whole[OUT_W-OUT_SHIFT-1:EQ_W-1] == '1;
+    rounded  = (EQ_W + 1)'($signed(whole[EQ_W-1:0])) + (EQ_W + 1)'(up);
+    if (fits && rounded[EQ_W] == rounded[EQ_W-1]) begin
+      return vn_eq_t'(rounded);
     end
-    if (rounded < -(OUT_W - OUT_SHIFT + 1)'(1 << (EQ_W - 1))) begin
-      return vn_eq_t'(1 << (EQ_W - 1));
-    end
-    return vn_eq_t'(rounded);
+    return sum[OUT_W-1] ? vn_eq_t'(1 << (EQ_W - 1)) : vn_eq_t'((1 << (EQ_W - 1)) - 1);
   endfunction
 
   function automatic vn_prod_t mul(logic signed [CSUM_W-1:0] coef, vn_dsum_t data);
@@ -532,25 +535,39 @@ module vn_butterfly
   );
 
   // real and imaginary parts
+  logic    [NUM_POL-1:0][VEC_SYMBOLS-1:0][OUT_W-1:0] re;
+  logic    [NUM_POL-1:0][VEC_SYMBOLS-1:0][OUT_W-1:0] im;
   logic    [NUM_POL-1:0][VEC_SYMBOLS-1:0][OUT_W-1:0] re_q;
   logic    [NUM_POL-1:0][VEC_SYMBOLS-1:0][OUT_W-1:0] im_q;
   vn_tag_t                                           part_tag_q;
 
-  always_ff @(posedge clk_i) begin
-    for (int p = 0; p < NUM_POL; p++) begin
-      for (int s = 0; s < VEC_SYMBOLS; s++) begin
-        re_q[p][s] <= OUT_W'($signed(
-            sum[(p*VEC_SYMBOLS+s)*KINDS+0]
-        )) - OUT_W'($signed(
-            sum[(p*VEC_SYMBOLS+s)*KINDS+2]
-        ));
-        im_q[p][s] <= OUT_W'($signed(
-            sum[(p*VEC_SYMBOLS+s)*KINDS+0]
-        )) + OUT_W'($signed(
-            sum[(p*VEC_SYMBOLS+s)*KINDS+1]
-        ));
-      end
+  // Carry-select adds, because synthesis otherwise builds a ripple chain here that only just
+  // meets the clock at the unit and misses it in the stream build.
+  for (genvar p = 0; p < NUM_POL; p++) begin : g_part_pol
+    for (genvar s = 0; s < VEC_SYMBOLS; s++) begin : g_part_sym
+      vn_csel_add #(
+          .WIDTH(OUT_W)
+      ) u_re (
+          .a_i    (OUT_W'($signed(sum[(p*VEC_SYMBOLS+s)*KINDS+0]))),
+          .b_i    (~OUT_W'($signed(sum[(p*VEC_SYMBOLS+s)*KINDS+2]))),
+          .carry_i(1'b1),
+          .sum_o  (re[p][s])
+      );
+
+      vn_csel_add #(
+          .WIDTH(OUT_W)
+      ) u_im (
+          .a_i    (OUT_W'($signed(sum[(p*VEC_SYMBOLS+s)*KINDS+0]))),
+          .b_i    (OUT_W'($signed(sum[(p*VEC_SYMBOLS+s)*KINDS+1]))),
+          .carry_i(1'b0),
+          .sum_o  (im[p][s])
+      );
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    re_q <= re;
+    im_q <= im;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

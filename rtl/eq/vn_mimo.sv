@@ -40,7 +40,7 @@ module vn_mimo
   localparam int unsigned LANES = NUM_TRIB * VEC_SAMPLES;
   localparam int unsigned ACC_SHIFT = COEF_ACC_W - COEF_W;
   localparam int unsigned OUT_SHIFT = COEF_FRAC - 1;
-  localparam int unsigned COPIES = 2;
+  localparam int unsigned COPIES = 4;
   localparam int unsigned COPY_OUTS = NUM_TRIB / COPIES;
 
   typedef vn_samp_t [NUM_TRIB-1:0][WIN-1:0] vn_window_t;
@@ -315,8 +315,9 @@ module vn_mimo
   vn_tag_t                 tag3_q;
   vn_tag_t                 tag4_q;
 
-  // Each copy of the window feeds the multipliers of two outputs, 16 per sample. The keep
-  // attribute stops synthesis from merging the copies again.
+  // Each copy of the window feeds the multipliers of one output, 8 per sample, because the
+  // recoded samples of two outputs reach some 160 pins and the product stage missed the clock.
+  // The keep attribute stops synthesis from merging the copies again.
   (* keep *)vn_window_t [COPIES-1:0] window3_q;
 
   always_ff @(posedge clk_i) begin
