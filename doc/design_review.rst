@@ -10,8 +10,8 @@ Rows 17 to 21 came from a reading of the redesigned acquisition in the plan agai
 requirements. Their fixes were first built in the double-precision twin and are now in the
 specification, the model and the RTL. Rows 22 to 24 are faults found later in tests of the landed
 design. Rows 25 to 29 came from a reading of the first-stage calibration, the skew alias and the
-short blind loop in the plan, and their fixes exist so far only in the twin, where they are
-settings of ``dv/model/vn_twin_acq.py``. The tests are described in the verification plan. A top-level test runs under
+short blind loop in the plan. Their fixes were first built in the twin and are now in the
+specification, the model and the RTL. The tests are described in the verification plan. A top-level test runs under
 ``make test-<name>-mem`` or ``make test-<name>-stream``, and the model measurements under
 ``make test-model``.
 
@@ -252,41 +252,46 @@ settings of ``dv/model/vn_twin_acq.py``. The tests are described in the verifica
      - Acquisition target missed
      - The aliases are scheduled from the attempt count, the polarization nearest half a symbol
        first, then the other, then both. An open eye without lock advances the alias schedule and
-       a closed eye the initial butterfly state. Built in the twin only.
-     - make acquisition-twin with ``ACQ_TWIN_SETTINGS='{"cal": 1}'`` (misses classed by the
-       loaded skew). With K = 88 and D = 96 no attempt times out before the record's end, so no run
-       has reached the schedule. The top-level tests at 0.45, 0.55 and 0.75 symbol and at 0.7 with
-       0.3 are not built.
+       a closed eye the initial butterfly state, except that the timeout of an attempt begun by an
+       alias restart advances the alias while the list has entries left. The last rule came from
+       the top-level test of the 0.7 and 0.3 pairing, which the schedule never reached without it.
+     - cal_skew (0, plus and minus 0.45, 0.55 and 0.75 symbol in one polarization, read skew,
+       candidates, alias list and loaded skew) and cal_pair (0.7 with 0.3), both builds; the
+       acquisition runs with misses classed by read skew (verification plan, Acquisition)
    * - 26
      - A restart from center taps after a wrong-alias attempt either cleared the calibrated first
        stage or kept an imbalance factor measured at the wrong pairing.
      - Restarts cannot succeed
      - The calibration results are stored per polarization, every restart reloads the first stage
-       from them, and an alias restart reruns the imbalance step. Built in the twin only.
-     - test_twin_cal in the model tests. The top-level restart test with the calibrated readout is
-       not built.
+       from them, and an alias restart reruns the imbalance step.
+     - cal_restart, both builds, with the coefficient log checked update by update and the
+       calibrated readout after the alias restart
    * - 27
      - A zero-lag cross factor subtracts the raw I from the deskewed Q, so at 0.8 symbol of skew
        and 8 degrees the nudge converges to 10.6 degrees and leaves -24.4 dB of image.
      - Biased readout
      - The cross filter is c times the partner's fractional-delay taps, and the channel generator
        applies the receiver's phase error before the tributary skew, the order the calibration
-       assumes. Built in the twin only.
-     - test_twin_cal in the model tests. The top-level calibration tests at 0 and 0.8 symbol are
-       not built, and no accuracy of the readout is specified.
+       assumes. The specification states the accuracy of the read skew and the factors.
+     - cal_imbalance (0 and 0.8 symbol with 8 degrees and 1 dB) and cal_readout (two
+       acquisition-like records), both builds, readouts within the specification's accuracy
    * - 28
      - At an interval of 8 vectors and 15 acquisition taps the engine would have to retire 15 real
        increments per clock, and the regressor histories were sized below the delay.
      - Overflow, or an interval the hardware cannot run
-     - The twin keeps the blind stage at K = 88 and D = 96, which the engine supports, and its
-       short blind loop is a setting that the engine does not run. Open.
-     - None yet. The short interval is neither specified nor built in the block.
+     - The short blind loop has its own sequencer, error queue and butterfly gradient engine at
+       the butterfly output, which scales all 31 taps in 8 clocks, so K_min is 8 at every tap
+       count. The blind delay is 96 or 32, and 32 needs the first stage frozen or held. The
+       regressor histories hold 128 vectors. Other values are rejected at commit.
+     - blind_short in ``make test-adapt`` (interval 8, delay 32, 31 taps) and acq_blind_short,
+       both builds, with rejected commits of an unsupported delay and of a short delay with the
+       first stage adapting
    * - 29
      - An initializing commit in the middle of a long record entered calibration with no pull-in
        blocks to read.
      - No lock after a mid-record initialization
-     - The per-tributary tones are formed continuously in the resampler and leave it on their own
-       port. The calibration stage that reads them is built in the twin only.
-     - The resampler's unit testbench (``test-resampler``) compares the tone port with the
-       model's tones on every data vector. No top-level test reads it, and the top-level tests of
-       an initializing commit during calibration are not built.
+     - The per-tributary tones are formed continuously in the resampler, and stage 0 accumulates
+       over its own blocks from the vector it is entered, with a block limit and a weak-tone
+       status bit.
+     - cal_commit, both builds (commits during the pull-in, after it and in the decision-directed
+       stage, each locking), and the tone port check of ``make test-resampler``
