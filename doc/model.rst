@@ -38,8 +38,8 @@ and flush slots included, in the order the hardware emits them.
      - Coefficient registers, tap masks and the two filters, computed up to a requested vector
        with the updates and guard writes given for each output vector.
    * - ``vn_adapt.py``
-     - The adaptation engine: errors, interval sums, increments, modes, guard, determinant
-       monitor and the readout copy of a snapshot.
+     - The adaptation engine: errors, interval sums, increments, modes, the short blind loop,
+       guard, determinant monitor and the readout copy of a snapshot.
    * - ``vn_cal.py``
      - Stage 0 of the engine: the tone read, the fractional-delay table, the first-stage image,
        the imbalance nudges and the stored results, whose loads are placed on the MIMO run before
@@ -368,6 +368,9 @@ defaults one level deep and can hold the following keys.
    * - ``commits``
      - Commits during the record, in order. Each has ``blk`` (changes over the record's set),
        ``coef_load``, an optional ``host_coef`` written before the commit, and ``block_log2``.
+       A commit with ``rejected`` set must be refused. Its ``blk`` changes the set of the commit
+       before it (or the record's), the model never sees it, and the case is refused when that
+       set is in range.
    * - ``lag_samples``
      - Lag of each tributary in samples, converted to the generator's skew.
    * - ``repeat``
@@ -416,7 +419,7 @@ Every record starts with the block-class set of its entry, committed while the b
 Commits inside a record set ``coef_load`` as given, and the record-start set always has it clear.
 The coefficient windows keep their last write and are written before a record or a commit whose
 entry gives ``host_coef``. A case whose settings a push or a commit would
-reject is refused when it is read.
+reject is refused when it is read, except for a commit marked ``rejected``.
 
 Generated files
 ~~~~~~~~~~~~~~~
@@ -457,6 +460,10 @@ Generated files
      - Write CTRL with COMMIT set and wait until STATUS.COMMIT_BUSY is clear. After
        ``wait_running`` the commit lands inside the record, and the testbench then reads
        COMMIT_VIDX and reports it.
+   * - ``commit_reject CAUSES``
+     - Write CTRL with COMMIT set and wait until STATUS.COMMIT_BUSY is clear. INT_STATUS must show
+       COMMIT_REJECT and not COMMIT_DONE, and bits 16:8 of COMMIT_STATUS must equal CAUSES, which
+       the model's commit check gives.
    * - ``wait_running``
      - Wait until STATUS.RUNNING is set.
    * - ``wait_done``
@@ -574,6 +581,13 @@ listed.
 * ADAPT_STATUS.MODE follows every data vector that contributes a symbol, also in mode frozen,
   where it reads 0. The specification says "whose error was formed", and the error of a frozen
   vector is formed as zero.
+* A short update is passed over by the controller when the latest decision that no
+  initializing commit at or before its vector m has voided takes effect after m. A commit that
+  lies after m voids that decision only when the record reaches it, so the update at m is still
+  passed over.
+* The step count of a short update (the number of earlier updates since the latest record start,
+  initializing commit or restart) counts every update of the record, in the forced modes as
+  well, and an initializing commit of either mode restarts it.
 * When ``adapt_mimo_frozen`` is set the model gives the MIMO filter no update at all. An
   increment strobe with zero increments would have the same effect, and the comparison of the
   coefficient log accepts either.

@@ -107,6 +107,9 @@ TB_TESTS_CI += \
   acq_srst:stream:acq_reset:all \
   acq_rerun:mem:acq_rerun:all \
   acq_rerun:stream:acq_rerun:all
+TB_TESTS_CI += \
+  acq_blind_short:mem:acq_blind_short:all \
+  acq_blind_short:stream:acq_blind_short:all
 TB_TESTS_LONG = throughput:mem:tb_throughput:none loop_throughput:mem:loop_throughput:none \
   ratio_long:mem:ratio_long:none
 

@@ -227,6 +227,24 @@ class ControllerTest(unittest.TestCase):
         self.assertEqual([entry[3] for entry in out], [1, 2, 3, 4, 0, 1])
         self.assertTrue(all(entry[0] == 0 and entry[2] == () for entry in out))
 
+    def test_closed_eye_after_an_alias_restart_advances_the_alias(self):
+        # the pairing on trial is rejected by a closed eye too, up to the last of the four entries,
+        # after which the initial state advances and the flag is gone
+        adapt, blk = self.controller(cal_alias_eye=100)
+        out = []
+        m = -1
+        for measure in [100 * 4 * 512 - 1] + [100 * 4 * 512] * 5:
+            while True:
+                m += 88
+                decision = adapt.decide(m, m + 96, blk, 0, False, False, measure, 4)
+                if decision is not None:
+                    adapt.accept(decision)
+                    if decision["restart"]:
+                        break
+            out.append((decision["alias"], adapt.cal.flips(), decision["initial"]))
+        self.assertEqual(out, [(1, (1,), 0), (1, (0,), 0), (1, (0, 1), 0), (0, (0, 1), 1), (0, (0, 1), 2),
+                               (0, (0, 1), 3)])
+
     def test_zero_threshold_never_advances_the_alias(self):
         adapt, blk = self.controller(cal_alias_eye=0)
         out = self.restarts(adapt, blk, 0, count=3)
@@ -241,13 +259,13 @@ class ControllerTest(unittest.TestCase):
 
 class CommitRuleTest(unittest.TestCase):
     def test_minimum_blind_interval(self):
-        # K_min(N) is D - 8 at the only supported blind delay, for every acquisition tap count
+        # K_min(N) is D - 8 at the blind delay of 96, for every acquisition tap count
         for taps in range(3, 32, 2):
             self.assertEqual(vn_config.blind_interval_min(taps), 88)
             for interval, valid in ((0, True), (1, False), (87, False), (88, True), (255, True)):
                 blk = vn_config.blk_settings(None, {"acq_bfly_taps": taps, "acq_blind_interval": interval})
                 self.assertEqual(vn_config.blk_valid(blk), valid, (taps, interval))
-        for delay in (0, 32, 95, 97, 255):
+        for delay in (0, 31, 65, 95, 97, 255):
             self.assertFalse(vn_config.blk_valid(vn_config.blk_settings(None, {"acq_blind_delay": delay})), delay)
 
     def test_calibration_limits(self):

@@ -71,6 +71,26 @@ class CaseFileTest(unittest.TestCase):
         with self.assertRaises(ValueError):
             vn_case.plan(case)
 
+    def test_rejected_commit_in_the_record(self):
+        # the refused commit is left out of the model's sets and placed between the accepted ones
+        case = {"seed": 2, "defaults": {"channel": {"symbols": 64}},
+                "records": [{"commits": [{"blk": {"acq_blind_delay": 95}, "rejected": True},
+                                         {"blk": {"bfly_taps": 9}},
+                                         {"blk": {"mimo_taps": 4}, "rejected": True}]}]}
+        entry = vn_case.plan(case)[0]
+        self.assertEqual(len(entry["commits"]), 1)
+        self.assertEqual([(reject["causes"], reject["after"]) for reject in entry["rejects"]],
+                         [(1 << 14, 0), (1 << 10, 1)])
+        self.assertEqual(entry["rejects"][1]["blk"]["bfly_taps"], 9)
+        lines = vn_case.setup_script({"records": [vn_case.setup_entry(entry, 512, {})]}).splitlines()
+        marks = [line for line in lines if line.split()[0] in ("commit", "commit_reject", "wait_running")]
+        self.assertEqual(marks, ["commit", "wait_running", "commit_reject 0x00004000", "wait_running", "commit",
+                                 "wait_running", "commit_reject 0x00000400"])
+
+        case["records"][0]["commits"][0]["blk"] = {"acq_blind_delay": 96}
+        with self.assertRaises(ValueError):
+            vn_case.plan(case)
+
     def test_windows_written_before_first_load(self):
         case = {"seed": 2, "defaults": {"channel": {"symbols": 64}},
                 "records": [{"coef_init": "keep"},

@@ -6,6 +6,7 @@ import vn_fixed
 from vn_foe import COS_TABLE, SIN_TABLE
 
 DELAY = 96
+SHORT_DELAY = 32
 MIN_INTERVAL = 88
 CAPTURE_BLOCK = 64
 GUARD_LEAD = 8
@@ -189,11 +190,15 @@ class Engine:
         self.count = 0
         self.pending = []
         self.foe = None
+        self.reach = min([DELAY] + [int(blk["acq_blind_delay"]) for blk in self.sets
+                                    if int(blk["adapt_mode"]) == AUTO])
+        self.landed = set()
 
     def horizon(self):
+        # no update can land closer than the shortest delay of the record's sets
         if not self.active or self.next >= self.data_vectors:
             return self.cal_limit(), NO_LIMIT
-        return min(self.next + DELAY, self.cal_limit()), self.next + DELAY
+        return min(self.next + self.reach, self.cal_limit()), self.next + self.reach
 
     def cut(self, v):
         # the first initializing commit after vector v, which ends a running stage 0
@@ -334,7 +339,7 @@ class Engine:
                 self.pending.append((v, slot, errors, self.centers(v), dispersion, power, aided))
         self.count += 1
         interval = max(int(settings["adapt_interval"]), MIN_INTERVAL)
-        if int(settings["adapt_mode"]) == AUTO and owner.stage <= 3 and int(settings["acq_blind_interval"]):
+        if int(settings["adapt_mode"]) == AUTO and stage <= 3 and int(settings["acq_blind_interval"]):
             interval = int(settings["acq_blind_interval"])
         if self.count >= interval:
             self.count = 0
@@ -394,24 +399,41 @@ class Engine:
         owner.enter_alias(w, end)
         return regs
 
-    def voided(self, m):
+    def voided(self, m, w):
         # an initializing commit that overtakes the update's vector w
         for c in self.initializing:
-            if m < c <= m + DELAY:
+            if m < c <= w:
                 return c
         return None
+
+    def short(self, settings, stage):
+        # a blind update of the automatic mode at the blind delay of 32 runs in the short loop
+        return (int(settings["adapt_mode"]) == AUTO and 1 <= stage <= 3
+                and int(settings["acq_blind_delay"]) == SHORT_DELAY)
+
+    def updates_since(self, m):
+        # updates since the latest record start, initializing commit or restart in effect at m
+        start = max([0] + [c for c in self.initializing if c <= m]
+                    + [w for w, decision in self.owner.decisions if decision["restart"] and w <= m])
+        return sum(1 for end in self.owner.ends if start <= end < m)
 
     def update(self, m, settings, mode, stage):
         owner = self.owner
         arith = self.arith
         auto = int(settings["adapt_mode"]) == AUTO
-        used = [entry for entry in self.pending if entry[0] > owner.restart_point]
+        short = self.short(settings, stage)
+        delay = int(settings["acq_blind_delay"]) if short else DELAY
+        point = owner.point(m + delay)
+        if not short and point != owner.restart_point:
+            raise RuntimeError(f"restart point {point} at update {m}, {owner.restart_point} expected")
+        used = [entry for entry in self.pending if entry[0] > point]
         grad_bfly, grad_mimo = self.gradients(used)
         aided_all = all(any(entry[6][pol] for entry in used) for pol in range(2))
 
         # step shifts and masks
         if mode == CMA:
-            shift = cma_shift(settings, owner.blind_updates) if auto else int(settings["adapt_mu_cma_shift"])
+            blind = self.updates_since(m) if short else owner.blind_updates
+            shift = cma_shift(settings, blind) if auto else int(settings["adapt_mu_cma_shift"])
         elif mode == RDE:
             shift = int(settings["adapt_mu_rde_shift"])
         elif auto and stage == 4 and aided_all:
@@ -426,6 +448,7 @@ class Engine:
             inc_bfly = inc_bfly * mask_bfly
             inc_mimo = inc_mimo * mask_mimo
         owner.updates += 1
+        owner.ends.append(m)
         owner.trace.append((m, len(used)))
 
         # guard and monitor
@@ -434,7 +457,7 @@ class Engine:
             owner.guard -= 1
         owner.det = owner.monitor(self.centers(m))
         fired = False
-        judged = not guarded and CAPTURE_BLOCK * (m // CAPTURE_BLOCK) > owner.restart_point
+        judged = not guarded and CAPTURE_BLOCK * (m // CAPTURE_BLOCK) > point
         if judged:
             if owner.det < int(settings["adapt_det_thresh"]):
                 fired = True
@@ -445,24 +468,37 @@ class Engine:
             else:
                 owner.singular = 0
 
+        # a short update while the latest decision is still ahead of it is passed over by the
+        # controller
         w = m + DELAY
+        landing = m + delay
         decision = None
         restart = False
-        if auto:
+        passed = short and bool(owner.decisions) and owner.decisions[-1][0] > m
+        if auto and not passed:
             measure = (sum(entry[4][0] + entry[4][1] for entry in used) if stage in (1, 2)
                        else sum(entry[5][0] + entry[5][1] for entry in used))
             locked = all(self.carrier.locked(m)) if owner.stage == 4 else False
             decision = owner.decide(m, w, settings, self.modulation, fired, locked, measure, len(used))
 
         # a commit that initializes the coefficients between m and w drops the decision, and in
-        # the automatic mode the increments and guard write too
-        commit = self.voided(m)
+        # the automatic mode one between m and the landing vector the increments and guard write
         if decision is not None:
             owner.accept(decision)
-        if commit is not None:
+        if self.voided(m, w) is not None:
             decision = None
-            if int(self.settings(commit)["adapt_mode"]) == AUTO:
-                return
+        commit = self.voided(m, landing)
+        dropped = commit is not None and int(self.settings(commit)["adapt_mode"]) == AUTO
+        if short and not dropped and landing not in self.landed:
+            # the short loop has sent its increments before any decision lands, and gives way to
+            # an update with D = 96 that uses vectors and lands on the same vector, which only a
+            # commit that changes the delay or the mode can cause
+            self.bfly_run.add_event(landing, "inc", inc_bfly)
+            if guarded and used:
+                lead = landing - GUARD_LEAD
+                self.bfly_run.add_event(landing, "wr", lambda run: mirror(run.registers_at(lead)[1], arith))
+        if dropped and not short:
+            return
         if decision is not None:
             restart = bool(decision["restart"])
             if restart:
@@ -471,11 +507,13 @@ class Engine:
                 run.add_event(w, "acq", decision)
             if self.foe is not None:
                 self.foe.add_event(w, decision)
-        if restart:
+        if restart or short:
             return
         if not settings["adapt_mimo_frozen"]:
             self.mimo_run.add_event(w, "inc", inc_mimo)
         self.bfly_run.add_event(w, "inc", inc_bfly)
+        if used:
+            self.landed.add(w)
         if guarded and used:
             lead = w - GUARD_LEAD
             self.bfly_run.add_event(w, "wr", lambda run: mirror(run.registers_at(lead)[1], arith))
@@ -505,6 +543,7 @@ class Adapt:
         self.decisions = []
         self.overtaken = []
         self.trace = []
+        self.ends = []
         self.acq_fail_events = 0
         self.aided_history = [[(0, 0)], [(0, 0)]]
         self.cal.reset()
@@ -524,6 +563,8 @@ class Adapt:
         self.acq_failed = 0
         self.history = []
         self.restart_point = -1
+        self.fixed_point = -1
+        self.by_alias = False
 
     def start_record(self, settings):
         self.updates = 0
@@ -542,6 +583,7 @@ class Adapt:
         self.aided_history = [[(0, 0)], [(0, 0)]]
         self.cal_end = None
         self.cal_ran = False
+        self.ends = []
 
     def initializing_commit(self, c, settings):
         # stage 1, attempt 0 from the commit vector, and the decisions that it overtakes are void
@@ -553,9 +595,11 @@ class Adapt:
         self.cal_ran = False
         if int(settings["adapt_mode"]) == AUTO:
             self.restart_point = c
+            self.fixed_point = c
             self.guard = int(settings["adapt_guard_updates"])
         else:
             self.restart_point = max([w - 1 for w, _ in self.decisions] + [-1])
+            self.fixed_point = -1
 
     def enter_cal(self, e, end):
         # stage 0 from vector e, stage 1 from end when the record reaches it
@@ -580,7 +624,13 @@ class Adapt:
         self.stage_updates = 0
         self.history = []
         self.restart_point = max(self.restart_point, v - 1)
+        self.fixed_point = max(self.fixed_point, v - 1)
         self.cal_end = None
+
+    def point(self, limit):
+        # restart point of an update whose increments land at limit: changes count from the
+        # update that decided them only when they take effect at or before limit
+        return max([self.fixed_point] + [w - 1 for w, _ in self.decisions if w <= limit])
 
     def restart_guard(self, v):
         # a restart loads the guard counter at its vector w, unless a commit has voided it
@@ -624,10 +674,13 @@ class Adapt:
         timeout = self.stage == 4 and self.stage_updates >= int(settings["adapt_lock_updates"])
         if not self.acquired and (fired or timeout):
             if self.attempt + 1 < int(settings["acq_attempts"]):
-                # an eye that opened without a lock tries the next alias of the I-Q pairing,
-                # anything else the next initial state
+                # an eye that opened without a lock tries the next alias of the I-Q pairing, and
+                # so does a closed eye of an attempt that an alias restart began, which rejects
+                # the pairing on trial, up to the last entry of the list; anything else tries the
+                # next initial state
                 aliases = len(self.cal.aliases) if self.cal_ran else 1
-                alias = not fired and aliases > 1 and bool(below.get("cal_alias_eye"))
+                trial = self.by_alias and self.cal.alias + 1 < aliases
+                alias = not fired and aliases > 1 and (bool(below.get("cal_alias_eye")) or trial)
                 state = self.cal.state if alias else self.cal.state + 1
                 return {"w": w, "stage": 1, "attempt": self.attempt + 1, "restart": 1, "timeout": int(not fired),
                         "initial": int(settings["acq_initial"][state]), "alias": int(alias),
@@ -665,6 +718,7 @@ class Adapt:
         if decision["restart"]:
             self.blind_updates = 0
             self.acquired = 0
+            self.by_alias = bool(decision["alias"])
             if decision["alias"]:
                 self.cal.alias = (self.cal.alias + 1) % len(self.cal.aliases)
             else:

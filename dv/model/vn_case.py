@@ -142,7 +142,17 @@ def plan(case):
         written = written or write_host
         start_window = window
         commits = []
+        rejects = []
         for commit in item.get("commits", []):
+            if commit.get("rejected"):
+                # a commit out of range changes nothing, so the model never sees it
+                base = commits[-1]["blk"] if commits else blk
+                refused = vn_config.blk_settings(dict(base, coef_load=0), commit.get("blk", {}))
+                causes = vn_config.commit_causes(refused)
+                if not causes:
+                    raise ValueError(f"record {index}: a commit marked rejected is in range")
+                rejects.append({"blk": refused, "causes": causes, "after": len(commits)})
+                continue
             pending = vn_config.blk_settings(blk, commit.get("blk", {}))
             pending["coef_load"] = int(bool(commit.get("coef_load", 0)))
             if not vn_config.blk_valid(pending):
@@ -158,7 +168,7 @@ def plan(case):
                             "block_log2": int(commit.get("block_log2", 6))})
         records.append({"index": index, "channel": channel, "rec_cfg": rec_cfg, "blk": blk,
                         "coef_init": coef_init, "host_coef": start_window, "write_host": write_host,
-                        "commits": commits, "irq_on_done": int(item.get("irq_on_done", 1)),
+                        "commits": commits, "rejects": rejects, "irq_on_done": int(item.get("irq_on_done", 1)),
                         "expect_acq": item.get("expect_acq")})
     return records
 
@@ -185,6 +195,9 @@ def setup_entry(entry, length, expected):
         if commit["write_host"]:
             writes += vn_config.coef_words(commit["host_coef"])
         commits.append({"writes": hex_words(writes)})
+    rejects = [{"writes": hex_words([(vn_config.BLK_SHADOW + offset, value)
+                                     for offset, value in vn_config.blk_words(reject["blk"])]),
+                "causes": reject["causes"], "after": reject["after"]} for reject in entry.get("rejects", [])]
     return {
         "index": index,
         "file": f"record_{index}.hex",
@@ -197,6 +210,7 @@ def setup_entry(entry, length, expected):
         "desc_writes": hex_words(vn_config.desc_words(src, length, dst_sym, dst_dec,
                                                       entry["coef_init"], entry["irq_on_done"])),
         "commits": commits,
+        "rejects": rejects,
         "expect": expected,
         "settings": {"rec_cfg": entry["rec_cfg"], "blk": entry["blk"], "coef_init": entry["coef_init"],
                      "channel": entry["channel"]},
@@ -212,10 +226,17 @@ def setup_script(setup):
         lines.append("commit")
         lines += [f"write {address} {value}" for address, value in entry["desc_writes"]]
         lines.append(f"write 0x{vn_config.DESC_PUSH:05X} 0x00000001")
-        for commit in entry["commits"]:
-            lines.append("wait_running")
-            lines += [f"write {address} {value}" for address, value in commit["writes"]]
-            lines.append("commit")
+        for number in range(len(entry["commits"]) + 1):
+            # rejected commits in the record, each after the accepted commits that precede it
+            for reject in entry.get("rejects", []):
+                if reject["after"] == number:
+                    lines.append("wait_running")
+                    lines += [f"write {address} {value}" for address, value in reject["writes"]]
+                    lines.append(f"commit_reject 0x{reject['causes']:08X}")
+            if number < len(entry["commits"]):
+                lines.append("wait_running")
+                lines += [f"write {address} {value}" for address, value in entry["commits"][number]["writes"]]
+                lines.append("commit")
         lines.append("wait_done")
     return "\n".join(lines) + "\n"
 

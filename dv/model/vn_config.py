@@ -97,6 +97,8 @@ BLK_DEFAULTS = {
 }
 
 BLIND_DELAY = 96
+SHORT_DELAY = 32
+SHORT_INTERVAL = 8
 
 COEF_INIT = {"keep": 0, "center": 1, "host": 2}
 PHASES = {8: 0, 16: 1, 32: 2, 64: 3}
@@ -231,25 +233,63 @@ def blk2_words(cfg):
     ]
 
 
-def blind_interval_min(taps):
-    # K_min(N): the increments of every tap retire in 8 clocks, so the shortest interval is the
-    # same for every active tap count
-    return BLIND_DELAY - 8
+def blind_interval_min(taps, delay=BLIND_DELAY):
+    # K_min(N): the increments of every tap retire in 8 clocks, so the shortest interval does not
+    # grow with the active tap count
+    return BLIND_DELAY - 8 if delay == BLIND_DELAY else SHORT_INTERVAL
+
+
+# COMMIT_STATUS cause bits
+REJ_MIMO_TAPS = 1 << 10
+REJ_BFLY_TAPS = 1 << 11
+REJ_BPS_WINDOW = 1 << 12
+REJ_ADAPT_MODE = 1 << 13
+REJ_ADAPT_INTERVAL = 1 << 14
+REJ_ACQ = 1 << 15
+REJ_TIMING_PULL = 1 << 16
+
+
+def odd_in(value, low, high):
+    return value % 2 == 1 and low <= value <= high
+
+
+def blind_valid(cfg):
+    # the short loop has no MIMO gradient, so the MIMO filter must be frozen or held through it
+    delay = cfg["acq_blind_delay"]
+    interval = cfg["acq_blind_interval"]
+    if delay not in (BLIND_DELAY, SHORT_DELAY):
+        return False
+    if interval != 0 and interval < blind_interval_min(cfg["acq_bfly_taps"], delay):
+        return False
+    return not (delay == SHORT_DELAY and cfg["adapt_mode"] == 4 and not cfg["adapt_mimo_frozen"]
+                and not (cfg["cal_enable"] and cfg["cal_hold"]))
+
+
+def commit_causes(cfg):
+    # the causes that a commit of this block-class set reports, 0 when it is taken
+    causes = 0
+    if not odd_in(cfg["mimo_taps"], 1, 15):
+        causes |= REJ_MIMO_TAPS
+    if not odd_in(cfg["bfly_taps"], 3, 31):
+        causes |= REJ_BFLY_TAPS
+    if not odd_in(cfg["bps_window"], 9, 65):
+        causes |= REJ_BPS_WINDOW
+    if cfg["adapt_mode"] > 4:
+        causes |= REJ_ADAPT_MODE
+    if cfg["adapt_interval"] == 0 or not blind_valid(cfg):
+        causes |= REJ_ADAPT_INTERVAL
+    if (not odd_in(cfg["acq_bfly_taps"], 3, 31) or cfg["acq_mimo_taps"] % 2 == 0
+            or not 1 <= cfg["acq_attempts"] <= 8 or cfg["acq_measure_updates"] == 0
+            or not 6 <= cfg["cal_tone_log2"] <= 12 or cfg["cal_tone_blocks"] == 0
+            or not 4 <= cfg["cal_iq_log2"] <= 10):
+        causes |= REJ_ACQ
+    if not 0 < cfg["timing_pull_lag"] < cfg["timing_pull_blocks"] <= 12:
+        causes |= REJ_TIMING_PULL
+    return causes
 
 
 def blk_valid(cfg):
-    return (cfg["mimo_taps"] % 2 == 1 and 1 <= cfg["mimo_taps"] <= 15
-            and cfg["bfly_taps"] % 2 == 1 and 3 <= cfg["bfly_taps"] <= 31
-            and cfg["bps_window"] % 2 == 1 and 9 <= cfg["bps_window"] <= 65
-            and cfg["adapt_mode"] <= 4 and cfg["adapt_interval"] != 0
-            and cfg["acq_bfly_taps"] % 2 == 1 and 3 <= cfg["acq_bfly_taps"] <= 31
-            and cfg["acq_mimo_taps"] % 2 == 1
-            and 1 <= cfg["acq_attempts"] <= 8 and cfg["acq_measure_updates"] >= 1
-            and 0 < cfg["timing_pull_lag"] < cfg["timing_pull_blocks"] <= 12
-            and cfg["acq_blind_delay"] == BLIND_DELAY
-            and (cfg["acq_blind_interval"] == 0 or cfg["acq_blind_interval"] >= blind_interval_min(cfg["acq_bfly_taps"]))
-            and 6 <= cfg["cal_tone_log2"] <= 12 and cfg["cal_tone_blocks"] != 0
-            and 4 <= cfg["cal_iq_log2"] <= 10)
+    return commit_causes(cfg) == 0
 
 
 def rec_valid(cfg):

@@ -122,6 +122,7 @@ package vn_tb_env_pkg;
   typedef enum int {
     CMD_WRITE,
     CMD_COMMIT,
+    CMD_COMMIT_REJECT,
     CMD_WAIT_RUNNING,
     CMD_WAIT_DONE
   } cmd_e;
@@ -367,6 +368,10 @@ package vn_tb_env_pkg;
             fail($sformatf("case: bad line '%s'", line));
         end else if (word == "commit") begin
           cmd.kind = CMD_COMMIT;
+        end else if (word == "commit_reject") begin
+          cmd.kind = CMD_COMMIT_REJECT;
+          if ($sscanf(line, "commit_reject %h", cmd.data) != 1)
+            fail($sformatf("case: bad line '%s'", line));
         end else if (word == "wait_running") begin
           cmd.kind = CMD_WAIT_RUNNING;
         end else if (word == "wait_done") begin
@@ -459,6 +464,24 @@ package vn_tb_env_pkg;
       end
     endtask
 
+    // a commit that must be refused with exactly the given COMMIT_STATUS causes
+    task automatic commit_reject(int unsigned k, word_t causes);
+      word_t status;
+      word_t seen;
+      host.wr(REG_CTRL, 32'h1);
+      poll(REG_STATUS, 32'h1 << ST_COMMIT_BUSY, 0, "commit busy", 2_000_000, 4);
+      rd(REG_INT_STATUS, status);
+      if (!status[IRQ_COMMIT_REJECT])
+        fail($sformatf("record %0d: commit not rejected (INT_STATUS 0x%08h)", k, status));
+      if (status[IRQ_COMMIT_DONE])
+        fail($sformatf("record %0d: COMMIT_DONE set by a commit that must be rejected", k));
+      rd(REG_COMMIT_STATUS, seen);
+      if ((seen & 32'h0001_FF00) != causes)
+        fail($sformatf("record %0d: COMMIT_STATUS 0x%08h, causes 0x%08h expected", k, seen, causes));
+      clear_interrupts((32'h1 << IRQ_COMMIT_DONE) | (32'h1 << IRQ_COMMIT_REJECT));
+      $display("record %0d: commit rejected, COMMIT_STATUS 0x%08h", k, seen);
+    endtask
+
     function automatic longint unsigned output_beats();
       return mem != null ? longint'(mem.wr_beats) : longint'(snk.beats.size());
     endfunction
@@ -508,6 +531,12 @@ package vn_tb_env_pkg;
               commit(in_record, k);
             if (opt.back_to_back && in_record)
               fail("case: a commit inside a record cannot run queued");
+          end
+          CMD_COMMIT_REJECT: begin
+            if (opt.skip_commits || opt.back_to_back)
+              fail("case: a rejected commit needs the commands run in order");
+            else
+              commit_reject(k, cmd.data);
           end
           CMD_WAIT_RUNNING: begin
             wait_running(k);

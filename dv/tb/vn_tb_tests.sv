@@ -241,7 +241,8 @@ package vn_tb_tests_pkg;
         "adapt_cma", "adapt_rde", "adapt_dd", "adapt_guard", "adapt_commit", "adapt_mimo": adapt_test();
         "adapt_hw_reset": reset_test(0);
         "adapt_srst": reset_test(1);
-        "acq_stages", "acq_restart", "acq_monitor", "acq_aided", "acq_commit", "acq_commit_guard", "acq_freq":
+        "acq_stages", "acq_restart", "acq_monitor", "acq_aided", "acq_commit", "acq_commit_guard", "acq_freq",
+          "acq_blind_short":
           acq_test();
         "acq_hw_reset": reset_test(0, 1);
         "acq_srst": reset_test(1, 1);

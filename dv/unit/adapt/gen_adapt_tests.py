@@ -330,10 +330,35 @@ def calibration(outdir):
     w.write(outdir, "calibration")
 
 
+def blind_short(outdir):
+    # the short blind loop at interval 8, delay 32 and 31 acquisition taps: the first stage frozen
+    # up to a lock in stage 4, stage 0 held on 16-QAM through a lock timeout back into the blind
+    # stages, and monitor restarts of short updates around an initializing commit at 448
+    w = Writer(np.random.default_rng(8))
+    blind = {"prbs_x": "prbs7", "prbs_y": "prbs7"}
+    clean = dict(QPSK, skew=[0, 0, 0, 0], iq_gain_db=[0, 0], iq_phase_deg=[0, 0])
+    short = dict(CMA, adapt_mode=4, acq_bfly_taps=31, acq_blind_interval=8, acq_blind_delay=32, adapt_mimo_frozen=1,
+                 adapt_mu_cma_shift=2, adapt_cma_updates=40, foe_mode=1, foe_block_log2=6, acq_foe_blocks=2,
+                 adapt_lock_updates=8, acq_attempts=2, acq_initial=[0, 2], phases=32, bps_window=33)
+    held = dict(short, adapt_mimo_frozen=0, cal_enable=1, cal_hold=1, cal_tone_log2=6, cal_tone_blocks=2,
+                cal_iq_log2=4, cal_iq_blocks=3, adapt_mu_cma_shift=4, adapt_cma_updates=24,
+                adapt_rde_updates=20, adapt_mu_rde_shift=5, adapt_cma_step1_updates=10, adapt_mu_cma_step1_shift=5,
+                adapt_lock_updates=4)
+    restarting = dict(short, adapt_mu_cma_shift=4, adapt_det_thresh=30000, acq_attempts=3, adapt_guard_updates=4)
+    case = {"seed": 49, "records": [
+        {"channel": dict(clean, symbols=7000), "blk": short},
+        {"channel": dict(QPSK, modulation="qam16", symbols=6000, snr_db=26), "rec": blind, "blk": held},
+        {"channel": dict(QPSK, symbols=3600), "blk": restarting,
+         "commits": [{"blk": restarting, "coef_load": 1, "host_coef": {}, "vidx": 448, "block_log2": 6}]},
+    ]}
+    w.run(case)
+    w.write(outdir, "blind_short")
+
+
 def main():
     outdir = pathlib.Path(sys.argv[1])
     outdir.mkdir(parents=True, exist_ok=True)
-    for make in (modes, commit, guard, snapshot, resets, stages, calibration):
+    for make in (modes, commit, guard, snapshot, resets, stages, calibration, blind_short):
         make(outdir)
 
 
