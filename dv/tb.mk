@@ -123,7 +123,9 @@ TB_TESTS_CI += \
   cal_imbalance:mem:cal_imbalance:all \
   cal_imbalance:stream:cal_imbalance:all \
   cal_pair:mem:cal_pair:all \
-  cal_pair:stream:cal_pair:all
+  cal_pair:stream:cal_pair:all \
+  acq_blind_short:mem:acq_blind_short:all \
+  acq_blind_short:stream:acq_blind_short:all
 TB_TESTS_LONG = throughput:mem:tb_throughput:none loop_throughput:mem:loop_throughput:none \
   ratio_long:mem:ratio_long:none
 

@@ -242,7 +242,8 @@ package vn_tb_tests_pkg;
         "adapt_hw_reset": reset_test(0);
         "adapt_srst": reset_test(1);
         "acq_stages", "acq_restart", "acq_monitor", "acq_aided", "acq_commit", "acq_commit_guard", "acq_freq",
-          "cal_commit", "cal_freeze", "cal_readout":
+          "cal_commit", "cal_freeze", "cal_readout",
+          "acq_blind_short":
           acq_test();
         "cal_skew", "cal_restart", "cal_imbalance", "cal_pair": acq_test();
         "acq_hw_reset": reset_test(0, 1);
