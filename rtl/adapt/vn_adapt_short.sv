@@ -47,7 +47,9 @@ module vn_adapt_short
   localparam int unsigned CHUNKS = 8;
   localparam int unsigned CHUNK_W = $clog2(CHUNKS);
   localparam int unsigned HIST_DEPTH = 64;
-  localparam int unsigned FIFO_DEPTH = 64;
+  // An error waits for butterfly input vector v + D - LEAD, so at most D - LEAD errors and the
+  // error pipeline are in the queue, and 32 entries stay below the size that needs a RAM macro.
+  localparam int unsigned FIFO_DEPTH = 32;
   // The error of vector v is processed when butterfly input vector v + D - LEAD arrives, so
   // that its update is complete with butterfly input vector m + D + 2 whatever the vector rate.
   localparam int unsigned LEAD = 12;
