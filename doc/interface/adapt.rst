@@ -565,7 +565,7 @@ w to the new ``w_end``. The gain factors and the read skews are kept. Every othe
 image as it stands.
 
 **Timing.** The tones of vector n leave the resampler 4 clocks after the vector. The image of the
-skew load is ready 18 clocks after the tones of ``n_t``, and that of an imbalance load 9 clocks
+skew load is ready 18 clocks after the tones of ``n_t``, and that of an imbalance load 11 clocks
 after MIMO output vector ``w_b + L_q - 1``. The 32-vector gap covers both with vectors arriving one
 per clock, because the load is taken with MIMO input vector ``w + 1``, which arrives at least 33
 clocks after vector ``n_t`` and at least 24 clocks after MIMO output vector ``w_b + L_q - 1``.

@@ -314,6 +314,8 @@ module vn_adapt
   // update schedule, masks, decisions and guard writes
   logic         long_inc_valid;
   vn_bfly_acc_t long_inc;
+  logic         long_pend;
+  logic [VIDX_W-1:0] long_target;
   logic         long_wr_valid;
   vn_bfly_acc_t long_wr;
 
@@ -345,6 +347,8 @@ module vn_adapt
       .mimo_inc_o      (mimo_inc_o),
       .bfly_inc_valid_o(long_inc_valid),
       .bfly_inc_o      (long_inc),
+      .bfly_pend_o     (long_pend),
+      .bfly_target_o   (long_target),
       .bfly_wr_valid_o (long_wr_valid),
       .bfly_wr_o       (long_wr),
       .mimo_acq_valid_o(mimo_acq_valid_o),
@@ -387,10 +391,16 @@ module vn_adapt
   );
 
   // increments of the long loop landing on the same vector take precedence
+  // The data select is taken from registers alone, so that the vector's own valid and index do
+  // not reach the wide output multiplexers. Off a start of record, bf_idx equals bf_next_q, and
+  // neither path lands on a start of record.
+  logic long_sel;
+
+  assign long_sel         = long_pend && long_target == bf_next_q;
   assign bfly_inc_valid_o = long_inc_valid || short_inc_valid;
-  assign bfly_inc_o       = long_inc_valid ? long_inc : short_inc;
+  assign bfly_inc_o       = long_sel ? long_inc : short_inc;
   assign bfly_wr_valid_o  = long_inc_valid ? long_wr_valid : short_wr_valid;
-  assign bfly_wr_o        = long_inc_valid ? long_wr : short_wr;
+  assign bfly_wr_o        = long_sel ? long_wr : short_wr;
 
   // first-stage calibration
   logic                           cal_done;
@@ -491,6 +501,7 @@ module vn_adapt
   `VN_ASSERT(adapt_inc_with_vector, mimo_inc_valid_o |-> rs_vec_i.valid)
   `VN_ASSERT(adapt_bfly_with_vector, bfly_inc_valid_o |-> mimo_vec_i.valid)
   `VN_ASSERT(adapt_write_with_update, bfly_wr_valid_o |-> bfly_inc_valid_o)
+  `VN_ASSERT(adapt_long_select, long_inc_valid |-> long_sel)
   `VN_COVER(adapt_short_and_long_c, long_inc_valid && short_inc_valid)
   `VN_ASSERT(adapt_acq_with_vector, bfly_acq_valid_o |-> mimo_vec_i.valid)
   `VN_ASSERT(adapt_cal_load_with_vector, cal_load_valid_o |-> rs_vec_i.valid)

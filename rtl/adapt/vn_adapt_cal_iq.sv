@@ -44,6 +44,22 @@ module vn_adapt_cal_iq
     logic last;
   } tag_t;
 
+  // input samples, registered ahead of the products
+  tag_t tag0_q;
+  logic signed [2*NUM_POL-1:0][VEC_SAMPLES-1:0][EQ_W-1:0] samp0_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) tag0_q <= '0;
+    else if (clear_i) tag0_q <= '0;
+    else tag0_q <= '{valid: valid_i, first: first_i, last: last_i};
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int t = 0; t < 2 * NUM_POL; t++) begin
+      for (int s = 0; s < VEC_SAMPLES; s++) samp0_q[t][s] <= vec_i.samp[t][s];
+    end
+  end
+
   // products
   tag_t tag1_q;
   logic [NUM_POL-1:0][VEC_SAMPLES-1:0][PROD_W-1:0] cross1_q, ipow1_q, qpow1_q;
@@ -51,15 +67,15 @@ module vn_adapt_cal_iq
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) tag1_q <= '0;
     else if (clear_i) tag1_q <= '0;
-    else tag1_q <= '{valid: valid_i, first: first_i, last: last_i};
+    else tag1_q <= tag0_q;
   end
 
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < NUM_POL; p++) begin
       for (int s = 0; s < VEC_SAMPLES; s++) begin
-        cross1_q[p][s] <= PROD_W'($signed(vec_i.samp[2*p][s]) * $signed(vec_i.samp[2*p+1][s]));
-        ipow1_q[p][s]  <= PROD_W'($signed(vec_i.samp[2*p][s]) * $signed(vec_i.samp[2*p][s]));
-        qpow1_q[p][s]  <= PROD_W'($signed(vec_i.samp[2*p+1][s]) * $signed(vec_i.samp[2*p+1][s]));
+        cross1_q[p][s] <= PROD_W'($signed(samp0_q[2*p][s]) * $signed(samp0_q[2*p+1][s]));
+        ipow1_q[p][s]  <= PROD_W'($signed(samp0_q[2*p][s]) * $signed(samp0_q[2*p][s]));
+        qpow1_q[p][s]  <= PROD_W'($signed(samp0_q[2*p+1][s]) * $signed(samp0_q[2*p+1][s]));
       end
     end
   end
@@ -87,6 +103,25 @@ module vn_adapt_cal_iq
     end
   end
 
+  // one more level, two to one
+  tag_t tag2b_q;
+  logic signed [NUM_POL-1:0][PAIR_W:0] cross2b_q;
+  logic [NUM_POL-1:0][PAIR_W:0] ipow2b_q, qpow2b_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) tag2b_q <= '0;
+    else if (clear_i) tag2b_q <= '0;
+    else tag2b_q <= tag2_q;
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < NUM_POL; p++) begin
+      cross2b_q[p] <= (PAIR_W + 1)'($signed(cross2_q[p][0])) + (PAIR_W + 1)'($signed(cross2_q[p][1]));
+      ipow2b_q[p]  <= (PAIR_W + 1)'(ipow2_q[p][0]) + (PAIR_W + 1)'(ipow2_q[p][1]);
+      qpow2b_q[p]  <= (PAIR_W + 1)'(qpow2_q[p][0]) + (PAIR_W + 1)'(qpow2_q[p][1]);
+    end
+  end
+
   // block sums
   logic done3_q;
   sum_t [NUM_POL-1:0] cross3_q, ipow3_q, qpow3_q;
@@ -94,18 +129,15 @@ module vn_adapt_cal_iq
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) done3_q <= 1'b0;
     else if (clear_i) done3_q <= 1'b0;
-    else done3_q <= tag2_q.valid && tag2_q.last;
+    else done3_q <= tag2b_q.valid && tag2b_q.last;
   end
 
   always_ff @(posedge clk_i) begin
-    if (tag2_q.valid) begin
+    if (tag2b_q.valid) begin
       for (int p = 0; p < NUM_POL; p++) begin
-        cross3_q[p] <= (tag2_q.first ? '0 : cross3_q[p]) + SUM_W'($signed(cross2_q[p][0])) +
-            SUM_W'($signed(cross2_q[p][1]));
-        ipow3_q[p] <= (tag2_q.first ? '0 : ipow3_q[p]) + SUM_W'(ipow2_q[p][0]) +
-            SUM_W'(ipow2_q[p][1]);
-        qpow3_q[p] <= (tag2_q.first ? '0 : qpow3_q[p]) + SUM_W'(qpow2_q[p][0]) +
-            SUM_W'(qpow2_q[p][1]);
+        cross3_q[p] <= (tag2b_q.first ? '0 : cross3_q[p]) + SUM_W'($signed(cross2b_q[p]));
+        ipow3_q[p]  <= (tag2b_q.first ? '0 : ipow3_q[p]) + SUM_W'(ipow2b_q[p]);
+        qpow3_q[p]  <= (tag2b_q.first ? '0 : qpow3_q[p]) + SUM_W'(qpow2b_q[p]);
       end
     end
   end

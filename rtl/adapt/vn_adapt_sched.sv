@@ -53,6 +53,8 @@ module vn_adapt_sched
     output vn_mimo_acc_t mimo_inc_o,
     output logic         bfly_inc_valid_o,
     output vn_bfly_acc_t bfly_inc_o,
+    output logic         bfly_pend_o,
+    output logic [VIDX_W-1:0] bfly_target_o,
     output logic         bfly_wr_valid_o,
     output vn_bfly_acc_t bfly_wr_o,
     output logic         mimo_acq_valid_o,
@@ -237,6 +239,8 @@ module vn_adapt_sched
 
   assign mimo_inc_valid_o = mimo_hit && mimo_inc_ok_q;
   assign bfly_inc_valid_o = bfly_hit && bfly_inc_ok_q;
+  assign bfly_pend_o      = bfly_pend_q && bfly_inc_ok_q;
+  assign bfly_target_o    = bfly_target_q;
   assign bfly_wr_valid_o  = bfly_hit && bfly_inc_ok_q && guarded_q && !(bfly_acq_q && restart_q);
   // Decisions of short updates travel on their own, because the increments have already left
   // through the short loop. An initializing commit before the decision's vector drops it.
