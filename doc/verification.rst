@@ -439,6 +439,63 @@ Tests
      - The ``rerun`` test on a staged record through lock, data-aided adaptation, a loss of lock
        and the resync.
      - Design review 10
+   * - ``acq_blind_short``
+     - both
+     - The short blind loop at an interval of 8 and a delay of 32 with 31 butterfly taps and the
+       first stage frozen, to lock in stage 4, and a lock timeout that restarts into the short loop
+       and ends with ACQ_FAILED. Four commits that the specification refuses (a delay other than 96
+       or 32, an interval below 8, the short delay with the first stage adapting) must each set
+       COMMIT_REJECT with the interval cause and leave the active set unchanged.
+     - Design review 28
+   * - ``cal_skew``
+     - both
+     - Stage 0 on nine short records with I-Q skews of 0, plus and minus 0.45, 0.55 and 0.75 symbol
+       in one polarization and 0.7 with 0.3 in the two. The read skew must lie within the
+       specification's read accuracy of the channel's, modulo one symbol, and the candidates,
+       alias list and loaded skew must be the model's (``expect_stage0``).
+     - Design review 25
+   * - ``cal_pair``
+     - both
+     - Skews of 0.7 and 0.3 symbol read as -0.28 and +0.31 with ``cal_alias_zero`` 0. The first
+       attempt opens the eye without a lock, the second flips the wrong polarization and closes it,
+       and the third must load the pairing (+0.7, +0.3) and lock.
+     - Design review 25
+   * - ``cal_restart``
+     - both
+     - A restart after a wrong-alias attempt, with the coefficient log checked update by update,
+       the imbalance blocks rerun after the alias restart and the calibrated readout after it.
+     - Design review 26
+   * - ``cal_imbalance``
+     - both
+     - Stage 0 at 0 and 0.8 symbol of skew with 8 degrees of phase and 1 dB of gain imbalance in
+       both polarizations. CAL_SKEW, CAL_X and CAL_Y must lie within the specification's accuracy
+       of the channel's skew, phase error and gain ratio.
+     - Design review 27
+   * - ``cal_readout``
+     - both
+     - Two records drawn as the acquisition draws are, 16-QAM and 64-QAM, with skews read
+       directly and through their aliases. The readout must lie within the specification's
+       accuracy of the channel generator's settings.
+     - Design review 27, host readout
+   * - ``cal_commit``
+     - both
+     - Initializing commits during the timing pull-in (vector 256, which cuts the record-start
+       calibration short), after it (1024) and in the decision-directed stage (2048). Each enters
+       stage 0 at its vector, runs its own tone and imbalance blocks with loads at the vectors the
+       specification gives, and the record locks.
+     - Design review 29
+   * - ``cal_freeze``
+     - both
+     - Stage 0 with the first stage frozen by the host, whose loads still come at their vectors
+       while no first-stage increment is applied, and with HOLD, where only the decision-directed
+       stage adapts the first stage. Both records lock.
+     - First stage frozen and held
+   * - ``cal_srst``
+     - both
+     - A soft reset between the skew load and the end of stage 0, with a register access in the
+       first clock after it. CAL_STATUS and CAL_SKEW must read 0, CAL_X and CAL_Y 0x40000000 and
+       the stage 1, and the rerun of the case must match the model.
+     - Soft reset in mid-calibration
 
 Every ``adapt_`` test compares the coefficient monitors' logs with the updates of the model and
 replays them: the MIMO and butterfly outputs of every data vector must equal the filters of the
@@ -458,7 +515,9 @@ ADAPT_UPDATES, ADAPT_DET, ADAPT_STAGE_VIDX, ADAPT_MEASURE, FOE_COARSE and the lo
 equal the model's. Each record also states in ``expect_acq`` what the model must reach, such as
 its sequence of stages and attempts, so that a case that misses its point fails. The coefficient
 log replay applies the model's restart loads and stage changes, which the monitors do not log,
-and leaves out the increments that a restart load replaces.
+and leaves out the increments that a restart load replaces. The ``cal_`` tests also read CAL_STATUS, CAL_SKEW,
+CAL_X and CAL_Y after every record, which must equal the model's, and list the vectors of the
+first-stage loads that the model must make (``cal_loads``, ``cal_at_commits``).
 
 Unit testbenches
 ----------------
@@ -519,7 +578,12 @@ the others under Verilator.
        after it (``resets``). A sixth run (``stages``) takes the acquisition controller through
        stage changes by threshold and by limit, lock timeouts on checkers that never lock, a
        monitor restart, ACQ_FAILED, a CMA step point and an initializing commit that voids a
-       decision, with the controller's status fields compared after every record.
+       decision, with the controller's status fields compared after every record. The
+       ``calibration`` run adds ``vn_ted`` to form the tones and checks every first-stage load of
+       stage 0 (its vector and all 240 registers) with alias restarts, an entry at an
+       initializing commit and HOLD. The ``blind_short`` run takes the short blind loop at an
+       interval of 8, a delay of 32 and 31 taps through three records, one with an initializing
+       commit, with every increment, guard write and status word compared.
    * - ``test-adapt-grad``
      - ``vn_adapt`` alone, from random initial state. The testbench stands in for ``vn_mimo``,
        ``vn_butterfly``, ``vn_foe`` and ``vn_bps`` with their latencies and look-ahead and for the
@@ -717,6 +781,11 @@ not measured, and the 64-QAM record did not lock (second half -23.5 / -28.1 dB i
 -13.6 / -17.7 dB in the twin). Stage 0 loads zero skew for the ambiguous read of X (an I-Q skew of
 0.4 symbol) and moves the lock about 12,000 symbols later, as on the acquisition draws, which
 leaves this record too little time.
+``make accuracy`` on the tree with the short blind loop and the alias rule of the closed-eye
+trial, before the last change to the adaptation engine's timing (which the unit and top-level
+tests show bit-exact), gave the same: both records bit-exact with the model, the 16-QAM record
+locked from symbol 98,396 and not measured, and the 64-QAM record without lock (-23.45 /
+-28.08 dB in the block, -13.56 / -17.65 dB in the twin over the second half).
 
 The 16-QAM record locks at symbol 60,228 and holds the lock to the record's end, and the block
 stays within 0.11 dB of the twin over the 38,680 symbols measured. The 64-QAM record locks in
@@ -802,8 +871,10 @@ CAL_SKEW, CAL_X, CAL_Y and the sampled stage history. Each case then prints the 
        (in the blind stages it is the dispersion and is printed as such)
 
 The summary gives the largest and the rms error of the read skew and of both factors over all
-polarizations. The specification states no accuracy for these readouts, so they are figures and
-not a pass or fail. A miss is classed by the rule of the twin (``cause`` of ``vn_twin_acq.py``),
+polarizations. They are figures here, not a pass or fail, because the specification's limits for the
+factors hold only with the candidate nearest the channel's skew loaded, which the defaults do not
+load for an ambiguous read. The top-level tests ``cal_skew``, ``cal_imbalance`` and
+``cal_readout`` check the limits. A miss is classed by the rule of the twin (``cause`` of ``vn_twin_acq.py``),
 first by a loaded skew more than a quarter symbol from the channel's, then by a frequency word
 more than 1e-3 of the symbol rate off, then by the eye at the record's end (open below 0.5). A case
 whose registers were not read back counts as failed.

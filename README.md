@@ -85,10 +85,22 @@ Built and checked at the top level of both builds against the bit-exact referenc
   are tagged by stage and attempt, and a lock timeout or a determinant-monitor firing restarts
   from the next of a list of initial butterfly states, with ACQ_FAILED and an interrupt after the
   last attempt. Forced modes and a frozen first stage remain. Delayed LMS from one symbol per
-  polarization per vector, summed over at least 88 vectors and applied 96 vectors later. The
+  polarization per vector, summed over at least 88 vectors and applied 96 vectors later (or the
+short blind loop below). The
   first stage adapts from the butterfly error mapped back through the conjugate transpose of the
   butterfly center taps, or is frozen. A singularity guard mirrors the X filters into the Y filters
   for the first updates, and a coefficient snapshot is readable by the host while the record runs.
+- First-stage calibration (stage 0), entered at a record start, an initializing commit and an
+  alias restart: the I-Q skew of each polarization from the phase of its I and Q tones over its own
+  blocks, loaded into the first stage as fractional delays from a generated table, a cross filter
+  of c times the partner's taps and a gain factor nudged from zero-lag moments of the first stage's
+  output, a weak-tone status and readouts (CAL_STATUS, CAL_SKEW, CAL_X, CAL_Y). The results are
+  stored and reloaded at every restart, and skews read near half a symbol give alias candidates
+  that the restarts try in a fixed order. The first stage can be held through the blind stages.
+  Stage 0 is off at reset, and the acquisition and accuracy records enable it.
+- Short blind loop: the blind stages can run at a delay of 32 vectors and intervals down to 8,
+  with the error taken at the butterfly output and a butterfly gradient engine of their own, while
+  the first stage is frozen or held. Unsupported delays and intervals are refused at commit.
 - Frequency unit: a coarse estimate from the fourth powers of the symbol pairs on the QPSK-like
   rings, both polarizations, at one fixed scale, summed over every block of the frequency stage and
   written into the 4-phase derotation NCO 48 vectors after each block end, fine tracking from the
@@ -128,21 +140,17 @@ The test command, run by CI on a clean clone, is:
 make -j6 lint elab && make -j6 throughput test formal mutants coverage
 ```
 
-A run of `.ci/run` on a clean clone with an empty HOME took 28 minutes on an 8-core machine before
-the staged acquisition and the timing pull-in were built. Those made the C++ of each top level's
-Verilator model about 100 MB, which at Verilator's default of one grouped file per job and -Os
-took about 25 minutes to compile. The models are now compiled file by file at -O1, and both build
-side by side in about 4.5 minutes on an idle machine. A clean-clone run of the present tree took
-61 minutes, on a machine that at the same time ran synthesis of both builds, the accuracy and
-acquisition runs and other work at a load of 15 to 39, so its time on an idle machine has not
-been measured. The command before that, which built a second pair of Verilator models for
-coverage and ran the mutant rows one at a time, took 81 to 100 minutes.
+A run of `.ci/run` on a clean clone with an empty HOME took 32 minutes (1,930 s) on this 8-core
+machine when idle, on the tree before the first-stage calibration and the short blind loop. The
+top-level models are compiled file by file at -O1, because at Verilator's default of one grouped
+file per job and -Os each took about 25 minutes to compile. A clean-clone run of the present tree took 31 minutes
+(1,887 s), while an acquisition run used 2 to 4 of the cores.
 
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on both builds. Waivers are in `rtl/lint/waivers.vlt` and beside the lines they cover, each with its reason. |
 | `make elab` | Synthesis lint of both builds: no latch, combinational loop, undriven or multiply driven net |
-| `make test` | Model self-tests, the unit testbenches (stream input, ingest, resampler, phase search, adaptation engine, its gradient engines with the carry-select adder, adder tree, frequency unit), and 83 top-level test runs (56 tests, 27 of them in both builds) under Verilator and again under the simulator (listed in `doc/verification.rst`) |
+| `make test` | Model self-tests, the unit testbenches (stream input, ingest, resampler, phase search, adaptation engine, its gradient engines with the carry-select adder, adder tree, frequency unit), and 105 top-level test runs (66 tests, 39 of them in both builds) under Verilator and again under the simulator (listed in `doc/verification.rst`) |
 | `make throughput` | The throughput run (memory build, one million symbols), with the loops open and again with both loops closed, and the long record `ratio_long` (150,000 symbols at 5.377 samples per symbol with the timing loop closed) |
 | `make formal` | Formal proofs, then every proof's properties as concurrent assertions in a random simulation of the same wrapper (`make formal-sim`) |
 | `make mutants` | Every row of the mutant table, each fault on a copy of the tree (`dv/mutants/`), four rows at a time (`MUTANT_JOBS`) |
@@ -163,13 +171,12 @@ Build products go to `build/`. The tools and the commands for them are described
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Throughput, memory build, 1,000,000 symbols, 2 samples per symbol, 8-bit samples, 200-clock read latency, 10% of R and W beats stalled | at least 3.8 symbols per clock per polarization | 3.99 with the loops open and 3.99 with the timing loop and the coarse frequency estimate closed (1,000,000 symbols in 250,506 clocks each, results bit-exact with the model), on the present tree | `make throughput` |
-| Accuracy: output SNR against the double-precision twin, 16-QAM at 18 dB and 64-QAM at 24 dB with the full impairment set | within 0.3 dB | 16-QAM met: 0.11 dB below the twin at most (block 14.27 / 14.55 dB, twin 14.39 / 14.64 dB, X / Y), locked from symbol 60,228 and measured over 38,680 symbols, bit-exact with the model. 64-QAM missed: no lock held in the block or the twin | `make accuracy` |
+| Accuracy: output SNR against the double-precision twin, 16-QAM at 18 dB and 64-QAM at 24 dB with the full impairment set | within 0.3 dB | Not measured with the present block settings, which enable stage 0: both records are bit-exact with the model, but the 16-QAM record locks from symbol 98,396, which leaves too few symbols to measure, and the 64-QAM record locks in neither the block nor the twin. Without stage 0, on the tree before it, 16-QAM met the target (0.11 dB below the twin at most, locked from symbol 60,228, measured over 38,680 symbols) | `make accuracy` |
 | Acquisition: seeded random polarization states and impairment sets locked within 100,000 symbols from center taps | at least 196 of 200 | Not met: 85 of 200 (16-QAM 82 of 100, 64-QAM 3 of 100), every case bit-exact with the model and its symbol count within one of the channel's ratio. The twin locks 109 of the same draws. On the earlier tree with the count-driven sequence: 30 of 200 (all 16-QAM) | `make acquisition ACQ_CASES=200 ACQ_JOBS=5` |
-| Acquisition of the same 200 draws by the staged sequence in the double-precision twin, with the present block constants (frequency delay of 48 vectors) | at least 196 of 200 | Not met: 134 of 200 (16-QAM 81 of 100, 64-QAM 53 of 100) with the register reset values and the 64-QAM settings; 134 of 200 (85, 49) with the first-stage calibration of the twin, and 122 of 200 (87, 35) with it on draws 200 to 399, which no setting was tuned on. With the front ends computed afresh, on a tree whose twin differs only in settings that are off by default, the same draws gave 109 of 200 (88, 21) and 122 of 200 (93, 29) with the calibration, and draws 200 to 399 again 122 (87, 35). The cause of the difference on draws 0 to 199 is not found | `make acquisition-twin ACQ_CASES=200 ACQ_JOBS=2`, with `ACQ_TWIN_SETTINGS='{"cal": 1}'` and `ACQ_FIRST=200` |
+| Acquisition of the same 200 draws by the staged sequence in the double-precision twin, at the settings of the acquisition records | at least 196 of 200 | Not met: 122 of 200 (16-QAM 93, 64-QAM 29) with stage 0, against 109 (88, 21) without it. On draws 200 to 399, which no setting was tuned on, 122 (87, 35) with stage 0 and 117 (89, 28) without. The earlier documented 113 and 134 on draws 0 to 199 are not reproduced with the front ends computed afresh, and the cause is not found. The short blind loop with the first stage held locked 6 of draws 0 to 39 against 24 for these settings | `make acquisition-twin ACQ_CASES=200 ACQ_JOBS=2` with `ACQ_TWIN_SETTINGS='{"cal": 1}'` or `'{"cal": 0}'`, and `ACQ_FIRST=200` |
 | The same draws with oracle settings of the twin, measured before the frequency delay changed from 24 to 48 vectors except the last | at least 196 of 200 | first stage at the channel's exact inverse 165 of 200 (96, 69), frequency word at the channel's offset 138 of 200 (82, 56), both 171 of 200 (99, 72) | `make acquisition-twin ACQ_CASES=200 ACQ_JOBS=2 ACQ_ORACLE=cal`, `freq`, `both` |
 | Symbol count within one of samples divided by the ratio, over the front end of the 200 acquisition draws, with the timing pull-in of the twin | 200 of 200 | 200 of 200, worst 0.544 symbol, no slip, measured before the twin read its settings in register units (its self-tests give the same behaviour since) | `make timing-twin ACQ_CASES=200 ACQ_JOBS=2` |
-| Setup slack at the ASAP7 slow corner, 2,500 ps clock, layout estimate of the synthesis tool, present tree (the units whose RTL is unchanged since the acquisition controller's first build were synthesized on that tree, and vn_eq_core was not rerun) | 0 ps or more | memory build met by 57 ps (butterfly adder tree into its output register); stream build missed by 13 ps on a path of the same kind. Every unit alone meets it, the least being the decision unit with 1 ps, the frequency unit with 2 ps, the MIMO filter with 4 ps, the resampler with 7 ps, the butterfly and the ingest with 8 ps and the adaptation engine with 10 ps | `make synth` |
-| Cells of the full-size builds, present tree | | memory build 3.63 million (0.522 million registers), 0.726 mm2; stream build 3.52 million (0.506 million registers), 0.698 mm2 | `make synth` |
+| Setup slack at the ASAP7 slow corner, 2,500 ps clock, layout estimate of the synthesis tool | 0 ps or more | Stream build met by 100.9 ps (3.60 million cells, 0.711 mm2) on the tree with stage 0, before the short blind loop and the MIMO filter's window copies. Memory build met by 57 ps (3.63 million cells, 0.726 mm2) on the tree before stage 0. On the present tree the adaptation engine alone meets it by 9.6 ps (1.10 million cells, 0.184 mm2). The MIMO filter meets it by 7.7 ps and the butterfly by 2.5 ps on the present RTL, and the other units by 1 to 10 ps on the tree before stage 0. Neither build has been synthesized on the present tree | `make synth` (units one by one, `build/syn/<unit>/synth.log`) |
 | In-band SNR at 8 samples per symbol, 64-QAM, 24 dB channel SNR with white receiver noise | within 1 dB of 24 dB | 24.04 dB (X), 24.09 dB (Y); 18.03 dB with the anti-alias filter bypassed | `make test-model` |
 | Loss of the phase-search distance quantization against the unquantized twin, QPSK, 16-QAM at 18 dB, 64-QAM at 24 dB | at most 0.1 dB (asserted) | at most 0.04 dB | `make test-model` |
 | Loss of the closed timing and frequency loops of the model against the twin | at most 0.3 dB (asserted) | Not met, a known failure of the model tests: QPSK at 14 dB and 100 ppm 9.52 / 9.40 dB against the twin's 10.21 / 10.02 dB, and 16-QAM at -100 ppm and 64-QAM from a start at the offset further off | `make test-model` |
@@ -178,7 +185,7 @@ Build products go to `build/`. The tools and the commands for them are described
 | Routed netlist proved equal to its RTL, from reset, on the earlier tree | every laid-out unit | 25 of the 27 units and submodules of the first table under Layout proved; vn_adapt_err and vn_foe without an answer after 1,500 s; the modules of the second table not run | `make pnr-equiv-<unit>` |
 | Synthesized netlist of each build (full size), top-level test `short_records` without the bound monitors, earlier tree | pass | pass on both builds, 12 records each bit-exact with the model | `make gate-test-mem`, `make gate-test-stream` |
 | Synthesized netlist of each build started from X: every ready, valid, response and interrupt output known after reset, earlier tree | pass | pass on both builds, 72 clocks through 4 writes and 7 reads | `make gate-xstart-mem`, `make gate-xstart-stream` |
-| Line and branch coverage of the RTL over the 87 top-level test runs, both builds | 90% of lines and of branches | 97.8% of 5,991 lines, 97.2% of 6,634 branches | `make coverage` |
+| Line and branch coverage of the RTL over the 105 top-level test runs, both builds | 90% of lines and of branches | 97.8% of 6,802 lines, 97.1% of 7,606 branches | `make coverage` |
 | Mutant table, 30 one-line faults, each on a copy of the tree | every row killed or proved equivalent, at most two waived | 27 killed, 2 proved equivalent (M06, M08), 1 waived (M27) | `make mutants` |
 
 ## Layout
@@ -266,11 +273,23 @@ Each line is a target not met, a check not run or a weakness found so far.
   ACQ_CASES=200` on the RTL locks 85 of 200, against 109 for the twin on the same draws, mostly a
   loss on 64-QAM (3 of 100 against 21), with every case bit-exact with the model. So the
   fixed-point chain loses draws that the twin locks, and the cause is not found.
-- `make accuracy` meets the target on 16-QAM (0.11 dB below the twin at most), but the 64-QAM
-  record locks in neither the block nor the twin.
-- The first-stage calibration, the skew alias schedule and the short blind loop exist only in
-  the twin, as settings of `vn_twin_acq.py`. With an interval of 88 and a delay of 96 vectors no
-  attempt times out before the record's end, so the alias schedule has not run in any study.
+- `make accuracy` does not measure the target with the present block settings. Stage 0 loads
+  zero skew for the ambiguous read of the 16-QAM record's X polarization (an I-Q skew of 0.4
+  symbol), which moves its lock to symbol 98,396, too late for the 16,384 symbols of the
+  measurement, and the 64-QAM record locks in neither the block nor the twin. Without stage 0 the
+  16-QAM record met the target (0.11 dB below the twin at most).
+- The short blind loop is built but gains nothing at the present settings, so the acquisition
+  and accuracy records keep the blind stages at an interval of 88 and a delay of 96. It needs the
+  first stage held or frozen, and on draws 0 to 39 of the twin a held first stage locks 5 and the
+  short loop with it 6, against 24 for the defaults, because with an ambiguous read loaded as zero
+  skew a held first stage never learns the pairing (`make acquisition-twin ACQ_CASES=40`, settings
+  in the verification plan). The twin also applies a short update's decisions 32 vectors after it,
+  where the block applies them after 96 and passes over short updates while a decision is
+  pending. The short loop's own gradient engine and history make the adaptation engine 1.10
+  million cells against 0.70 million without it.
+- The alias schedule rule that a timeout of an attempt begun by an alias restart advances the
+  alias came from the top-level test `cal_pair`, in which the plan's rule never reached the
+  needed pairing. It has run in no twin study, which still follows the plan's rule.
 - The symbol count is not within one of samples divided by the true ratio on short records at
   positive clock offsets. The loop corrects nothing before vector 607 (handover at the end of the
   pull-in plus the correction delay), and at the ends of the tracking range the clamp leaves
@@ -302,8 +321,14 @@ Each line is a target not met, a check not run or a weakness found so far.
   of its record waits for the next record.
 - The top-level adaptation tests check bit-exactness, not convergence. In their short records the
   64-QAM radius-directed and the 16-QAM decision-directed cases do not reach PRBS lock.
-- No accuracy is specified for skew and imbalance derived from the first-stage taps, so the
-  readout is compared with the model only, not with the channel generator's skew and imbalance.
+- The specification's accuracy of stage 0 comes from the twin's run over 400 polarizations with
+  no clock offset, rounded up. `cal_readout` checks the read skew on records with clock offsets
+  of 169 and 181 ppm as well, where it held. No accuracy is specified for skew and imbalance read from the
+  first-stage taps once they adapt.
+- `cal_readout` fails its symbol count on its 64-QAM record (+181 ppm, 14,400 symbols, one symbol
+  over), the short-record limit above, so it is listed in `dv/tests/known_failures.txt`, and CI
+  would not fail on a readout mismatch of that test either. Its check log still lists every
+  mismatch.
 - The coarse frequency estimate is unambiguous within one eighth of the baud rate of the start
   word. Only a lock timeout with the estimate within the alias margin of that edge starts the
   next attempt from the alias, and only `acq_restart` reaches it in a test.
@@ -313,12 +338,13 @@ Each line is a target not met, a check not run or a weakness found so far.
 - A statistics clear takes 4,096 clocks, and symbols that arrive meanwhile are not counted. At most
   one snapshot capture starts per record, and one that runs past the record end continues into the
   next record. The power accumulators round once per vector, in units of 16 LSB squared.
-- The stream build misses the clock on the layout estimate by 13 ps (0.5%), on a path from the
-  butterfly's adder tree into its output register, and the memory build meets it by only 57 ps.
-  On the tree before the staged acquisition the stream build met it by 0.4 ps. The butterfly
-  alone meets it by 8 ps, with the same cell count before and after its adder tree took the
-  shared carry-save chain, so the miss comes from the build's context. It has not been mended,
-  and this is the first run of both builds on this tree. Both netlists timed with ideal clocks
+- The full-size builds were not synthesized on the present tree. The stream build met the clock
+  by 100.9 ps on the tree with stage 0 and the butterfly's carry-select output add, before the
+  short blind loop and the MIMO filter's four window copies, and the memory build by 57 ps on the
+  tree before stage 0. The adaptation engine alone meets it by only 9.6 ps on the present tree
+  (it missed by 148 ps before its increment select and calibration moments were pipelined), the
+  butterfly by 2.5 ps and the MIMO filter by 7.7 ps. At those margins synthesis trades the spare
+  time of the product stages for area, so more RTL pipelining there does not buy margin. Netlists timed with ideal clocks
   and no buffering show about -2,850 ps on the read address of the adaptation engine's butterfly
   history RAM, one unbuffered net into the address pins of 28 macros. Synthesis reports 28 nets
   that drive many register pins in each build, the largest 455 pins in the acquisition controller
@@ -341,9 +367,9 @@ Each line is a target not met, a check not run or a weakness found so far.
 - Hold repair in layout still adds many buffers with 20 ps of hold uncertainty: 24% of the routed
   cells of vn_outq, 20% of vn_wdma, and 16,380 in vn_adapt_grad_mimo.
 - Synthesis warns that the read of `vn_fifo_flop` can pass the end of its 24- and 40-entry
-  arrays, and the read of the 12-entry block store in `vn_ted_pull`. The pointers wrap at the
-  last entry, and the block index at the pull-in block count, which the commit check keeps at 12
-  or less, so they never take those values, but no assertion states it.
+  arrays, the read of the 12-entry block store in `vn_ted_pull` and the read of the 129-row
+  fractional-delay table in stage 0. The pointers wrap at the last entry, which no assertion
+  states. The block store's indices and the table index are bounded by assertions.
 - The RAM tiling follows least macro area, which gives 38 small macros for each write-DMA buffer
   and 192 register files for the phase-search window, and layout may prefer fewer, larger tiles.
 - Coverage counts lines and branches as Verilator defines them. The cover points of a test plan
