@@ -55,8 +55,8 @@ module vn_adapt_err
   localparam int unsigned PHASE_MAX_WAIT = BPS_LOOKAHEAD + BPS_LATENCY;
   localparam int unsigned SLOT_W = 2;
   localparam int unsigned Y_W = NUM_POL * $bits(vn_ceq_t);
-  localparam int unsigned SQ_W = 28;
-  localparam int unsigned RING_W = 25;
+  localparam int unsigned SQ_W = ADAPT_SQ_W;
+  localparam int unsigned RING_W = ADAPT_RING_W;
   localparam int unsigned DIFF_W = 29;
   localparam int unsigned GAIN_W = 16;
   localparam int unsigned DEC_LEVEL_W = 13;
@@ -68,39 +68,6 @@ module vn_adapt_err
   localparam int unsigned DECIDE_LATENCY = 4;
   localparam int unsigned INDEX_W = 10;
 
-  // target energies
-  localparam logic [RING_W-1:0] R2_QPSK = RING_W'(8388608);
-  localparam logic [RING_W-1:0] R2_QAM16 = RING_W'(11075539);
-  localparam logic [RING_W-1:0] R2_QAM64 = RING_W'(11588922);
-
-  localparam logic [RING_W-1:0] RING16[3] = '{
-      RING_W'(1678112),
-      RING_W'(8390560),
-      RING_W'(15103008)
-  };
-  localparam logic [SQ_W-1:0] THRESH16[2] = '{SQ_W'(5034336), SQ_W'(11746784)};
-
-  localparam logic [RING_W-1:0] RING64[9] = '{
-      RING_W'(399618),
-      RING_W'(1998090),
-      RING_W'(3596562),
-      RING_W'(5195034),
-      RING_W'(6793506),
-      RING_W'(9990450),
-      RING_W'(11588922),
-      RING_W'(14785866),
-      RING_W'(19581282)
-  };
-  localparam logic [SQ_W-1:0] THRESH64[8] = '{
-      SQ_W'(1198854),
-      SQ_W'(2797326),
-      SQ_W'(4395798),
-      SQ_W'(5994270),
-      SQ_W'(8391978),
-      SQ_W'(10789686),
-      SQ_W'(13187394),
-      SQ_W'(17183574)
-  };
 
   // decision levels, indexed by the number of thresholds reached
   localparam logic signed [DEC_LEVEL_W-1:0] LEVEL_QPSK[2] = '{-13'sd2048, 13'sd2048};
@@ -159,31 +126,6 @@ module vn_adapt_err
     endcase
   endfunction
 
-  function automatic logic [RING_W-1:0] ring(vn_mod_e modulation, logic [SQ_W-1:0] energy);
-    int unsigned count;
-    count = 0;
-    unique case (modulation)
-      MOD_QAM16: begin
-        for (int t = 0; t < 2; t++) count += int'(energy >= THRESH16[t]);
-        return RING16[count];
-      end
-      MOD_QAM64: begin
-        for (int t = 0; t < 8; t++) count += int'(energy >= THRESH64[t]);
-        return RING64[count];
-      end
-      default: begin
-        return R2_QPSK;
-      end
-    endcase
-  endfunction
-
-  function automatic logic [RING_W-1:0] cma_radius(vn_mod_e modulation);
-    unique case (modulation)
-      MOD_QAM16: return R2_QAM16;
-      MOD_QAM64: return R2_QAM64;
-      default:   return R2_QPSK;
-    endcase
-  endfunction
 
   // valid and sideband alignment
   logic [LATENCY-1:0] valid_q;
@@ -398,8 +340,8 @@ module vn_adapt_err
     d_im4_q   <= d_im3_q;
     energy4_q <= energy3_q;
     for (int p = 0; p < NUM_POL; p++) begin
-      target4_q[p]  <= (mode_q[2] == ADAPT_RDE) ? ring(modulation_q[2], energy3_q[p]) :
-                                                  cma_radius(modulation_q[2]);
+      target4_q[p]  <= (mode_q[2] == ADAPT_RDE) ? adapt_ring(modulation_q[2], energy3_q[p]) :
+                                                  adapt_cma_radius(modulation_q[2]);
       quarter4_q[p] <= index3_q[p][INDEX_W-1-:2];
       cos4_q[p]     <= tab_t'({1'b0, FOE_COS[index3_q[p][INDEX_W-3:0]]});
       sin4_q[p]     <= tab_t'({1'b0, FOE_SIN[index3_q[p][INDEX_W-3:0]]});

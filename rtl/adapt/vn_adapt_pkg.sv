@@ -156,4 +156,67 @@ package vn_adapt_pkg;
     vn_adapt_cfg_t     cfg;
   } vn_adapt_upd_t;
 
+  // ring energies of the blind errors, 2**23 per squared level unit
+  localparam int unsigned ADAPT_SQ_W = 28;
+  localparam int unsigned ADAPT_RING_W = 25;
+
+  localparam logic [ADAPT_RING_W-1:0] R2_QPSK = ADAPT_RING_W'(8388608);
+  localparam logic [ADAPT_RING_W-1:0] R2_QAM16 = ADAPT_RING_W'(11075539);
+  localparam logic [ADAPT_RING_W-1:0] R2_QAM64 = ADAPT_RING_W'(11588922);
+
+  localparam logic [ADAPT_RING_W-1:0] RING16[3] = '{
+      ADAPT_RING_W'(1678112),
+      ADAPT_RING_W'(8390560),
+      ADAPT_RING_W'(15103008)
+  };
+  localparam logic [ADAPT_SQ_W-1:0] THRESH16[2] = '{ADAPT_SQ_W'(5034336), ADAPT_SQ_W'(11746784)};
+
+  localparam logic [ADAPT_RING_W-1:0] RING64[9] = '{
+      ADAPT_RING_W'(399618),
+      ADAPT_RING_W'(1998090),
+      ADAPT_RING_W'(3596562),
+      ADAPT_RING_W'(5195034),
+      ADAPT_RING_W'(6793506),
+      ADAPT_RING_W'(9990450),
+      ADAPT_RING_W'(11588922),
+      ADAPT_RING_W'(14785866),
+      ADAPT_RING_W'(19581282)
+  };
+  localparam logic [ADAPT_SQ_W-1:0] THRESH64[8] = '{
+      ADAPT_SQ_W'(1198854),
+      ADAPT_SQ_W'(2797326),
+      ADAPT_SQ_W'(4395798),
+      ADAPT_SQ_W'(5994270),
+      ADAPT_SQ_W'(8391978),
+      ADAPT_SQ_W'(10789686),
+      ADAPT_SQ_W'(13187394),
+      ADAPT_SQ_W'(17183574)
+  };
+
+  // radius-directed ring of a symbol energy
+  function automatic logic [ADAPT_RING_W-1:0] adapt_ring(vn_mod_e modulation,
+                                                         logic [ADAPT_SQ_W-1:0] energy);
+    int unsigned count;
+    count = 0;
+    unique case (modulation)
+      MOD_QAM16: begin
+        for (int t = 0; t < 2; t++) count += int'(energy >= THRESH16[t]);
+        return RING16[count];
+      end
+      MOD_QAM64: begin
+        for (int t = 0; t < 8; t++) count += int'(energy >= THRESH64[t]);
+        return RING64[count];
+      end
+      default: return R2_QPSK;
+    endcase
+  endfunction
+
+  function automatic logic [ADAPT_RING_W-1:0] adapt_cma_radius(vn_mod_e modulation);
+    unique case (modulation)
+      MOD_QAM16: return R2_QAM16;
+      MOD_QAM64: return R2_QAM64;
+      default:   return R2_QPSK;
+    endcase
+  endfunction
+
 endpackage

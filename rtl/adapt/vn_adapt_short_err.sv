@@ -30,65 +30,19 @@ module vn_adapt_short_err
 );
 
   localparam int unsigned LATENCY = 7;
-  localparam int unsigned SQ_W = 28;
-  localparam int unsigned RING_W = 25;
+  localparam int unsigned SQ_W = ADAPT_SQ_W;
+  localparam int unsigned RING_W = ADAPT_RING_W;
   localparam int unsigned DIFF_W = 29;
   localparam int unsigned GAIN_W = 16;
   localparam int unsigned PROD_W = EQ_W + GAIN_W;
 
-  localparam logic [RING_W-1:0] R2_QPSK = RING_W'(8388608);
-  localparam logic [RING_W-1:0] R2_QAM16 = RING_W'(11075539);
-  localparam logic [RING_W-1:0] R2_QAM64 = RING_W'(11588922);
-
-  localparam logic [RING_W-1:0] RING16[3] = '{
-      RING_W'(1678112),
-      RING_W'(8390560),
-      RING_W'(15103008)
-  };
-  localparam logic [SQ_W-1:0] THRESH16[2] = '{SQ_W'(5034336), SQ_W'(11746784)};
-
-  localparam logic [RING_W-1:0] RING64[9] = '{
-      RING_W'(399618),
-      RING_W'(1998090),
-      RING_W'(3596562),
-      RING_W'(5195034),
-      RING_W'(6793506),
-      RING_W'(9990450),
-      RING_W'(11588922),
-      RING_W'(14785866),
-      RING_W'(19581282)
-  };
-  localparam logic [SQ_W-1:0] THRESH64[8] = '{
-      SQ_W'(1198854),
-      SQ_W'(2797326),
-      SQ_W'(4395798),
-      SQ_W'(5994270),
-      SQ_W'(8391978),
-      SQ_W'(10789686),
-      SQ_W'(13187394),
-      SQ_W'(17183574)
-  };
 
   typedef logic signed [GAIN_W-1:0] gain_t;
   typedef logic signed [PROD_W-1:0] prod_t;
 
   function automatic logic [RING_W-1:0] target(vn_mod_e modulation, vn_adapt_mode_e mode,
                                                logic [SQ_W-1:0] energy);
-    int unsigned count;
-    count = 0;
-    unique case (modulation)
-      MOD_QAM16: begin
-        if (mode != ADAPT_RDE) return R2_QAM16;
-        for (int t = 0; t < 2; t++) count += int'(energy >= THRESH16[t]);
-        return RING16[count];
-      end
-      MOD_QAM64: begin
-        if (mode != ADAPT_RDE) return R2_QAM64;
-        for (int t = 0; t < 8; t++) count += int'(energy >= THRESH64[t]);
-        return RING64[count];
-      end
-      default: return R2_QPSK;
-    endcase
+    return (mode == ADAPT_RDE) ? adapt_ring(modulation, energy) : adapt_cma_radius(modulation);
   endfunction
 
   function automatic gain_t energy_gain(logic [RING_W-1:0] radius, logic [SQ_W-1:0] energy);
