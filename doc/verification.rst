@@ -935,6 +935,24 @@ specification does not say what the count invariant allows while the loop acquir
      - Target
      - Measured
      - Make target
+   * - Cases locked within 100,000 symbols, staged acquisition with stage 0 at the settings of
+       the table above
+     - at least 196 of 200
+     - 92 of 200 (16-QAM 89 of 100, 64-QAM 3 of 100), target missed. Locks from symbol 72,212
+       (median 86,068). Every case was bit-exact with the model, the symbol count within one of
+       the channel's ratio included. The 108 misses by the twin's rule: a loaded skew more than a
+       quarter symbol from the channel's in 81 (16-QAM 10, 64-QAM 71; in 80 of them the wrong
+       skew is an ambiguous read loaded as zero), the frequency word off in 11 (64-QAM), a
+       closed eye in 15 (64-QAM) and an open eye in 1 (16-QAM). The 16-QAM misses are cases 8,
+       10, 48, 64, 68, 74, 78, 118, 156, 178 and 190, and every 64-QAM case but 71, 129 and 171
+       missed. The read skew lay within 0.221 symbol of the channel's (rms 0.036) over the 400
+       polarizations, and only case 186 (X, DGD 0.44 symbol, -85 ppm) lay beyond the
+       specification's 0.18
+     - ``make acquisition ACQ_CASES=200`` as three runs, cases 0 to 35 (``ACQ_JOBS=4``), 36 to
+       99 (``ACQ_FIRST=36``, 2 jobs) and 100 to 199 (``ACQ_FIRST=100``, 5 jobs), on the tree
+       before the last two changes to the adaptation engine (timing and shared constants), which
+       the unit and top-level tests show bit-exact. Cases 100 to 105 ran in two of the runs with
+       the same outcome
    * - Cases locked within 100,000 symbols, staged acquisition without stage 0, which the
        harness did not yet program
      - at least 196 of 200
@@ -1006,8 +1024,8 @@ symbol 81,060 and case 1 missed with a closed eye (0.60). The readout of the two
 
 The read skews lie within 0.023 symbol of the channel's. The factors were formed with zero skew
 loaded for both polarizations, so they carry the error of the missing deskew. The twin with the
-stage-0 defaults locks case 0 from symbol 75,332 and case 1 from 99,480. The 200-case run with stage 0 has not been
-made.
+stage-0 defaults locks case 0 from symbol 75,332 and case 1 from 99,480. The 200-case run with stage 0 is in the results
+table above.
 
 The count-driven runs miss the target by far, and most locks come late in the record (18 of the
 30 after symbol 92,000). The twin, run on the first eight draws with the current settings, locks one of

@@ -172,7 +172,7 @@ Build products go to `build/`. The tools and the commands for them are described
 | --- | --- | --- | --- |
 | Throughput, memory build, 1,000,000 symbols, 2 samples per symbol, 8-bit samples, 200-clock read latency, 10% of R and W beats stalled | at least 3.8 symbols per clock per polarization | 3.99 with the loops open and 3.99 with the timing loop and the coarse frequency estimate closed (1,000,000 symbols in 250,506 clocks each, results bit-exact with the model), on the present tree | `make throughput` |
 | Accuracy: output SNR against the double-precision twin, 16-QAM at 18 dB and 64-QAM at 24 dB with the full impairment set | within 0.3 dB | Not measured with the present block settings, which enable stage 0: both records are bit-exact with the model, but the 16-QAM record locks from symbol 98,396, which leaves too few symbols to measure, and the 64-QAM record locks in neither the block nor the twin. Without stage 0, on the tree before it, 16-QAM met the target (0.11 dB below the twin at most, locked from symbol 60,228, measured over 38,680 symbols) | `make accuracy` |
-| Acquisition: seeded random polarization states and impairment sets locked within 100,000 symbols from center taps | at least 196 of 200 | Not met: 85 of 200 (16-QAM 82 of 100, 64-QAM 3 of 100), every case bit-exact with the model and its symbol count within one of the channel's ratio. The twin locks 109 of the same draws. On the earlier tree with the count-driven sequence: 30 of 200 (all 16-QAM) | `make acquisition ACQ_CASES=200 ACQ_JOBS=5` |
+| Acquisition: seeded random polarization states and impairment sets locked within 100,000 symbols from center taps | at least 196 of 200 | Not met: 92 of 200 (16-QAM 89 of 100, 64-QAM 3 of 100) with stage 0 enabled, every case bit-exact with the model and its symbol count within one of the channel's ratio. Locks from symbol 72,212 (median 86,068). Misses: 81 with a loaded skew more than a quarter symbol from the channel's (16-QAM 10, 64-QAM 71), 11 64-QAM with the frequency word off, 15 64-QAM with a closed eye and one 16-QAM with an open eye. The twin locks 122 of the same draws. Without stage 0, on the tree before it, 85 of 200 (82, 3) | `make acquisition ACQ_CASES=200`, run as cases 0 to 35, 36 to 99 and 100 to 199 (`ACQ_FIRST`) |
 | Acquisition of the same 200 draws by the staged sequence in the double-precision twin, at the settings of the acquisition records | at least 196 of 200 | Not met: 122 of 200 (16-QAM 93, 64-QAM 29) with stage 0, against 109 (88, 21) without it. On draws 200 to 399, which no setting was tuned on, 122 (87, 35) with stage 0 and 117 (89, 28) without. The earlier documented 113 and 134 on draws 0 to 199 are not reproduced with the front ends computed afresh, and the cause is not found. The short blind loop with the first stage held locked 6 of draws 0 to 39 against 24 for these settings | `make acquisition-twin ACQ_CASES=200 ACQ_JOBS=2` with `ACQ_TWIN_SETTINGS='{"cal": 1}'` or `'{"cal": 0}'`, and `ACQ_FIRST=200` |
 | The same draws with oracle settings of the twin, measured before the frequency delay changed from 24 to 48 vectors except the last | at least 196 of 200 | first stage at the channel's exact inverse 165 of 200 (96, 69), frequency word at the channel's offset 138 of 200 (82, 56), both 171 of 200 (99, 72) | `make acquisition-twin ACQ_CASES=200 ACQ_JOBS=2 ACQ_ORACLE=cal`, `freq`, `both` |
 | Symbol count within one of samples divided by the ratio, over the front end of the 200 acquisition draws, with the timing pull-in of the twin | 200 of 200 | 200 of 200, worst 0.544 symbol, no slip, measured before the twin read its settings in register units (its self-tests give the same behaviour since) | `make timing-twin ACQ_CASES=200 ACQ_JOBS=2` |
@@ -264,15 +264,20 @@ minutes and 16.6 GB.
 
 Each line is a target not met, a check not run or a weakness found so far.
 
-- The acquisition target is not met. The staged acquisition is specified, modelled and built in
-  both builds, with its settings as registers at the twin's values. Its double-precision twin
-  locks 109 to 134 of the 200 draws, depending on the run (see Measured results), against 196
-  required. Even with the first stage at the channel's exact inverse and the frequency word at the
-  channel's offset the twin locks 171 of 200: decision-directed adaptation does not converge from
-  the marginal eye that blind adaptation reaches on many 64-QAM draws. `make acquisition
-  ACQ_CASES=200` on the RTL locks 85 of 200, against 109 for the twin on the same draws, mostly a
-  loss on 64-QAM (3 of 100 against 21), with every case bit-exact with the model. So the
-  fixed-point chain loses draws that the twin locks, and the cause is not found.
+- The acquisition target is not met. The staged acquisition with stage 0 and the alias schedule
+  is specified, modelled and built in both builds, with its settings as registers at the twin's
+  values. Its double-precision twin locks 122 of the 200 draws against 196 required, and even
+  with the first stage at the channel's exact inverse and the frequency word at the channel's
+  offset it locked 171 on an earlier tree: decision-directed adaptation does not converge from the marginal eye that
+  blind adaptation reaches on many 64-QAM draws. `make acquisition ACQ_CASES=200` on the RTL locks
+  92, against 122 for the twin, almost all of the loss on 64-QAM (3 of 100 against 29), with every
+  case bit-exact with the model. So the fixed-point chain loses 64-QAM draws that the twin locks,
+  and the cause is not found. In 80 of the 81 misses with a wrongly loaded skew the skew left
+  wrong was an ambiguous read that the defaults load as zero (`cal_alias_zero` 1), and the alias
+  schedule needs more attempts than fit in the record at an interval of 88 and a delay of 96.
+- One read skew of the 400 polarizations of `make acquisition ACQ_CASES=200` lies outside the
+  specification's read limit of 0.18 symbol: case 186, X, 0.221 symbol off at a DGD of 0.44
+  symbol and -85 ppm (the limit was measured with no clock offset). The rms over all 400 is 0.036.
 - `make accuracy` does not measure the target with the present block settings. Stage 0 loads
   zero skew for the ambiguous read of the 16-QAM record's X polarization (an I-Q skew of 0.4
   symbol), which moves its lock to symbol 98,396, too late for the 16,384 symbols of the
