@@ -143,8 +143,9 @@ make -j6 lint elab && make -j6 throughput test formal mutants coverage
 A run of `.ci/run` on a clean clone with an empty HOME took 32 minutes (1,930 s) on this 8-core
 machine when idle, on the tree before the first-stage calibration and the short blind loop. The
 top-level models are compiled file by file at -O1, because at Verilator's default of one grouped
-file per job and -Os each took about 25 minutes to compile. A clean-clone run of the present tree took 31 minutes
-(1,887 s), while an acquisition run used 2 to 4 of the cores.
+file per job and -Os each took about 25 minutes to compile. A clean-clone run of the tree before the last change to the
+adaptation engine, which moved its ring constants into the package, took 31 minutes (1,887 s)
+while an acquisition run used 2 to 4 of the cores.
 
 | Target | What it runs |
 | --- | --- |
