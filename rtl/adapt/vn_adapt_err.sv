@@ -57,8 +57,8 @@ module vn_adapt_err
   localparam int unsigned Y_W = NUM_POL * $bits(vn_ceq_t);
   localparam int unsigned SQ_W = ADAPT_SQ_W;
   localparam int unsigned RING_W = ADAPT_RING_W;
-  localparam int unsigned DIFF_W = 29;
-  localparam int unsigned GAIN_W = 16;
+  localparam int unsigned DIFF_W = ADAPT_DIFF_W;
+  localparam int unsigned GAIN_W = ADAPT_GAIN_W;
   localparam int unsigned DEC_LEVEL_W = 13;
   localparam int unsigned W_W = SYM_W + 1;
   localparam int unsigned TAB_W = 16;
@@ -351,18 +351,6 @@ module vn_adapt_err
   end
 
   // stage 5: reference select, quarter turn, energy error, measures
-  function automatic gain_t energy_gain(logic [RING_W-1:0] target, logic [SQ_W-1:0] energy);
-    logic signed [DIFF_W-1:0] diff;
-    logic signed [DIFF_W-1:0] sum;
-    logic signed [DIFF_W-1:0] shifted;
-    diff    = $signed({4'b0, target}) - $signed({1'b0, energy});
-    sum     = diff + DIFF_W'(256) - DIFF_W'(diff < 0);
-    shifted = sum >>> 9;
-    if (shifted > $signed(DIFF_W'(32767))) return gain_t'(16'h7fff);
-    if (shifted < -$signed(DIFF_W'(32768))) return gain_t'(16'h8000);
-    return gain_t'(shifted);
-  endfunction
-
   function automatic logic [DISP_W-1:0] dispersion(logic [RING_W-1:0] target,
                                                    logic [SQ_W-1:0] energy);
     logic signed [DIFF_W-1:0] under;
@@ -411,7 +399,7 @@ module vn_adapt_err
     sin5_q  <= sin4_q;
     lock5_q <= ref_i.lock;
     for (int p = 0; p < NUM_POL; p++) begin
-      gain5_q[p]  <= energy_gain(target4_q[p], energy4_q[p]);
+      gain5_q[p]  <= adapt_energy_gain(target4_q[p], energy4_q[p]);
       eye5_q[p]   <= contrib_q[DECIDE_LATENCY-1] ? eye_re4_q[p] + eye_im4_q[p] : '0;
       disp5_q[p]  <= contrib_q[DECIDE_LATENCY-1] ? dispersion(target4_q[p], energy4_q[p]) : '0;
       aided5_q[p] <= contrib_q[DECIDE_LATENCY-1] && aided4[p];

@@ -219,4 +219,21 @@ package vn_adapt_pkg;
     endcase
   endfunction
 
+  // gain of the energy error, (ring - energy) / 2**9 rounded half away from zero, saturated
+  localparam int unsigned ADAPT_DIFF_W = 29;
+  localparam int unsigned ADAPT_GAIN_W = 16;
+
+  function automatic logic signed [ADAPT_GAIN_W-1:0] adapt_energy_gain(
+      logic [ADAPT_RING_W-1:0] ring, logic [ADAPT_SQ_W-1:0] energy);
+    logic signed [ADAPT_DIFF_W-1:0] diff;
+    logic signed [ADAPT_DIFF_W-1:0] sum;
+    logic signed [ADAPT_DIFF_W-1:0] shifted;
+    diff    = $signed({4'b0, ring}) - $signed({1'b0, energy});
+    sum     = diff + ADAPT_DIFF_W'(256) - ADAPT_DIFF_W'(diff < 0);
+    shifted = sum >>> 9;
+    if (shifted > $signed(ADAPT_DIFF_W'(32767))) return ADAPT_GAIN_W'(16'h7fff);
+    if (shifted < -$signed(ADAPT_DIFF_W'(32768))) return ADAPT_GAIN_W'(16'h8000);
+    return ADAPT_GAIN_W'(shifted);
+  endfunction
+
 endpackage

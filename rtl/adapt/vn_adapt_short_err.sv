@@ -32,8 +32,7 @@ module vn_adapt_short_err
   localparam int unsigned LATENCY = 7;
   localparam int unsigned SQ_W = ADAPT_SQ_W;
   localparam int unsigned RING_W = ADAPT_RING_W;
-  localparam int unsigned DIFF_W = 29;
-  localparam int unsigned GAIN_W = 16;
+  localparam int unsigned GAIN_W = ADAPT_GAIN_W;
   localparam int unsigned PROD_W = EQ_W + GAIN_W;
 
 
@@ -43,18 +42,6 @@ module vn_adapt_short_err
   function automatic logic [RING_W-1:0] target(vn_mod_e modulation, vn_adapt_mode_e mode,
                                                logic [SQ_W-1:0] energy);
     return (mode == ADAPT_RDE) ? adapt_ring(modulation, energy) : adapt_cma_radius(modulation);
-  endfunction
-
-  function automatic gain_t energy_gain(logic [RING_W-1:0] radius, logic [SQ_W-1:0] energy);
-    logic signed [DIFF_W-1:0] diff;
-    logic signed [DIFF_W-1:0] sum;
-    logic signed [DIFF_W-1:0] shifted;
-    diff    = $signed({4'b0, radius}) - $signed({1'b0, energy});
-    sum     = diff + DIFF_W'(256) - DIFF_W'(diff < 0);
-    shifted = sum >>> 9;
-    if (shifted > $signed(DIFF_W'(32767))) return gain_t'(16'h7fff);
-    if (shifted < -$signed(DIFF_W'(32768))) return gain_t'(16'h8000);
-    return gain_t'(shifted);
   endfunction
 
   function automatic logic signed [ERR_W-1:0] round_err(prod_t value);
@@ -141,7 +128,7 @@ module vn_adapt_short_err
   always_ff @(posedge clk_i) begin
     y5_q    <= y4_q;
     mode5_q <= mode4_q;
-    for (int p = 0; p < NUM_POL; p++) gain5_q[p] <= energy_gain(target4_q[p], energy4_q[p]);
+    for (int p = 0; p < NUM_POL; p++) gain5_q[p] <= adapt_energy_gain(target4_q[p], energy4_q[p]);
   end
 
   // 6: products, zero for a frozen mode or a slot that does not contribute
