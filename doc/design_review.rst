@@ -119,6 +119,7 @@ specification, the model and the RTL. The tests are described in the verificatio
      - Loss of timing lock
      - The closed timing loop uses a Godard-type detector on the 2x2 matrix of self- and
        cross-polarization timing tones and takes the error from the phase of its determinant.
+       The per-tributary tone matrix of row 20 has since replaced it.
      - loop_dgd (half a symbol of differential group delay with a polarization rotation and 0.4
        symbol of skew, bit-exact with the model), test_loops in the model tests (the loop
        settles)
@@ -146,7 +147,8 @@ specification, the model and the RTL. The tests are described in the verificatio
        545 of 2**16.
      - Loop does not settle on 64-QAM
      - Each product is normalized to 16 bits before it is squared, and the normalization shifts in
-       both directions, for the frequency estimator and the timing detector alike.
+       both directions, for the frequency estimator and the timing detector alike. The frequency
+       estimator has since moved to one fixed scale per pair (row 17).
      - loop_foe (QPSK, 16-QAM and 64-QAM with 2 GHz at 64 GBd and offsets near plus and minus one
        eighth of the baud rate), test_loops in the model tests
    * - 16
@@ -155,10 +157,11 @@ specification, the model and the RTL. The tests are described in the verificatio
        inside the filter span, and the frequency loop closed from the start ran away while CMA
        wandered. Neither accuracy record locked in the block or in the twin.
      - Acquisition and accuracy targets missed
-     - Partial. The accuracy and acquisition records now adapt with a short butterfly (9 taps for
-       16-QAM, 7 for 64-QAM), CMA then decision-directed, a faster first stage, and the frequency
-       loop closed by a commit at vector 4,096. The 16-QAM record locks, the 64-QAM record and
-       most acquisition draws still do not.
+     - Partial. The accuracy and acquisition records first adapted with a short butterfly (9 taps
+       for 16-QAM, 7 for 64-QAM), CMA then decision-directed, a faster first stage, and the
+       frequency loop closed by a commit at vector 4,096. They now run the staged acquisition of
+       rows 17 to 21 with stage 0 and 7 butterfly taps while blind (11 for 64-QAM). The 16-QAM
+       record locks, the 64-QAM record and most acquisition draws still do not.
      - test_twin_chain in the model tests (butterfly CMA of the twin against a separate NumPy
        form), make accuracy, make acquisition
    * - 17
@@ -206,11 +209,11 @@ specification, the model and the RTL. The tests are described in the verificatio
      - Rate from lag products of sub-block sums 256 vectors apart, tones per tributary in a 4x4
        matrix, and a tracking target that walks to half a symbol after the start. Partial: the
        drift before the first correction is not made up on short records at positive offsets
-       (see the known issues).
+       (see Known issues in the README).
      - pull_range, pull_low and pull_high (both ends of the tracking range at 2, 1.25 and 8
        samples per symbol, half a symbol of I-Q skew in one polarization, symbol count against
-       the channel's true ratio), make test-resampler, make timing-twin. loop_ppm, loop_wrap,
-       loop_dgd and loop_commit fail their count check on short records at positive offsets.
+       the channel's true ratio), make test-resampler, make timing-twin. pull_short and record 2
+       of loop_commit fail their count check on short records at positive offsets.
    * - 21
      - An offset of +0.1245 of the baud rate can be read a quarter of the baud rate off, and the
        phase search follows without a slip flag, so no hypothesis matches and restarts repeat it.
@@ -256,7 +259,7 @@ specification, the model and the RTL. The tests are described in the verificatio
        alias restart advances the alias while the list has entries left. The last rule came from
        the top-level test of the 0.7 and 0.3 pairing, which the schedule never reached without it.
      - cal_skew (0, plus and minus 0.45, 0.55 and 0.75 symbol in one polarization, read skew,
-       candidates, alias list and loaded skew) and cal_pair (0.7 with 0.3), both builds; the
+       candidates, alias list and loaded skew) and cal_pair (0.7 with 0.3), both builds, and the
        acquisition runs with misses classed by read skew (verification plan, Acquisition)
    * - 26
      - A restart from center taps after a wrong-alias attempt either cleared the calibrated first

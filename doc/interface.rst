@@ -87,7 +87,7 @@ Stream build only:
      - 512
      - Result output, one beat per vector, one packet per record.
 
-No port accepts a transfer while the logic behind it is in reset: every VALID and READY output is
+No port accepts a transfer while the logic behind it is in reset. Every VALID and READY output is
 low while ``rst_ni`` is asserted and until its synchronized deassertion.
 
 .. include:: interface/registers.rst

@@ -265,8 +265,8 @@ Tests
      - memory
      - Gains and clamps of both loops changed by commits inside records, a loop closed and one
        opened by commit, the frequency unit switched between open, coarse and tracking modes, and
-       a clamp raised above the one that fixed ``S_min``. Record 2 fails its count check (see the
-       known issues).
+       a clamp raised above the one that fixed ``S_min``. Record 2 fails its count check (see Known
+       issues in the README).
      - Loop settings by commit
    * - ``loop_srst``
      - both
@@ -388,14 +388,14 @@ Tests
      - Every stage change of the automatic mode by its update limit (QPSK from CMA to the
        frequency stage, 16-QAM through the radius-directed stage) and by its threshold, with
        limits longer than the record, on both formats.
-     - Acquisition controller, design review 11
+     - Acquisition controller, design review 19
    * - ``acq_restart``
      - both
      - A checker programmed with the wrong X polynomial, so that all three attempts time out and
        the record ends with ACQ_FAILED and interrupt bit 24, and an offset of 0.1249 of the
        symbol rate read from a start word of -0.01 as its alias, which the alias restart of the
        second attempt corrects.
-     - Lock timeout, restart, design review 11 and 13
+     - Lock timeout, restart, design review 19 and 21
    * - ``acq_monitor``
      - both
      - Both butterfly outputs start on the X input with no guard window. The determinant monitor
@@ -427,7 +427,7 @@ Tests
      - both
      - Offsets of plus and minus 0.124 and 0.1249 of the symbol rate on QPSK, 16-QAM and 64-QAM in
        records of 3,000 symbols, with FOE_COARSE and FOE_EST compared after every record.
-     - Frequency range edges, design review 9 and 13
+     - Frequency range edges, design review 17 and 21
    * - ``acq_hw_reset``, ``acq_srst``
      - both
      - The ``hw_reset`` and ``soft_reset`` tests on staged records, with the reset placed in the
@@ -438,7 +438,7 @@ Tests
      - both
      - The ``rerun`` test on a staged record through lock, data-aided adaptation, a loss of lock
        and the resync.
-     - Design review 10
+     - Design review 18
    * - ``acq_blind_short``
      - both
      - The short blind loop at an interval of 8 and a delay of 32 with 31 butterfly taps and the
@@ -475,7 +475,9 @@ Tests
      - both
      - Two records drawn as the acquisition draws are, 16-QAM and 64-QAM, with skews read
        directly and through their aliases. The readout must lie within the specification's
-       accuracy of the channel generator's settings.
+       accuracy of the channel generator's settings. Record 1 (+181 ppm, 14,400 symbols) gives
+       one symbol too many, the short-record count limit of ``pull_short``, so the test is listed
+       as a known failure in both builds.
      - Design review 27, host readout
    * - ``cal_commit``
      - both
@@ -729,14 +731,14 @@ radius-directed stage did not help in the twin and is left out. The butterfly CM
 the twin is checked against a separate NumPy form of the adaptation section in
 ``test_twin_chain.py``.
 
-The twin (``dv/model/vn_twin_chain.py``, built on ``vn_twin.py``) runs every stage on real numbers
-without rounding, saturation or table lookups. Its ingest loops and anti-alias filter are
-unrounded, the timing loop places Catmull-Rom interpolation at real positions with the exact angle
-of the detector, the filters hold real coefficients, the adaptation engine forms its errors and
-increments exactly, the frequency estimator sums the fourth powers of its pairs (each scaled by the
-power of two of ``norm16``, which is part of the algorithm), takes the exact angle of the sum and
-derotates by the exact phase, and the phase search compares unquantized distances. Quantization
-by the ADC belongs to the channel, so both see the same samples.
+The twin (``dv/model/vn_twin_acq.py`` on the front end of ``vn_twin_timing.py``, both built on
+``vn_twin.py``) runs every stage on real numbers without rounding, saturation or table lookups. Its
+ingest loops and anti-alias filter are unrounded, the timing loop places Catmull-Rom interpolation
+at real positions with the exact angle of the detector, the filters hold real coefficients, the
+adaptation engine forms its errors and increments exactly, the frequency estimator sums the fourth
+powers of its pairs at one fixed scale, takes the exact angle of the sum and derotates by the exact
+phase, and the phase search compares unquantized distances. Quantization by the ADC belongs to the
+channel, so both see the same samples.
 
 The output SNR is measured against the transmitted symbols after the PRBS lock. The lock point is
 the first symbol from which both polarizations stay locked to the record's end, read from the
@@ -747,7 +749,7 @@ cross-correlation with it has the largest magnitude. One complex gain g, fitted 
 then scales the transmitted symbols s, and the SNR is the energy of g s divided by the mean
 squared error between the output and g s. A quarter-turn ambiguity of the phase search is taken up
 by g, but a cycle slip inside the measured symbols lowers the figure. A record that does not lock,
-or leaves fewer than 4,096 symbols to measure, fails the target.
+or leaves too few symbols to measure, fails the target.
 
 .. list-table::
    :header-rows: 1
@@ -764,13 +766,13 @@ or leaves fewer than 4,096 symbols to measure, fails the target.
      - ``make accuracy``
    * - Output SNR of 16-QAM at 18 dB, block against twin
      - at most 0.3 dB below
-     - 0.11 dB below at most (target met): block 14.27 / 14.55 dB, twin 14.39 / 14.64 dB
-       (X / Y), block locked from symbol 60,228, measured over symbols 61,252 to 99,932
+     - 0.11 dB below at most (target met, stage 0 off): block 14.27 / 14.55 dB, twin 14.39 /
+       14.64 dB (X / Y), block locked from symbol 60,228, measured over symbols 61,252 to 99,932
      - ``make accuracy``
    * - Output SNR of 64-QAM at 24 dB, block against twin
      - at most 0.3 dB below
      - not measured, no PRBS lock held to the record's end in the block or the twin (target
-       missed)
+       missed, stage 0 off)
      - ``make accuracy``
 
 These figures were measured with stage 0 off. With stage 0 enabled in both records, at the
@@ -783,9 +785,9 @@ not measured, and the 64-QAM record did not lock (second half -23.5 / -28.1 dB i
 leaves this record too little time.
 ``make accuracy`` on the tree with the short blind loop and the alias rule of the closed-eye
 trial, before the last change to the adaptation engine's timing (which the unit and top-level
-tests show bit-exact), gave the same: both records bit-exact with the model, the 16-QAM record
-locked from symbol 98,396 and not measured, and the 64-QAM record without lock (-23.45 /
--28.08 dB in the block, -13.56 / -17.65 dB in the twin over the second half).
+tests show bit-exact), gave the same result. Both records were bit-exact with the model, the
+16-QAM record locked from symbol 98,396 and was not measured, and the 64-QAM record did not lock
+(-23.45 / -28.08 dB in the block, -13.56 / -17.65 dB in the twin over the second half).
 
 The 16-QAM record locks at symbol 60,228 and holds the lock to the record's end, and the block
 stays within 0.11 dB of the twin over the 38,680 symbols measured. The 64-QAM record locks in
@@ -922,9 +924,9 @@ with other runs.
 With the timing loop closed the testbench leaves the symbol count to the model comparison, which
 checks it against the channel's own clock (samples in divided by the sampled ratio, within one).
 On the earlier tree, with the count-driven sequence and the determinant timing loop, that check
-failed in many cases: the count misses the channel's ratio by 1 to 31 symbols
-(median 2.6) while the timing loop is still acquiring, although every unit trace, both result
-regions and the PRBS counters are bit-exact with the model, so the model makes the same count. The
+failed in many cases. The count missed the channel's ratio by 1 to 31 symbols (median 2.6)
+while the timing loop was still acquiring, although every unit trace, both result regions and the
+PRBS counters were bit-exact with the model, so the model made the same count. The
 specification does not say what the count invariant allows while the loop acquires.
 
 .. list-table::
@@ -941,7 +943,7 @@ specification does not say what the count invariant allows while the loop acquir
      - 92 of 200 (16-QAM 89 of 100, 64-QAM 3 of 100), target missed. Locks from symbol 72,212
        (median 86,068). Every case was bit-exact with the model, the symbol count within one of
        the channel's ratio included. The 108 misses by the twin's rule: a loaded skew more than a
-       quarter symbol from the channel's in 81 (16-QAM 10, 64-QAM 71; in 80 of them the wrong
+       quarter symbol from the channel's in 81 (16-QAM 10, 64-QAM 71, in 80 of them the wrong
        skew is an ambiguous read loaded as zero), the frequency word off in 11 (64-QAM), a
        closed eye in 15 (64-QAM) and an open eye in 1 (16-QAM). The 16-QAM misses are cases 8,
        10, 48, 64, 68, 74, 78, 118, 156, 178 and 190, and every 64-QAM case but 71, 129 and 171
@@ -966,14 +968,14 @@ specification does not say what the count invariant allows while the loop acquir
        settings of the accuracy records of that tree
      - at least 196 of 200
      - 30 of 200, all of them 16-QAM (30 of the 100 16-QAM cases, none of the 100 64-QAM
-       cases); 82 cases failed the comparison on the symbol count alone (5 of these locked), 88
+       cases). 82 cases failed the comparison on the symbol count alone (5 of these locked), 88
        did not lock
      - ``make acquisition ACQ_CASES=200``
    * - Cases locked within 100,000 symbols, the earlier settings (31 butterfly taps, both
        loops closed from the start, 30 CMA and 60 radius-directed updates, MIMO shift 9)
      - at least 196 of 200
      - 4 of 200 (cases 42, 96, 126 and 148, locked from symbols 99,540, 98,636, 99,532 and
-       93,812); 82 cases failed the comparison on the symbol count alone, 114 did not lock
+       93,812). 82 cases failed the comparison on the symbol count alone, 114 did not lock
      - ``make acquisition ACQ_CASES=200`` with those settings in ``BLOCK``
 
 The staged run took 39 minutes with ``ACQ_JOBS=5``. The twin, with its front ends computed
@@ -982,12 +984,12 @@ locks 109 of the same 200 draws (16-QAM 88, 64-QAM 21, ``make acquisition-twin A
 ACQ_JOBS=2``). Of the block's misses, 9 of the 16-QAM and 18 of the 64-QAM draws lock in the
 twin, and the block locks three 16-QAM draws (36, 76 and 160) that the twin does not. So the
 fixed-point chain loses draws against the twin, mostly 64-QAM ones, and the cause is not found.
-The model's closed loops fall short of the twin as well (see the model's known failures). A first
+The model's closed loops fall short of the twin as well (see Known issues in the README). A first
 run on the tree before a restart's guard load moved to the restart's own vector, stopped after
 84 draws, gave the same outcome on each of them.
 
-With stage 0 programmed, ``make acquisition ACQ_CASES=2 ACQ_JOBS=2`` has been run on cases 0 and
-1 only. Both simulations passed. The model comparison of that tree rejected the first sampled
+With stage 0 programmed, ``make acquisition ACQ_CASES=2 ACQ_JOBS=2`` was first run on cases 0
+and 1. Both simulations passed. The model comparison of that tree rejected the first sampled
 status of each record, which is the reset state (stage 1 at vector 0) read before the record's
 first vector reached the engine, because its list of stale samples did not yet hold that state.
 With the reset state accepted, both records were bit-exact with the model. Case 0 locked from
@@ -1045,7 +1047,7 @@ flight. Each vector carries the stage and attempt that were current when it pass
 update applies only the vectors of the current stage and attempt, so the first update after a
 change is empty. The PRBS lock, the
 locked hypothesis and the phase of the phase search are read with their own vector. A frequency
-word takes effect 24 vectors after the block end that produced it. The checker is the checker of
+word takes effect 48 vectors after the block end that produced it. The checker is the checker of
 the model fed a vector at a time (``test_twin_acq.py`` compares the two on a stream with a loss
 of lock). The resampler output comes from the timing pull-in of ``vn_twin_timing.py``, computed
 once per case and cached in the build folder.
@@ -1058,11 +1060,11 @@ replace the defaults. A case counts as locked under the rule of ``make acquisiti
 polarizations locked from a symbol before 100,000 to the record's end). One case takes 5 to 20
 seconds once its resampler output is cached, and about 13 seconds more the first time.
 
-The twin departs from the model's arithmetic in one place. The fourth-power sum of the frequency
-estimator weights each pair by its own magnitude to the fourth power (a fixed scale), because the
-per-pair power-of-two scaling of ``norm16`` makes a pair's weight depend on its angle and biases
-the estimate. On 20,000 synthetic 16-QAM symbols at 18 dB with an offset of -0.062 of the symbol
-rate, the scaled sum read -0.0743 and the fixed-scale sum -0.0622. On case 0, whose offset is
+The fourth-power sum of the frequency estimator weights each pair by its own magnitude to the
+fourth power (a fixed scale). The twin took this first, and the specification and the model
+followed, because the per-pair power-of-two scaling of ``norm16`` made a pair's weight depend on
+its angle and biased the estimate. On 20,000 synthetic 16-QAM symbols at 18 dB with an offset of
+-0.062 of the symbol rate, the scaled sum read -0.0743 and the fixed-scale sum -0.0622. On case 0, whose offset is
 -0.062, the scaled sum read between 0.117 and 0.125 in magnitude in every block of 8,000
 symbols of the blind stage, close to the edge of the range, so no attempt could lock.
 
@@ -2488,8 +2490,8 @@ The timing loop of the block breaks the count invariant while it pulls in a cloc
 feed-forward pull-in of the plan is modelled first in ``dv/model/vn_twin_timing.py``, in double
 precision but with the block's vector structure (8 output samples per tributary and vector, the
 NCO and its clamp, corrections from vector n applied at vector n + 32). It has the interface of
-the twin's closed loop, and the acquisition study above runs on its output. Neither the model
-nor the RTL has it yet.
+the twin's closed loop, and the acquisition study above runs on its output. The specification,
+the model and the RTL have since taken it up.
 
 The timing tones are formed per tributary, so that no I-Q skew can null them. Each tributary is
 passed through a band-edge filter, B = (x(j) - x(j-2)) + i(x(j-1) - x(j-3)), and the ten products
@@ -2561,7 +2563,7 @@ Running
 ``make test-verilator`` builds both tops under Verilator and runs every test, and ``make
 test-sim`` runs them under the simulator. ``make test-NAME-BUILD`` runs one test under Verilator
 (for example ``make test-soft_reset-stream``) and ``make test-sim-NAME-BUILD`` under the
-simulator. ``make throughput`` runs both throughput tests, which are kept out of ``make test-verilator``
+simulator. ``make throughput`` runs both throughput tests and ``ratio_long``, which are kept out of ``make test-verilator``
 because they take several minutes. CI runs them beside the other tests under one make call. ``SEED`` sets the seed of the testbench and of the random initial state.
 Each run leaves its case, logs and results in ``build/tb/verilator/NAME-BUILD`` or
 ``build/tb/sim/NAME-BUILD``.
@@ -2802,7 +2804,7 @@ Netlist checks
 --------------
 
 These checks run outside CI, beside layout. ``make pnr-equiv-<unit>`` proves the routed netlist of
-a unit equal to its RTL, with the RAM macros compared at their pins, and only a proof counts: a
+a unit equal to its RTL, with the RAM macros compared at their pins, and only a proof counts. A
 difference, an answer not reached within the budget of 3,600 s or a missing netlist fails.
 ``make gate`` runs the top-level test ``short_records`` on the synthesized netlist of each build,
 and a start from unknown state (``dv/gate/vn_gate_xstart_mem.sv`` and
@@ -2834,7 +2836,7 @@ test that cuts a record short fails instead.
      - not run
      - ``make pnr-equiv``
    * - Start from unknown state, memory and stream build
-     - every control output known on all 72 clocks after reset, through 4 writes and 7 reads; a
+     - every control output known on all 72 clocks after reset, through 4 writes and 7 reads. A
        data output still X at the end shows that the run started from X
      - ``make gate-xstart-mem``, ``make gate-xstart-stream``
    * - ``short_records`` on the synthesized netlist, memory and stream build

@@ -1,5 +1,5 @@
 Bus units
-=========
+---------
 
 The memory build moves records and results over one 512-bit AXI4 master. The read DMA
 (``vn_rdma``) fetches a record into a landing buffer and hands it to ingest as source beats. The
@@ -42,7 +42,7 @@ Both DMAs use one ID (0), INCR bursts of 64-byte beats and the bus attributes be
      - Unprivileged, secure, data.
 
 Burst splitting
----------------
+~~~~~~~~~~~~~~~
 
 A region is cut into bursts in the same way for reads and writes. Let b be the beat address of
 the next beat (the byte address divided by 64) and r the number of beats left. The burst takes
@@ -55,10 +55,10 @@ Every region starts on a 64-byte boundary. The low six address bits of ``src_add
 ``dst_sym_addr`` and ``dst_dec_addr`` are ignored.
 
 Read DMA
---------
+~~~~~~~~
 
 Ports
-~~~~~
+^^^^^
 
 .. list-table::
    :header-rows: 1
@@ -108,7 +108,7 @@ Ports
      - High when the read side has nothing more to do on the bus (see Idle and clear).
 
 Operation
-~~~~~~~~~
+^^^^^^^^^
 
 A record of L bytes at ``src_addr`` occupies ``N = ceil(L / 64)`` beats. After ``start_i`` the
 read DMA issues read bursts for these beats in address order, split as in Burst splitting. At most
@@ -144,7 +144,7 @@ transfer. The order of AR and R transfers is the only thing fixed on the bus sid
 timing depends on the buffer room, so tests should check the beats and not the AR clocks.
 
 Read errors and stop
-~~~~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^^^^
 
 An R beat with RRESP SLVERR or DECERR (RRESP bit 1 set) ends the record's input. That beat and every
 later R beat of the record are discarded. The beats received before it are still delivered, and
@@ -159,7 +159,7 @@ record's final beat (the beat with ``last``, or an error beat) has already been 
 landing buffer, and none when no record is running.
 
 Idle and clear
-~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^
 
 A record is running from ``start_i`` until its final beat is placed in the landing buffer.
 ``idle_o`` is high when no record is running, no AR is waiting or outstanding, and no R beat is
@@ -169,10 +169,10 @@ the next record starts only after the previous one's output is complete, by whic
 taken every beat.
 
 Write DMA
----------
+~~~~~~~~~
 
 Ports
-~~~~~
+^^^^^
 
 .. list-table::
    :header-rows: 1
@@ -226,7 +226,7 @@ Ports
      - High when no record is running and nothing is pending on the bus.
 
 Result layout
-~~~~~~~~~~~~~
+^^^^^^^^^^^^^
 
 Symbol times are numbered from 0 at the record's first entry. Entry v holds symbol times 4v to
 4v + 3 in its slots s = 0 to 3, and slot s is valid when ``s < ceil(nvalid / 2)``. Every entry but
@@ -256,7 +256,7 @@ byte 0 of the beat. Every other beat has all 64 strobes set. An entry with ``eor
 not written.
 
 Bursts and ordering
-~~~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^^^
 
 The write DMA packs entries into beats for each region, keeps the packed beats in a 32-beat FIFO
 per region, and issues a burst only when all of its beats are packed. The burst length follows
@@ -271,7 +271,7 @@ clock the W channel needs 5 beats in 8 clocks. When a region FIFO is full, ``ent
 low and the output queue holds the entries.
 
 Completion and errors
-~~~~~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^^^^^
 
 ``entry_ready_o`` is high from ``start_i`` until the entry with ``eor`` is taken, as long as
 both region FIFOs have room. After that entry the remaining beats are issued, and ``done_o``
@@ -282,7 +282,7 @@ A B response of SLVERR or DECERR (BRESP bit 1 set) pulses ``wr_err_o`` in the ne
 record. Writing goes on for every entry that arrives, and ``done_o`` still pulses at the end.
 
 Abort
-~~~~~
+^^^^^
 
 ``abort_i`` ends the record on the write side. From the next clock every entry offered is taken
 and discarded, and beats not yet covered by an issued AW are dropped. Every AW already issued is
@@ -291,10 +291,10 @@ B response is collected. ``idle_o`` then goes high, and ``done_o`` does not puls
 record. The abort state lasts until ``clear_i`` or the next ``start_i``.
 
 Stream output
--------------
+~~~~~~~~~~~~~
 
 Ports
-~~~~~
+^^^^^
 
 .. list-table::
    :header-rows: 1
@@ -339,7 +339,7 @@ Ports
      - High when no beat is offered and no packet is open.
 
 Beat format
-~~~~~~~~~~~
+^^^^^^^^^^^
 
 Every entry becomes exactly one beat, and one record is one packet. With ``n = ceil(nvalid / 2)``
 valid slots the beat is laid out as follows.
@@ -389,7 +389,7 @@ still carry their symbols and decisions in TDATA. TLAST is set on the beat of th
      - A cycle slip in any valid slot of polarization X or Y.
 
 Flow and abort
-~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^
 
 The stream output has one output register. ``entry_ready_o`` is high when the register is empty or
 its beat is accepted in the same clock, so an entry is taken only when its beat can be offered in
@@ -404,7 +404,7 @@ data and TUSER ERR and ABORT set (0x0C). ``idle_o`` is high once that beat is ac
 when no packet is open. The abort state lasts until ``clear_i`` or the next ``start_i``.
 
 Storage and FIFO wrappers
--------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Every array over 4,096 bits sits behind a RAM wrapper, which builds it from ASAP7 macros (see RAM
 macros below). Neither RAM has a reset, and its contents are undefined until written.
@@ -440,7 +440,7 @@ Both FIFOs take ``push_i`` only while ``full_o`` is low and ``pop_i`` only while
 low, and ``clear_i`` empties them in one clock, winning over a push or pop in the same clock.
 
 RAM macros
-~~~~~~~~~~
+^^^^^^^^^^
 
 Each wrapper picks one macro type at elaboration and tiles the array with it. ``vn_ram_1rw`` uses
 the single-port ``fakeram7`` macros (64x28, 128x64, 256x256, 2048x39) and ``vn_ram_1r1w`` the

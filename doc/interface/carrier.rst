@@ -1,5 +1,5 @@
 Frequency derotation and phase search
-=====================================
+-------------------------------------
 
 Carrier recovery takes the butterfly output (one 14-bit complex symbol per polarization and slot,
 four slots per vector) through two units. The frequency unit (``vn_foe``) removes a frequency
@@ -16,7 +16,7 @@ both units and in the output of the phase search (A = 2048 for QPSK, 916 for 16-
 64-QAM).
 
 Notation
---------
+~~~~~~~~
 
 All arithmetic is on integers with exact intermediate results.
 
@@ -28,10 +28,10 @@ All arithmetic is on integers with exact intermediate results.
   evaluation gives the same tables.
 
 Frequency derotation
---------------------
+~~~~~~~~~~~~~~~~~~~~
 
 Ports
-~~~~~
+^^^^^
 
 .. list-table::
    :header-rows: 1
@@ -94,7 +94,7 @@ Ports
      - Coarse register C (FOE_COARSE).
 
 Derotation
-~~~~~~~~~~
+^^^^^^^^^^
 
 The frequency word f is a signed 32-bit number, in units of 2**-32 turn per symbol. Every vector
 is derotated with its own word f(v), which is fixed when the vector enters the unit by the rules of
@@ -145,7 +145,7 @@ phase. Lead-in and flush vectors are derotated like any other and advance the NC
 Every input vector appears on ``vec_o`` exactly 7 clocks after it is on ``vec_i``.
 
 Settings and vector index
-~~~~~~~~~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^^^^^^^^^
 
 Each vector takes a copy of the settings as it enters: ``blk_pend_i`` when it carries ``commit``,
 ``blk_act_i`` when it carries ``sor`` without ``commit``, and otherwise the copy of the vector
@@ -176,7 +176,7 @@ A record must start with its ``sor`` vector after a reset or clear. Vector b is 
 ``b mod N = N - 1``, with the N of its copy.
 
 Stage, epoch and start word
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 The unit keeps the stage and attempt of the acquisition controller, an epoch, the start word St
 and the coarse register C. An epoch is a run of vectors in which the rules for the word do not
@@ -227,7 +227,7 @@ and is tracked in stage 4. Modes 2 and 3 serve the forced adaptation modes, in w
 sends no events. In every mode a record starts from ``foe_freq``.
 
 Coarse estimate
-~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^
 
 A fourth-power estimator works on the unit's input (the butterfly output, before derotation) and
 combines both polarizations.
@@ -291,7 +291,7 @@ Measuring it against St keeps the estimate within one eighth of the start word. 
 written directly, without a loop gain.
 
 Fine tracking
-~~~~~~~~~~~~~
+^^^^^^^^^^^^^
 
 Tracking takes the advance of the phase search's unwrapped phase over a block, which uses every
 symbol. For each polarization p and phase-search output symbol t, with
@@ -318,7 +318,7 @@ Tracking assumes that the phase search follows the residual frequency left by th
 without slips.
 
 Restart and alias
-~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^
 
 A restart event in mode 1 at vector w starts the next attempt from the start word
 
@@ -334,7 +334,7 @@ phase search cannot see and no checker hypothesis matches. The next attempt then
 other reading.
 
 Range
-~~~~~
+^^^^^
 
 The guaranteed range is plus or minus one eighth of a turn per symbol around ``foe_freq`` (one
 eighth of the symbol rate, ``2**29`` in units of f), within which the coarse estimate is
@@ -344,7 +344,7 @@ other reading. A host that knows the offset approximately can center the range o
 ``foe_freq``.
 
 Latency of the block results
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 A result must be ready when vector ``b + D_foe`` enters, however the vectors are spaced. Vectors
 enter at most one per clock, so the count is in clocks from the entry of the last vector that the
@@ -370,17 +370,17 @@ vector that takes it can therefore be b + 43 at the earliest, so ``D_foe = 48`` 
 to spare.
 
 Reset and clear
-~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^
 
 ``clear_i`` and ``rst_ni`` drop the vectors in flight (``vec_o.valid`` is low from the clock after
 ``clear_i``), every pending event and result, and set theta, f, St, C, the stage, attempt and
 settings copy to 0. The next record starts from its ``sor`` vector as usual.
 
 Blind phase search
-------------------
+~~~~~~~~~~~~~~~~~~
 
 Ports
-~~~~~
+^^^^^
 
 .. list-table::
    :header-rows: 1
@@ -420,7 +420,7 @@ Ports
      - Output vector: 16-bit symbols, unwrapped phase and slip flag per slot, sideband.
 
 Settings
-~~~~~~~~
+^^^^^^^^
 
 Each vector takes a copy of the settings as it enters the unit: ``blk_pend_i`` when it carries
 ``commit``, ``blk_act_i`` when it carries ``sor`` or ``leadin`` without ``commit``, and
@@ -439,7 +439,7 @@ With B = 64 the 32 lanes of the unit run twice per vector. A vector whose copy h
 be followed by another vector in the next clock. An assertion checks this rule.
 
 Distances
-~~~~~~~~~
+^^^^^^^^^
 
 Symbols are numbered t = 4n + s within the record, where n counts the vectors from the one with
 ``sor`` (n = 0) and s is the slot. Flush vectors continue the numbering, so the last symbols of a
@@ -477,7 +477,7 @@ When a vector enters with B other than 64 the odd indices are not computed, and
 another value within a record, for the vectors whose windows reach across the change.
 
 Window and decision
-~~~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^^^
 
 For symbol t the window sum of index k is
 
@@ -491,7 +491,7 @@ The estimate ``q(t)`` is the index k, among the B indices of the settings, with 
 ``Sum(k, t)``. Among equal sums the smallest k wins.
 
 Unwrap and slips
-~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^
 
 Each polarization keeps an unwrapped phase ``P`` in units of ``2 * pi / 256`` (8 bits, modulo a
 full turn). It is chained through the four slots of a vector and carried to the next vector.
@@ -511,7 +511,7 @@ of a record, for every slot of a lead-in or flush vector, and for the invalid sl
 data vector (slot s is valid when ``2s < nvalid``).
 
 Output
-~~~~~~
+^^^^^^
 
 With ``c = floor(P / 64)`` and ``m = P mod 64``, the input symbol is turned by c quarter turns
 exactly as in the table of the frequency unit (``Q = c``), giving ``u``, and then
@@ -527,7 +527,7 @@ with ``Cd(m) = rnd(16384 * cos(2 * pi * m / 256))`` and ``Sd(m) = rnd(16384 * si
 Lead-in slots carry zero symbols, zero phase and no slip.
 
 Window history
-~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^
 
 The unit keeps, per polarization and test index, the running sum of D from the record start
 modulo 2**17, and forms ``Sum(k, t)`` as the difference of two such prefixes. The prefixes of the
@@ -554,7 +554,7 @@ reads as 0.
      - 4 per polarization (one per slot)
 
 Look-ahead, latency and records
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 The look-ahead is 8 vectors for every W. Output vector n is on ``vec_o`` exactly 22 clocks after
 input vector n + 8 is on ``vec_i``, with the sideband of input vector n. The latency is the same

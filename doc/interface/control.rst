@@ -135,7 +135,7 @@ INT_STATUS.SRST_DONE is set.
 state. The queue is emptied, ``rec_desc_o`` and ``rec_cfg_o`` return to zero, ``src_stop_o``
 falls, and the running record is abandoned. It sets no REC_DONE, REC_STATUS or REC_COUNT, and
 pulses from it during the soft reset are ignored. A commit that is still busy at ``clear_o`` is
-aborted: busy clears, INT_STATUS.COMMIT_ABORT is set, and the active copy stays at the last
+aborted. Busy clears, INT_STATUS.COMMIT_ABORT is set, and the active copy stays at the last
 completed commit. The pending copy keeps the aborted values and can be read. A commit whose
 marker leaves the last unit before ``clear_o`` completes normally.
 

@@ -1,5 +1,5 @@
 Ingest and output queue
-=======================
+-----------------------
 
 Ingest (``vn_ingest``) takes source beats of 512 bits, one record at a time, and turns them into
 sample groups for the resampler, up to 16 samples per tributary each. On the way the samples are
@@ -19,7 +19,7 @@ nearest integer with ties away from zero. For a two's complement v it equals
 range, and ``floor`` is the arithmetic shift.
 
 Ingest ports
-------------
+~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -85,7 +85,7 @@ Ingest ports
      - Gain estimate per tributary, unsigned with 12 fraction bits (4096 is 1.0).
 
 Record layout and unpacking
----------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A record is a sequence of time instants. At time t, tributary k (0 XI, 1 XQ, 2 YI, 3 YQ) is the byte
 at offset ``4t + k`` with 8-bit packing, or the little-endian 16-bit word at offset ``8t + 2k``
@@ -113,7 +113,7 @@ Full scale is therefore -2048 to 2047 for every ADC width. Lanes from c on are z
 point of ingest and in ``grp_o``.
 
 Deskew
-------
+~~~~~~
 
 Each tributary is delayed by a whole number of samples, so that the group stream keeps the same
 number of samples per tributary as the record and never needs a sample that has not arrived. With
@@ -129,7 +129,7 @@ where ``u_k`` is the unpacked input and t counts samples from the record start. 
 sample count c.
 
 DC removal
-----------
+~~~~~~~~~~
 
 The loops below run in sample time. Their index n counts the groups of the record from 0, one per
 popped beat, whatever the spacing of the beats in clocks. All four tributaries use the same rules
@@ -162,7 +162,7 @@ sample is ``2**-(dc_shift + 6)``, so a full beat of 16 samples moves the estimat
 quarter of the error, and the loop is stable at every ``dc_shift`` despite its delay of 4 groups.
 
 Gain normalization
-------------------
+~~~~~~~~~~~~~~~~~~
 
 The gain loop drives the mean magnitude of the output toward ``gain_target`` (an unsigned integer
 in 12-bit sample LSBs). By default one gain, tributary 0's state, serves all four tributaries and
@@ -208,7 +208,7 @@ When a record starts, both states load their presets (in the clock after ``rec_s
 the estimates show the presets until the first update.
 
 Output groups
--------------
+~~~~~~~~~~~~~
 
 ``grp_o.samp[k][i]`` is ``z[i]`` of tributary k for i < ``grp_o.count``, and 0 above. ``count``
 is the c of the beat, so 0 to 16 with 8-bit packing and 0 to 8 with 16-bit packing. ``first`` is
@@ -220,7 +220,7 @@ first group loses 7 samples and a flush group follows the last), so a group reac
 clocks after its beat is popped, in pop order, and ``grp_o.valid`` is low in other clocks.
 
 Credits
--------
+~~~~~~~
 
 A beat charges c sample credits and c output credits, the samples it carries per tributary.
 Ingest pops a beat only while both counters hold at least the charge of a full beat (16 with 8-bit
@@ -259,7 +259,7 @@ exactly, so when a record has drained the output credits are back at their loade
 sample credits back at 256. Ingest checks both with an assertion at the next ``rec_start_i``.
 
 Record start, end and reset
----------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``rec_start_i`` captures the record-class settings, clears the deskew history, loads the DC and
 gain states from their presets and waits for ``s_min_valid_i``. Beats can be popped from the
@@ -272,7 +272,7 @@ stays open until ``clear_i``. ``clear_i`` and ``rst_ni`` return every control st
 reset value, drop the groups in flight, and reset the estimates to 0.
 
 Stream input
-------------
+~~~~~~~~~~~~
 
 The stream input (``vn_sin``) is an AXI4-Stream slave that frames one packet per record. The
 descriptor's ``length`` gives the record length in bytes. TREADY is asserted only while a record
@@ -360,7 +360,7 @@ next record takes a beat, so a later packet never runs under the wrong descripto
 ``rst_ni`` the stream is taken to be at a packet boundary.
 
 Output queue
-------------
+~~~~~~~~~~~~
 
 The output queue (``vn_outq``) is a 256-entry FIFO of ``vn_outq_entry_t``. Every data vector on
 ``vec_i`` is pushed (``valid`` set, ``leadin`` and ``flush`` clear), including an end vector with

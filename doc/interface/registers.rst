@@ -159,11 +159,11 @@ Statistics), and bits 23 and 24 from the adaptation engine.
      - A soft reset has finished.
    * - 16, 17
      - PRBS_LOCK_X, PRBS_LOCK_Y
-     - The PRBS checker of the polarization locked: a data vector has its lock flag set and the
+     - The PRBS checker of the polarization locked. A data vector has its lock flag set and the
        previous data vector of the record had it clear.
    * - 18, 19
      - PRBS_LOSS_X, PRBS_LOSS_Y
-     - The PRBS checker of the polarization lost lock: a data vector has its lock flag clear and
+     - The PRBS checker of the polarization lost lock. A data vector has its lock flag clear and
        the previous data vector of the record had it set.
    * - 20, 21
      - SLIP_X, SLIP_Y
@@ -423,7 +423,7 @@ the 64-QAM values).
    * - 0x54
      - BLK_TIMING_TARGET
      - 0x00008000
-     - Bits 15:0 TARGET, bits 20:16 RAMP_SHIFT of the timing loop (see Resampler).
+     - Bits 15:0 TARGET, bits 20:16 RAMP_SHIFT of the timing loop (see Resampler and timing).
    * - 0x58
      - BLK_CAL
      - 0x081872A4
@@ -534,7 +534,7 @@ Estimates and loops
    * - 0x00438
      - TIMING_RATE
      - RO
-     - Rate estimate of the timing pull-in (see Resampler).
+     - Rate estimate of the timing pull-in (see Resampler and timing).
    * - 0x0043C
      - CAL_STATUS
      - RO
@@ -675,8 +675,8 @@ Windows
      - Word 4096 p + b holds bin b of polarization p, with b = 64 i + q.
 
 Coefficients are 16-bit two's complement with 14 fraction bits. Writes to MIMO_COEF and BFLY_COEF
-answer SLVERR and change nothing while the coefficients may be in use: while a record whose
-descriptor has COEF_INIT 2 is running, and while a commit with COEF_LOAD set is busy. A
+answer SLVERR and change nothing while the coefficients may be in use, which is while a record
+whose descriptor has COEF_INIT 2 is running and while a commit with COEF_LOAD set is busy. A
 read of SNAP answers SLVERR while the snapshot captures or the RAMs are cleared, and a read of HIST
 while the histogram counts or the RAMs are cleared. Such a read changes neither the counts nor the
 capture.

@@ -1,5 +1,5 @@
 Resampler and timing
-====================
+--------------------
 
 The resampler (``vn_resampler``) turns the sample groups from ingest into vectors of 8 samples per
 tributary at 2 samples per symbol. Each tributary has its own input buffer of 256 samples. A
@@ -17,7 +17,7 @@ vectors in vector time (see Closed timing loop). With ``timing_closed`` cleared 
 record's ratio for the whole record.
 
 Ports
------
+~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -104,7 +104,7 @@ Ports
      - Timing tones of every data vector, for the first-stage calibration (see Tones).
 
 Input groups
-------------
+~~~~~~~~~~~~
 
 A record starts with ``rec_start_i``. Groups then arrive on ``grp_i`` with ``valid`` set, at most
 one per clock, each carrying ``count`` samples (0 to 16) in ``samp[k][0]`` to
@@ -120,7 +120,7 @@ it has sent minus every sample credit returned on ``samp_credit_ret_o``. A group
 the buffer one clock after it arrives.
 
 Sample positions
-----------------
+~~~~~~~~~~~~~~~~
 
 The record's step is its ratio clamped to the supported range:
 
@@ -144,7 +144,7 @@ integer advance from one vector to the next, ``floor(P_{n+1}) - floor(P_n)``, li
 32, and the fraction wraps correctly at both ends of the range (at step 4.0 it is constant).
 
 Interpolator
-------------
+~~~~~~~~~~~~
 
 Output sample j is a Catmull-Rom cubic (the Keys cubic convolution kernel with a = -0.5) through
 the four input samples around its position. Let ``i = floor(p_j)`` and ``m = floor(frac(p_j) *
@@ -174,7 +174,7 @@ output. At m = 0 the output equals ``x[i]`` exactly. The kernel gains up to 1.25
 full scale can saturate the output.
 
 Vectors
--------
+~~~~~~~
 
 Data vector n of a record (the record vector index, 0 for the first) holds output samples 8n to
 8n + 7 in ``samp[k][0]`` to ``samp[k][7]``. The record's data vectors run from vector 0 up to the
@@ -207,7 +207,7 @@ The samples that data vector n retires are those with an index from ``floor(P_n)
 a record add up to N. The retired count of vector n is written r below.
 
 Issue rules
------------
+~~~~~~~~~~~
 
 A data vector is issued only when the buffer holds every sample it reads and, unless the input
 has ended, also the first sample of the next vector (index ``floor(P_{n+1})``). The end mark
@@ -221,7 +221,7 @@ issues, so at most one vector every second clock. Above 4 samples per symbol a v
 than 16 new samples, so vectors follow the input rate.
 
 Credits
--------
+~~~~~~~
 
 ``S_min`` is the smallest r that a data vector other than the last can have. It is fixed at
 record start from the record's step and, when ``blk_act_i.timing_closed`` is set in the clock of
@@ -252,7 +252,7 @@ the first credits of an issue appear together with its ``ocred_ret_valid_o`` pul
 record's last vector the pending count drains to zero.
 
 Commit markers
---------------
+~~~~~~~~~~~~~~
 
 While ``commit_req_i`` is high, the first data vector issued whose record vector index is a
 multiple of ``2**block_log2_i`` gets ``commit`` set. ``commit_launch_o`` pulses together with
@@ -263,7 +263,7 @@ vector of a record or while no record is running, and the controller applies suc
 itself.
 
 Timing
-------
+~~~~~~
 
 A vector is issued in one clock and appears on ``vec_o`` 12 clocks later. For a data vector,
 ``ocred_ret_valid_o`` (and ``commit_launch_o`` when it carries a marker) pulses in the clock
@@ -274,7 +274,7 @@ free sample credits that show on ``samp_credit_ret_o`` in clock g + 3 at the ear
 their contents do not.
 
 Start, end and reset
---------------------
+~~~~~~~~~~~~~~~~~~~~
 
 ``rec_start_i`` clears the buffer, the NCO, the vector index and the state of the timing loop,
 and loads the step and ``S_min``. The first
@@ -290,7 +290,7 @@ credits, any commit request in progress and the state of the timing loop, and se
 ``tones_o.valid`` are low from the clock after ``clear_i``.
 
 Closed timing loop
-------------------
+~~~~~~~~~~~~~~~~~~
 
 The detector works on band-edge tones of each real tributary rather than of each polarization,
 because the skew between the I and Q of a polarization can null a polarization's tone (at half a
@@ -310,7 +310,7 @@ All arithmetic is on integers with exact intermediate results. ``floor`` of a di
 of two is an arithmetic right shift, and ``rnd(v) = floor(v + 0.5)``.
 
 Loop settings
-~~~~~~~~~~~~~
+^^^^^^^^^^^^^
 
 Every data vector takes a copy of the block-class fields: the vector with ``commit`` takes
 ``blk_pend_i``, the vector with ``sor`` and without ``commit`` takes ``blk_act_i``, and every
@@ -374,7 +374,7 @@ record, so a commit changes them only for the next record and never restarts the
 A commit is rejected (REJ_TIMING_PULL) when g is 0 or not below B, or B is above 12.
 
 Tones
-~~~~~
+^^^^^
 
 The detector uses every data vector of a record except the last one (the vector with ``eor``).
 The last data vector and the flush vectors change no state of the loop, because a correction
@@ -448,7 +448,7 @@ zero, and a set of 0 and -1 becomes 0 and -32768. Applied to complex entries, ``
 the real and imaginary parts of all of them as one set.
 
 Pull-in
-~~~~~~~
+^^^^^^^
 
 #. Sub-block sums. For b = 0 to B - 1, ``Z_b,e`` is the sum of ``T_e(n)`` over the vectors
    n = ``b * 2**u`` to ``(b + 1) * 2**u - 1``, and ``Zn_b`` is ``norm16`` of the ten entries of
@@ -527,7 +527,7 @@ Pull-in
    the reference ``R`` is ``norm16`` of the ten entries of ``Y``.
 
 Handover
-~~~~~~~~
+^^^^^^^^
 
 The handover vector is ``h = P + 63``. The reference needs about 35 clocks after the last vector
 of the pull-in, and the 64 vectors in between cover them when vectors arrive every clock. Before
@@ -548,7 +548,7 @@ At vector h:
 The target G stays within plus or minus 2**39.
 
 Tracking
-~~~~~~~~
+^^^^^^^^
 
 #. Smoothing. Each part of the ten entries is averaged in vector time:
    ``M_e(n) = M_e(n-1) - floor(M_e(n-1) / 2**k) + T_e(n)``, with ``M = 0`` before vector 0 of the
@@ -569,7 +569,7 @@ Tracking
    needs, because it is formed from the phase of vector h.
 
 Arctangent
-~~~~~~~~~~
+^^^^^^^^^^
 
 The arctangent is shared with the frequency estimator (``vn_atan``). It takes x and y from -2**15
 to 2**15 - 1 and returns a 16-bit two's complement phase ``atan(x, y)`` of the point x + iy,
@@ -620,7 +620,7 @@ x and y stay within 18-bit two's complement throughout.
 
 
 Loop filter
-~~~~~~~~~~~
+^^^^^^^^^^^
 
 With ``lim(v) = min(max(v, -C), C)``, where C is ``timing_clamp`` of the vector's copy, the
 integrator I and the correction c of data vector n > h are:
@@ -633,7 +633,7 @@ A commit that closes the loop after the handover starts from ``I = 0`` and track
 where its walk stands.
 
 Step and NCO
-~~~~~~~~~~~~
+^^^^^^^^^^^^
 
 A correction derived from data vector n applies from the issue of vector n + 32 on (D = 32):
 
@@ -653,7 +653,7 @@ n + 32. The loop state therefore changes only in vector time, and the output rem
 of the record and the settings alone.
 
 Range
-~~~~~
+^^^^^
 
 The loop follows a relative sample-clock offset of up to ``C * 2**-28 / step`` (244 ppm at 2
 samples per symbol with the largest clamp). Because a correction takes 32 vectors to act, the
@@ -718,7 +718,7 @@ symbol and the largest clamp (q = 14) that is 9,360 vectors, or 37,400 symbols, 
 Shorter records at positive offsets can end with a count that is off by more than one.
 
 Registers
-~~~~~~~~~
+^^^^^^^^^
 
 ``timing_step_o`` (TIMING_STEP) shows ``s_n`` of the data vector issued last, and ``step`` from the
 clock after ``rec_start_i`` until the first issue. ``timing_integ_o`` (TIMING_INTEG) shows ``I(n)``

@@ -86,9 +86,8 @@ Built and checked at the top level of both builds against the bit-exact referenc
   from the next of a list of initial butterfly states, with ACQ_FAILED and an interrupt after the
   last attempt. Forced modes and a frozen first stage remain. Delayed LMS from one symbol per
   polarization per vector, summed over at least 88 vectors and applied 96 vectors later (or the
-short blind loop below). The
-  first stage adapts from the butterfly error mapped back through the conjugate transpose of the
-  butterfly center taps, or is frozen. A singularity guard mirrors the X filters into the Y filters
+  short blind loop below). The first stage adapts from the butterfly error mapped back through
+  the conjugate transpose of the butterfly center taps, or is frozen. A singularity guard mirrors the X filters into the Y filters
   for the first updates, and a coefficient snapshot is readable by the host while the record runs.
 - First-stage calibration (stage 0), entered at a record start, an initializing commit and an
   alias restart: the I-Q skew of each polarization from the phase of its I and Q tones over its own
@@ -161,8 +160,8 @@ while an acquisition run used 2 to 4 of the cores.
 | `make acquisition` | Seeded random acquisition cases through the memory build, each checked against the model, with the misses listed: 4 by default, `ACQ_CASES=200` for the full set (outside CI) |
 | `make acquisition-twin` | The staged acquisition of the double-precision twin over the same draws, `ACQ_CASES=200 ACQ_JOBS=2` for the full set, `ACQ_ORACLE=cal`, `freq` or `both` for the oracle runs and `ACQ_TWIN_SETTINGS` for settings of the twin's own (outside CI) |
 | `make timing-twin` | The timing pull-in of the twin over the front end of the same draws (outside CI) |
-| `make pnr` | Layout of every unit in `syn/layout/units.txt` and its summary; `make pnr-<unit>` for one (outside CI) |
-| `make pnr-equiv` | Equivalence of every routed netlist with its RTL from a hardware reset (from any power-up with `PNR_EQUIV_RESET` empty); `make pnr-equiv-<unit>` for one (outside CI) |
+| `make pnr` | Layout of every unit in `syn/layout/units.txt` and its summary, or of one unit with `make pnr-<unit>` (outside CI) |
+| `make pnr-equiv` | Equivalence of every routed netlist with its RTL from a hardware reset (from any power-up with `PNR_EQUIV_RESET` empty), or of one unit with `make pnr-equiv-<unit>` (outside CI) |
 | `make gate` | The top-level test `short_records` and the start from X on the synthesized netlist of each build (outside CI) |
 
 Build products go to `build/`. The tools and the commands for them are described in `tools/`.
@@ -178,12 +177,12 @@ Build products go to `build/`. The tools and the commands for them are described
 | The same draws with oracle settings of the twin, measured before the frequency delay changed from 24 to 48 vectors except the last | at least 196 of 200 | first stage at the channel's exact inverse 165 of 200 (96, 69), frequency word at the channel's offset 138 of 200 (82, 56), both 171 of 200 (99, 72) | `make acquisition-twin ACQ_CASES=200 ACQ_JOBS=2 ACQ_ORACLE=cal`, `freq`, `both` |
 | Symbol count within one of samples divided by the ratio, over the front end of the 200 acquisition draws, with the timing pull-in of the twin | 200 of 200 | 200 of 200, worst 0.544 symbol, no slip, measured before the twin read its settings in register units (its self-tests give the same behaviour since) | `make timing-twin ACQ_CASES=200 ACQ_JOBS=2` |
 | Setup slack at the ASAP7 slow corner, 2,500 ps clock, layout estimate of the synthesis tool | 0 ps or more | Stream build met by 100.9 ps (3.60 million cells, 0.711 mm2) on the tree with stage 0, before the short blind loop and the MIMO filter's window copies. Memory build met by 57 ps (3.63 million cells, 0.726 mm2) on the tree before stage 0. On the present tree the adaptation engine alone meets it by 9.6 ps (1.10 million cells, 0.184 mm2). The MIMO filter meets it by 7.7 ps and the butterfly by 2.5 ps on the present RTL, and the other units by 1 to 10 ps on the tree before stage 0. Neither build has been synthesized on the present tree | `make synth` (units one by one, `build/syn/<unit>/synth.log`) |
-| In-band SNR at 8 samples per symbol, 64-QAM, 24 dB channel SNR with white receiver noise | within 1 dB of 24 dB | 24.04 dB (X), 24.09 dB (Y); 18.03 dB with the anti-alias filter bypassed | `make test-model` |
+| In-band SNR at 8 samples per symbol, 64-QAM, 24 dB channel SNR with white receiver noise | within 1 dB of 24 dB | 24.04 dB (X) and 24.09 dB (Y), and 18.03 dB with the anti-alias filter bypassed | `make test-model` |
 | Loss of the phase-search distance quantization against the unquantized twin, QPSK, 16-QAM at 18 dB, 64-QAM at 24 dB | at most 0.1 dB (asserted) | at most 0.04 dB | `make test-model` |
 | Loss of the closed timing and frequency loops of the model against the twin | at most 0.3 dB (asserted) | Not met, a known failure of the model tests: QPSK at 14 dB and 100 ppm 9.52 / 9.40 dB against the twin's 10.21 / 10.02 dB, and 16-QAM at -100 ppm and 64-QAM from a start at the offset further off | `make test-model` |
 | Output SNR of the model and its twin with CMA adaptation from center taps (X / Y) | within 0.3 dB | 16.57 / 16.42 dB against 16.56 / 16.42 dB | `make test-model` |
-| Formal proofs (read DMA, resampler buffer, FIFO, commit, descriptor queue, AXI4-Lite slave, output-queue credits, write DMA) | all pass | 19 of 19 tasks pass; the same properties as concurrent assertions in 8 random simulations of the proof wrappers, every cover point reached | `make formal` |
-| Routed netlist proved equal to its RTL, from reset, on the earlier tree | every laid-out unit | 25 of the 27 units and submodules of the first table under Layout proved; vn_adapt_err and vn_foe without an answer after 1,500 s; the modules of the second table not run | `make pnr-equiv-<unit>` |
+| Formal proofs (read DMA, resampler buffer, FIFO, commit, descriptor queue, AXI4-Lite slave, output-queue credits, write DMA) | all pass | 19 of 19 tasks pass. The same properties pass as concurrent assertions in 8 random simulations of the proof wrappers, with every cover point reached | `make formal` |
+| Routed netlist proved equal to its RTL, from reset, on the earlier tree | every laid-out unit | 25 of the 27 units and submodules of the first table under Layout proved. vn_adapt_err and vn_foe gave no answer within 1,500 s, and the modules of the second table were not run | `make pnr-equiv-<unit>` |
 | Synthesized netlist of each build (full size), top-level test `short_records` without the bound monitors, earlier tree | pass | pass on both builds, 12 records each bit-exact with the model | `make gate-test-mem`, `make gate-test-stream` |
 | Synthesized netlist of each build started from X: every ready, valid, response and interrupt output known after reset, earlier tree | pass | pass on both builds, 72 clocks through 4 writes and 7 reads | `make gate-xstart-mem`, `make gate-xstart-stream` |
 | Line and branch coverage of the RTL over the 105 top-level test runs, both builds | 90% of lines and of branches | 97.8% of 6,802 lines, 97.1% of 7,606 branches | `make coverage` |
@@ -269,16 +268,17 @@ Each line is a target not met, a check not run or a weakness found so far.
   is specified, modelled and built in both builds, with its settings as registers at the twin's
   values. Its double-precision twin locks 122 of the 200 draws against 196 required, and even
   with the first stage at the channel's exact inverse and the frequency word at the channel's
-  offset it locked 171 on an earlier tree: decision-directed adaptation does not converge from the marginal eye that
-  blind adaptation reaches on many 64-QAM draws. `make acquisition ACQ_CASES=200` on the RTL locks
+  offset it locked 171 on an earlier tree, because decision-directed adaptation does not converge
+  from the marginal eye that blind adaptation reaches on many 64-QAM draws. `make acquisition ACQ_CASES=200` on the RTL locks
   92, against 122 for the twin, almost all of the loss on 64-QAM (3 of 100 against 29), with every
   case bit-exact with the model. So the fixed-point chain loses 64-QAM draws that the twin locks,
   and the cause is not found. In 80 of the 81 misses with a wrongly loaded skew the skew left
   wrong was an ambiguous read that the defaults load as zero (`cal_alias_zero` 1), and the alias
   schedule needs more attempts than fit in the record at an interval of 88 and a delay of 96.
 - One read skew of the 400 polarizations of `make acquisition ACQ_CASES=200` lies outside the
-  specification's read limit of 0.18 symbol: case 186, X, 0.221 symbol off at a DGD of 0.44
-  symbol and -85 ppm (the limit was measured with no clock offset). The rms over all 400 is 0.036.
+  specification's read limit of 0.18 symbol. It is X of case 186, 0.221 symbol off at a DGD of
+  0.44 symbol and -85 ppm, while the limit was measured with no clock offset. The rms over all
+  400 is 0.036.
 - `make accuracy` does not measure the target with the present block settings. Stage 0 loads
   zero skew for the ambiguous read of the 16-QAM record's X polarization (an I-Q skew of 0.4
   symbol), which moves its lock to symbol 98,396, too late for the 16,384 symbols of the
@@ -332,9 +332,9 @@ Each line is a target not met, a check not run or a weakness found so far.
   of 169 and 181 ppm as well, where it held. No accuracy is specified for skew and imbalance read from the
   first-stage taps once they adapt.
 - `cal_readout` fails its symbol count on its 64-QAM record (+181 ppm, 14,400 symbols, one symbol
-  over), the short-record limit above, so it is listed in `dv/tests/known_failures.txt`, and CI
-  would not fail on a readout mismatch of that test either. Its check log still lists every
-  mismatch.
+  over) in both builds, the short-record limit above, so `cal_readout-mem` and
+  `cal_readout-stream` are listed in `dv/tests/known_failures.txt`, and CI would not fail on a
+  readout mismatch of that test either. Its check log still lists every mismatch.
 - The coarse frequency estimate is unambiguous within one eighth of the baud rate of the start
   word. Only a lock timeout with the estimate within the alias margin of that edge starts the
   next attempt from the alias, and only `acq_restart` reaches it in a test.
