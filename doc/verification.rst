@@ -2825,14 +2825,14 @@ test that cuts a record short fails instead.
    * - Check
      - Result
      - Make target
-   * - Routed netlist equal to its RTL, vn_sout, vn_deskew, vn_outq, vn_sin, vn_rdma, vn_dcgain,
-       vn_decide, vn_wdma, vn_ctrl
-     - equivalent, 3 s to 435 s each
+   * - Routed netlist equal to its RTL from reset, the units and submodules of the README's first
+       layout table other than vn_adapt_err and vn_foe (25 of 27)
+     - equivalent, 3 s to 435 s each for the control, bus, decision and ingest units
      - ``make pnr-equiv-<unit>``
-   * - Routed netlist equal to its RTL, vn_foe
-     - no answer after 1,320 s (run stopped), so not proved
-     - ``make pnr-equiv-vn_foe``
-   * - Routed netlist equal to its RTL, the submodules of the datapath units
+   * - Routed netlist equal to its RTL from reset, vn_adapt_err and vn_foe
+     - no answer within 1,500 s (vn_adapt_err none within 3,088 s either), so not proved
+     - ``make pnr-equiv-vn_adapt_err``, ``make pnr-equiv-vn_foe``
+   * - Routed netlist equal to its RTL, the modules past 40,000 cells laid out whole
      - not run
      - ``make pnr-equiv``
    * - Start from unknown state, memory and stream build
