@@ -2555,6 +2555,133 @@ yet. A record too short for the pull-in and the walk of the target (about 60,000
 samples per symbol and 210 ppm) can still miss the count, and a commit that closes the loop in
 mid-record is not modelled.
 
+Closed loops against the twin
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``test_loops.TwinTest`` runs five records of 8,192 symbols with center taps through the model and
+the twin, with the timing loop tracking a clock offset or the frequency unit in its coarse mode
+from a start word at the offset, and requires the model to lie within 0.3 dB of the twin. It is an
+expected failure, and its figures reproduce unchanged. Note that ``vn_twin.output_snr`` leaves out
+``skip`` symbols at both ends of the record, so with a skip of 4,000 the test measures symbols
+4,000 to 4,191 only.
+
+.. list-table:: Output SNR of ``TwinTest``, X / Y, in dB, symbols 4,000 to 4,191
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Record
+     - Model
+     - Twin
+   * - QPSK, 14 dB, +100 ppm
+     - 9.52 / 9.40
+     - 10.21 / 10.02
+   * - 16-QAM, 18 dB, -100 ppm
+     - 9.12 / 0.16
+     - 11.13 / 11.04
+   * - QPSK, 14 dB, coarse frequency estimate
+     - 11.31 / 11.26
+     - 11.35 / 11.30
+   * - 16-QAM, 18 dB, coarse frequency estimate
+     - 15.07 / 15.51
+     - 15.04 / 15.51
+   * - 64-QAM, 24 dB, coarse frequency estimate
+     - -23.98 / -12.95
+     - -14.19 / -14.35
+
+The table comes from ``PYTHONPATH=dv/model python3 -m unittest -v test_loops.TwinTest``. The
+three failing records have three different causes, and none of them is a loss in the model's
+arithmetic. ``test_twin_loops.py`` splits the chain and asserts each finding below. It runs in
+``make test-model``, and each class can be run alone with ``PYTHONPATH=dv/model python3 -m
+unittest -v test_twin_loops.NAME``.
+
+The QPSK record at +100 ppm measures a difference of sampling phase. The specification hands over
+at vector P + 63 (575), while the twin hands over at the end of the pull-in (vector 511), so in the
+model the timing drifts for 64 more vectors, 0.026 symbol at this offset, before the target takes
+it. The target then walks toward ``timing_target`` at 2**-15 turn per vector, which is half a symbol
+from the record start, so the difference lasts the whole record. At symbol 4,096 the model samples
+0.165 symbol early and the twin 0.147 symbol early. With center taps the output SNR falls steeply
+with the sampling phase there, so these 0.018 symbol cost 0.3 to 0.7 dB. A copy of the twin's loop
+with the pull-in of the specification (handover at P + 63 with the target held for 16 vectors, each
+vector measured on the smoother before it, sub-blocks weighed alike) follows the model's timing
+within 0.002 symbol over the record and its output SNR within 0.06 dB. Of the three deviations only
+the handover moves the twin's figure by more than 0.1 dB.
+
+.. list-table:: QPSK at 14 dB and +100 ppm, X / Y, in dB (``TimingGapTest``)
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Chain
+     - Symbols 4,000 to 4,191
+     - Symbols 4,000 to 8,127
+   * - Model
+     - 9.52 / 9.40
+     - 9.05 / 9.06
+   * - Twin
+     - 10.21 / 10.02
+     - 9.37 / 9.37
+   * - Twin with the pull-in of the specification
+     - 9.58 / 9.43
+     - 9.07 / 9.09
+   * - Twin with the handover at P + 63 only
+     -
+     - 9.02 / 9.04
+   * - Twin with the measure on the smoother before only
+     -
+     - 9.36 / 9.36
+   * - Twin with the sub-blocks weighed alike only
+     -
+     - 9.38 / 9.37
+   * - The model's resampler output through the twin's chain
+     - 9.53 / 9.38
+     - 9.06 / 9.07
+   * - Model with the twin's rate and reference loaded at the end of the pull-in
+     -
+     - 9.02 / 9.03
+
+The model's rate is -3.657e-4 turn per vector against -3.706e-4 for the twin, and the true rate is
+-4.0e-4. Loading the twin's rate and reference leaves the model's figure where it was, so the
+pull-in result is not the cause.
+
+In the 16-QAM record at -100 ppm both chains lose the carrier. From the handover on the timing lies
+0.15 to 0.33 symbol late and walks on toward half a symbol, where the center-tap eye of 16-QAM at
+18 dB closes. In the model and in the twin the output SNR of blocks of 512 symbols falls below 10
+dB from symbol 1,536 on, and the phase search slips. Over symbols 4,000 to 8,127 the model gives
+-13.13 / -12.17 dB and the twin -15.42 / -0.23 dB. The 192 symbols of the test fall where the
+twin's slips had left a constant rotation of two quarter turns on X and one on Y, which the
+complex gain of the measure absorbs (``TimingGapTest``).
+
+In the 64-QAM record the model's frequency word and the twin's agree within 2.1e-5 turn per symbol
+at every vector, but the coarse estimate itself misses the offset of 0.03125 turn per symbol. Its
+first word (vector 303) is 0.02111 and its last 0.02848, and neither phase search holds the carrier
+at that residual. Over symbols 4,000 to 8,127 the model gives -18.58 / -30.66 dB and the twin
+-11.13 / -11.30 dB. With the offset as a fixed word (``foe_mode`` 0) the model gives 20.89 / 20.77
+dB and the twin 20.90 / 20.76 dB (``FrequencyGapTest``). The coarse-mode records of QPSK and 16-QAM
+pass.
+
+With the target at the sampling phase of the record start, which is the symbol instant of these
+channels, the same two timing records show no gap. Records of 16,384 symbols with
+``timing_target`` 0 and ``timing_ramp_shift`` 12, measured over symbols 8,000 to 16,319, after the
+walk has ended:
+
+.. list-table:: Target at the start phase, X / Y, in dB (``TimingGapTest``)
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Record
+     - Model
+     - Twin
+     - Twin with the pull-in of the specification
+   * - QPSK, 14 dB, +100 ppm
+     - 11.54 / 11.59
+     - 11.58 / 11.63
+     - 11.56 / 11.61
+   * - 16-QAM, 18 dB, -100 ppm
+     - 15.36 / 15.44
+     - 15.42 / 15.50
+     - 15.37 / 15.45
+
+``TwinTest`` itself is unchanged and stays an expected failure.
+
 Running
 -------
 
