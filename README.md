@@ -309,9 +309,20 @@ Each line is a target not met, a check not run or a weakness found so far.
   the twin.
 - The model's closed loops fall short of the twin by more than the 0.3 dB that
   `test_loops.TwinTest` asserts (QPSK at 100 ppm by 0.68 dB, 16-QAM at -100 ppm on Y, 64-QAM
-  from a start word at the offset), and the test is marked as an expected failure. The cause is
-  not found. The specification's deviations from the twin's pull-in (handover at P + 63, the
-  measure on the smoothed matrix of the vector before, sub-blocks weighted alike) are candidates.
+  from a start word at the offset), and the test stays an expected failure. The causes are
+  found (verification plan, Closed loops against the twin, asserted by `test_twin_loops.py`) and
+  none is the model's arithmetic. The test measures only symbols 4,000 to 4,191. At 100 ppm the
+  specification hands the timing over at P + 63 where the twin hands over at the end of the
+  pull-in, which leaves the model 0.018 symbol further from the symbol instant with center taps,
+  and a twin with the specification's pull-in follows the model within 0.06 dB. At -100 ppm and
+  in the 64-QAM record both chains lose the carrier, because the walking target moves the
+  center-tap eye shut and the coarse estimate misses the offset by 0.003 turn per symbol. The
+  twin's timing loop still follows its own pull-in, so its `timing-twin` and
+  `acquisition-twin` figures do not include the handover at P + 63.
+- In scratch runs of the model on 64-QAM with a residual frequency of 1.5e-3 to 2e-3 turn per
+  symbol, the model's phase search slipped where the twin's held (one record per offset, not in
+  the tree). `test_bps_quant` runs with no residual frequency, so it cannot show this. The same
+  runs found that the channel generator's default scale clips 64-QAM corner points at the ADC.
 - The weakest tone for which the pull-in is guaranteed rests on a sweep of 20 records per point.
   The per-tributary tone port is checked against the model only in the resampler's unit
   testbench, because no unit of the block reads it yet.
