@@ -80,6 +80,7 @@ rtl/adapt/vn_adapt_err.sv
 rtl/adapt/vn_adapt_seq.sv
 rtl/adapt/vn_adapt_ctl.sv
 rtl/adapt/vn_adapt_ctap.sv
+rtl/adapt/vn_adapt_mirror.sv
 rtl/adapt/vn_adapt_sched.sv
 rtl/adapt/vn_adapt_short_err.sv
 rtl/adapt/vn_adapt_short.sv

@@ -44,10 +44,7 @@ module vn_adapt_sched
     input logic              bf_commit_i,
     input logic [VIDX_W-1:0] bf_idx_i,
 
-    // only the x filters are read
-    // verilator lint_off UNUSEDSIGNAL
     input vn_bfly_acc_t bfly_coef_i,
-    // verilator lint_on UNUSEDSIGNAL
 
     output logic         mimo_inc_valid_o,
     output vn_mimo_acc_t mimo_inc_o,
@@ -66,7 +63,6 @@ module vn_adapt_sched
   localparam logic [VIDX_W-1:0] MIMO_OFFSET = VIDX_W'(ADAPT_D + MIMO_LEAD);
   localparam logic [VIDX_W-1:0] BFLY_OFFSET = VIDX_W'(ADAPT_D + BFLY_LEAD);
   localparam logic [VIDX_W-1:0] MIRROR_OFFSET = VIDX_W'(ADAPT_D - GUARD_LAG + BFLY_LEAD);
-  localparam int unsigned LAST_TAP = BFLY_TAPS_MAX - 1;
 
   // pending update
   logic              mimo_pend_q;
@@ -343,38 +339,17 @@ module vn_adapt_sched
   end
 
   // mirror of the x filters, read once coef_o shows the vector
-  logic [COEF_O_LAT-1:0] mirror_q;
+  logic mirror_idle;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) mirror_q <= '0;
-    else if (clear_i) mirror_q <= '0;
-    else mirror_q <= {mirror_q[COEF_O_LAT-2:0], mirror_hit};
-  end
-
-  function automatic vn_acc_t negate_sat(vn_acc_t value);
-    if (value == {1'b1, {(COEF_ACC_W - 1) {1'b0}}}) return {1'b0, {(COEF_ACC_W - 1) {1'b1}}};
-    return -value;
-  endfunction
-
-  vn_cacc_t [BFLY_TAPS_MAX-1:0] yx_q;
-  vn_cacc_t [BFLY_TAPS_MAX-1:0] yy_q;
-
-  always_ff @(posedge clk_i) begin
-    if (mirror_q[COEF_O_LAT-1]) begin
-      for (int k = 0; k < BFLY_TAPS_MAX; k++) begin
-        yy_q[k].re <= bfly_coef_i[0][LAST_TAP-k].re;
-        yy_q[k].im <= negate_sat(bfly_coef_i[0][LAST_TAP-k].im);
-        yx_q[k].re <= negate_sat(bfly_coef_i[1][LAST_TAP-k].re);
-        yx_q[k].im <= bfly_coef_i[1][LAST_TAP-k].im;
-      end
-    end
-  end
-
-  always_comb begin
-    bfly_wr_o    = '0;
-    bfly_wr_o[2] = yx_q;
-    bfly_wr_o[3] = yy_q;
-  end
+  vn_adapt_mirror u_mirror (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .hit_i      (mirror_hit),
+      .bfly_coef_i(bfly_coef_i),
+      .wr_o       (bfly_wr_o),
+      .idle_o     (mirror_idle)
+  );
 
   `VN_ASSERT_KNOWN(sched_mimo_valid_known, mimo_inc_valid_o)
   `VN_ASSERT_KNOWN(sched_bfly_valid_known, bfly_inc_valid_o)
@@ -387,7 +362,7 @@ module vn_adapt_sched
   `VN_ASSERT(sched_short_decision_alone, mimo_dhit |-> !(mimo_hit && mimo_acq_q))
   `VN_ASSERT(sched_short_decision_alone_bfly, bfly_dhit |-> !(bfly_hit && bfly_acq_q))
   `VN_COVER(sched_short_decision_c, bfly_dhit)
-  `VN_ASSERT(sched_mirror_first, bfly_hit && guarded_q |-> !mirror_pend_q && mirror_q == '0)
+  `VN_ASSERT(sched_mirror_first, bfly_hit && guarded_q |-> !mirror_pend_q && mirror_idle)
   `VN_COVER(sched_guard_write_c, bfly_wr_valid_o)
   `VN_COVER(sched_mimo_apply_c, mimo_inc_valid_o)
   `VN_COVER(sched_restart_c, bfly_acq_valid_o && restart_q)

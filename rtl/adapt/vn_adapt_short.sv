@@ -33,10 +33,7 @@ module vn_adapt_short
     input logic                 cal_end_valid_i,
     input logic    [VIDX_W-1:0] cal_end_vidx_i,
 
-    // only the x filters are read
-    // verilator lint_off UNUSEDSIGNAL
     input vn_bfly_acc_t bfly_coef_i,
-    // verilator lint_on UNUSEDSIGNAL
 
     output logic         inc_valid_o,
     output vn_bfly_acc_t inc_o,
@@ -56,7 +53,6 @@ module vn_adapt_short
   localparam int unsigned ERR_LATENCY = 7;
   localparam int unsigned ENTRIES = 2;
   localparam int unsigned BFLY_LEAD = 2;
-  localparam int unsigned LAST_TAP = BFLY_TAPS_MAX - 1;
 
   // index of the vectors leaving the butterfly
   logic              bo_data;
@@ -464,38 +460,17 @@ module vn_adapt_short
   assign inc_valid_o = land && slot_q[0].ok;
 
   // mirror of the x filters, read once coef_o shows the vector
-  logic [COEF_O_LAT-1:0] mirror_q;
+  logic mirror_idle;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) mirror_q <= '0;
-    else if (clear_i) mirror_q <= '0;
-    else mirror_q <= {mirror_q[COEF_O_LAT-2:0], |mirror_hit};
-  end
-
-  function automatic vn_acc_t negate_sat(vn_acc_t value);
-    if (value == {1'b1, {(COEF_ACC_W - 1) {1'b0}}}) return {1'b0, {(COEF_ACC_W - 1) {1'b1}}};
-    return -value;
-  endfunction
-
-  vn_cacc_t [BFLY_TAPS_MAX-1:0] yx_q;
-  vn_cacc_t [BFLY_TAPS_MAX-1:0] yy_q;
-
-  always_ff @(posedge clk_i) begin
-    if (mirror_q[COEF_O_LAT-1]) begin
-      for (int k = 0; k < BFLY_TAPS_MAX; k++) begin
-        yy_q[k].re <= bfly_coef_i[0][LAST_TAP-k].re;
-        yy_q[k].im <= negate_sat(bfly_coef_i[0][LAST_TAP-k].im);
-        yx_q[k].re <= negate_sat(bfly_coef_i[1][LAST_TAP-k].re);
-        yx_q[k].im <= bfly_coef_i[1][LAST_TAP-k].im;
-      end
-    end
-  end
-
-  always_comb begin
-    wr_o    = '0;
-    wr_o[2] = yx_q;
-    wr_o[3] = yy_q;
-  end
+  vn_adapt_mirror u_mirror (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .hit_i      (|mirror_hit),
+      .bfly_coef_i(bfly_coef_i),
+      .wr_o       (wr_o),
+      .idle_o     (mirror_idle)
+  );
 
   assign wr_valid_o = land && slot_q[0].ok && slot_q[0].guarded;
 
@@ -510,7 +485,7 @@ module vn_adapt_short
   `VN_ASSERT(short_seq_aligned, err_valid |-> $past(seq_valid, ERR_LATENCY - 1))
   `VN_ASSERT(short_increments_ready, land |-> slot_q[0].filled)
   `VN_ASSERT(short_mirror_first, land && slot_q[0].ok && slot_q[0].guarded |->
-             !slot_q[0].mirror && mirror_q == '0)
+             !slot_q[0].mirror && mirror_idle)
   `VN_ASSERT(short_hold_after_scan, held |-> !scan_q || chunk_q == CHUNK_W'(CHUNKS - 1))
   `VN_COVER(short_land_c, inc_valid_o)
   `VN_COVER(short_write_c, wr_valid_o)

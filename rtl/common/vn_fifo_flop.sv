@@ -76,4 +76,11 @@ module vn_fifo_flop #(
   `VN_ASSERT(count_in_range, count_q <= COUNT_W'(DEPTH))
   `VN_ASSERT_KNOWN(control_known, {push_i, pop_i, clear_i})
 
+  // Checked only where the depth is not a power of two, because otherwise the pointers have no
+  // code past the last entry.
+  if (DEPTH != 2 ** PTR_W) begin : g_ptr_check
+    `VN_ASSERT(wr_ptr_in_range, wr_ptr_q <= LAST_SLOT)
+    `VN_ASSERT(rd_ptr_in_range, rd_ptr_q <= LAST_SLOT)
+  end
+
 endmodule
