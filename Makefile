@@ -20,7 +20,7 @@ help:
 	@echo "throughput    symbols per clock of the memory build, loops open and closed"
 	@echo "formal        bounded and unbounded proofs, and their wrappers in the simulator"
 	@echo "mutants       mutant table, each row on a copy of the tree"
-	@echo "coverage      line and branch coverage of the top-level tests"
+	@echo "coverage      line and branch coverage and the plan's cover points over the top-level tests"
 	@echo "accuracy, acquisition, acquisition-twin, timing-twin   studies outside CI"
 	@echo "synth, pnr, pnr-equiv, gate   synthesis, layout and sign-off outside CI (tools/README.rst)"
 

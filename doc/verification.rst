@@ -627,15 +627,157 @@ the others under Verilator.
 Cover points
 ------------
 
-Every test prints, at its end, the peak number of read and write bursts outstanding, the read and
-write error responses sent, the W beats that arrived before their address, the stalled R and W
-beats, the input gaps and stalled output beats, and the records checked. Over a full run these
-must show: a read burst taken with 16 outstanding, a read error beat with other bursts
-outstanding, a W beat before its AW, a write error response, an input gap and a stalled output
-beat. The register and reset tests cover a refused push and a refused commit of each cause,
-COMMIT_ABORT, and commits applied between records and inside a record, and ``short_records``
-covers a record of one input sample. The counts are read from the logs. They are not yet
-collected into a coverage report.
+The plan's cover points are the rows of the table below. A point named after a module is a cover
+property, either of the RTL (``VN_COVER``) or of a checker module that the testbench binds into
+the RTL (``vn_tb_cover_seq``, ``vn_tb_cover_ctl`` and ``vn_tb_cover_cal`` in
+``dv/tb/vn_tb_cover.sv``). The Verilator models count cover properties beside lines and branches,
+summed over the instances and parameter sets of a module. A point named ``mem.*`` or
+``stream.*`` is a bus event that the testbench counts, and every test writes these counts to
+``cover.txt`` in its folder.
+
+``make coverage`` adds up the hits of every passing CI test (``dv/tb/cover_points.py``) and
+appends to ``build/cov/report.txt`` each point with its hits and the tests that hit it, followed
+by the other cover properties, which are reported but not gated. The job fails when a point of
+the table has no hit and is not listed in ``dv/cover_exclusions.txt`` with its reason, when a
+point is absent from the data of every test, and when a passing test left no ``coverage.dat`` or
+``cover.txt`` or a line that cannot be read. Known failures are not counted.
+``make coverage-report COV_TESTS="..."`` builds the report from the named tests as they last ran.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Point
+     - Event
+   * - ``mem.read_full``
+     - A read burst is accepted that brings the outstanding bursts to 16.
+   * - ``mem.read_error_behind``
+     - A read error beat is returned while other read bursts are outstanding.
+   * - ``mem.w_before_aw``
+     - A W beat arrives before the address of its burst.
+   * - ``mem.write_error``
+     - A write burst is answered with an error response.
+   * - ``mem.w_stall``
+     - A W beat is held by a stalled WREADY.
+   * - ``stream.input_gap``
+     - The testbench source leaves a gap of idle clocks in the input stream.
+   * - ``stream.output_stall``
+     - An output beat is held by a stalled TREADY.
+   * - ``vn_rdma.outstanding_full``
+     - The read DMA has 16 bursts outstanding.
+   * - ``vn_rdma.error_with_bursts_behind``
+     - The read DMA takes an error beat with other bursts outstanding.
+   * - ``vn_rdma.stop_while_reading``
+     - A source stop arrives while reads are outstanding.
+   * - ``vn_wdma.abort_with_writes``
+     - A soft reset aborts the write DMA with writes outstanding.
+   * - ``vn_tb_cover_seq.push_refused_srst``
+     - A push is refused during a soft reset (REJ_SRST).
+   * - ``vn_tb_cover_seq.push_refused_length``
+     - A push is refused for its length (REJ_LENGTH).
+   * - ``vn_tb_cover_seq.push_refused_align``
+     - A push is refused for an unaligned address (REJ_ALIGN).
+   * - ``vn_tb_cover_seq.push_refused_coef_init``
+     - A push is refused for COEF_INIT 3 (REJ_COEF_INIT).
+   * - ``vn_tb_cover_seq.push_refused_ratio``
+     - A push is refused for its ratio (REJ_RATIO).
+   * - ``vn_tb_cover_seq.push_refused_adc_bits``
+     - A push is refused for ADC_BITS (REJ_ADC_BITS).
+   * - ``vn_tb_cover_seq.push_refused_deskew``
+     - A push is refused for a deskew byte (REJ_DESKEW).
+   * - ``vn_tb_cover_seq.push_refused_modulation``
+     - A push is refused for MODULATION 3 (REJ_MODULATION).
+   * - ``vn_tb_cover_seq.commit_refused_srst``
+     - A commit is refused during a soft reset (REJ_SRST).
+   * - ``vn_tb_cover_seq.commit_refused_busy``
+     - A commit is refused while the last one is busy (REJ_BUSY).
+   * - ``vn_tb_cover_seq.commit_refused_mimo_taps``
+     - A commit is refused for MIMO_TAPS (REJ_MIMO_TAPS).
+   * - ``vn_tb_cover_seq.commit_refused_bfly_taps``
+     - A commit is refused for BFLY_TAPS (REJ_BFLY_TAPS).
+   * - ``vn_tb_cover_seq.commit_refused_bps_window``
+     - A commit is refused for WINDOW (REJ_BPS_WINDOW).
+   * - ``vn_tb_cover_seq.commit_refused_adapt_mode``
+     - A commit is refused for MODE (REJ_ADAPT_MODE).
+   * - ``vn_tb_cover_seq.commit_refused_adapt_interval``
+     - A commit is refused for an interval or blind delay (REJ_ADAPT_INTERVAL).
+   * - ``vn_tb_cover_seq.commit_refused_acq``
+     - A commit is refused for an acquisition or stage-0 field (REJ_ACQ).
+   * - ``vn_tb_cover_seq.commit_refused_timing_pull``
+     - A commit is refused for LAG or BLOCKS (REJ_TIMING_PULL).
+   * - ``vn_seq.commit_direct_seen``
+     - A commit is applied between records.
+   * - ``vn_seq.commit_finish_seen``
+     - A commit is applied inside a record at its marker.
+   * - ``vn_seq.commit_abort_seen``
+     - A soft reset aborts a busy commit (COMMIT_ABORT).
+   * - ``vn_tb_cover_seq.record_one_sample``
+     - A record of one input sample starts.
+   * - ``vn_resampler.rs_cover_sor_eor``
+     - A record leaves the resampler in one vector.
+   * - ``vn_resampler.rs_cover_err``
+     - A vector with the error flag leaves the resampler.
+   * - ``vn_tb_cover_ctl.cma_end_threshold``
+     - The CMA stage ends on its threshold.
+   * - ``vn_tb_cover_ctl.cma_end_limit``
+     - The CMA stage ends on its update limit.
+   * - ``vn_tb_cover_ctl.rde_end_threshold``
+     - The radius-directed stage ends on its threshold.
+   * - ``vn_tb_cover_ctl.rde_end_limit``
+     - The radius-directed stage ends on its update limit.
+   * - ``vn_tb_cover_ctl.foe_end_threshold``
+     - The frequency stage ends on its threshold.
+   * - ``vn_tb_cover_ctl.foe_end_limit``
+     - The frequency stage ends on its block count.
+   * - ``vn_tb_cover_ctl.restart_timeout``
+     - An attempt restarts after a lock timeout.
+   * - ``vn_tb_cover_ctl.restart_monitor``
+     - An attempt restarts on a firing of the determinant monitor.
+   * - ``vn_adapt_ctl.ctl_alias_c``
+     - A timeout moves the alias schedule on (alias restart).
+   * - ``vn_adapt_ctl.ctl_failed_c``
+     - The last attempt fails and ACQ_FAILED is set.
+   * - ``vn_tb_cover_ctl.stage0_end``
+     - Stage 0 ends and the controller enters stage 1.
+   * - ``vn_adapt_cal.cal_skew_load_c``
+     - Stage 0 loads the skew of the first stage.
+   * - ``vn_adapt_cal.cal_iq_load_c``
+     - Stage 0 loads an imbalance correction.
+   * - ``vn_adapt_cal.cal_alias_c``
+     - Stage 0 takes an alias restart.
+   * - ``vn_tb_cover_cal.tone_weak``
+     - Stage 0 reads a tone with a weak polarization.
+   * - ``vn_adapt_short.short_land_c``
+     - An update of the short blind loop lands its increments.
+   * - ``vn_adapt_short.short_write_c``
+     - The short blind loop makes a guard write.
+   * - ``vn_adapt_sched.sched_guard_write_c``
+     - A guarded update writes the mirrored butterfly filters.
+   * - ``vn_adapt_seq.seq_fire_c``
+     - The determinant monitor fires.
+   * - ``vn_adapt_err.err_aided_c``
+     - Both polarizations are data-aided in the decision-directed stage.
+   * - ``vn_prbs_check.lock_c``
+     - A PRBS checker locks.
+   * - ``vn_prbs_check.loss_c``
+     - A PRBS checker loses its lock.
+   * - ``vn_prbs_check.few_ones_c``
+     - A lock is refused because the window holds too few ones.
+   * - ``vn_foe.foe_cover_coarse``
+     - The frequency unit applies a coarse estimate.
+   * - ``vn_foe.foe_cover_track``
+     - The frequency unit applies a nonzero tracking step.
+   * - ``vn_foe.foe_cover_alias``
+     - An alias restart changes the frequency word.
+   * - ``vn_ted_pull.pull_cover_load``
+     - The timing pull-in hands its estimate over.
+   * - ``vn_ted_pull.pull_cover_track``
+     - The timing pull-in applies a tracking step.
+   * - ``vn_adapt_snap.snap_done_c``
+     - A coefficient snapshot completes.
+
+Every test also prints its bus counts at its end (peak outstanding bursts, error responses,
+stalled beats and input gaps), and the records checked.
 
 Accuracy
 --------
@@ -2573,12 +2715,13 @@ that passes is reported so that its line can be removed.
 Coverage
 --------
 
-The Verilator models of ``make test`` are built with line and branch coverage, and each top-level
-test writes its data to ``coverage.dat`` in its own folder. ``make coverage`` runs those tests
-first if they have not run, merges the data of the listed tests with ``verilator_coverage`` and
-counts the lines and branches of every file under ``rtl/`` (``dv/tb/coverage.py``). A listed test
-that passed but left no data fails the target. The target is 90% of
-the lines and 90% of the branches. Lines listed in ``dv/coverage_exclusions.txt`` count neither
+The Verilator models of ``make test`` are built with line, branch and cover-property coverage, and
+each top-level test writes its data to ``coverage.dat`` in its own folder. ``make coverage`` runs
+those tests first if they have not run, merges the lines and branches of the listed tests with
+``verilator_coverage`` (cover properties left out) and counts the lines and branches of every
+file under ``rtl/`` (``dv/tb/coverage.py``). The cover points are counted apart (see Cover
+points). A listed test that passed but left no data fails the target. The target is 90% of the
+lines and 90% of the branches. Lines listed in ``dv/coverage_exclusions.txt`` count neither
 way, and each needs a reason there (none is listed). A test that fails under coverage fails the
 run, and so does a missed target, unless ``coverage`` is listed as a known failure. Files with no
 statement of their own (packages and the top levels, which only connect units) have no lines to

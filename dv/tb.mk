@@ -134,16 +134,17 @@ tb_id = $(call tb_field,$(1),1)-$(call tb_field,$(1),2)
 tb_monitors = $(if $(filter all,$(call tb_field,$(1),4)),$(TB_MONITORS),none)
 TB_IDS_CI = $(foreach t,$(TB_TESTS_CI),$(call tb_id,$(t)))
 
-# Verilator builds, one per top level, from random initial state and with line and branch
-# coverage, so every top-level test also leaves the data that make coverage merges. About
-# 100 MB of C++ come out. They are compiled file by file (no output groups) at -O1, and the
-# constructors and coverage set-up at -O0, because grouped into one file per job at the default
-# -Os the compile took over 20 minutes, against about 4 this way, with no loss of run speed.
+# Verilator builds, one per top level, from random initial state and with line, branch and
+# cover-property coverage, so every top-level test also leaves the data that make coverage
+# merges. About 100 MB of C++ come out. They are compiled file by file (no output groups) at -O1,
+# and the constructors and coverage set-up at -O0, because grouped into one file per job at the
+# default -Os the compile took over 20 minutes, against about 4 this way, with no loss of run
+# speed.
 # The C++ make gets its job count here, because a make argument of Verilator's replaces the
 # count that its own -j would pass.
 TB_VL_BUILD_JOBS = $(if $(filter 0,$(VL_JOBS)),$(shell nproc),$(VL_JOBS))
 TB_VL_FLAGS = --binary --timing --assert --timescale 1ns/1ps --x-assign unique --x-initial unique \
-  -O3 --threads 1 -j $(VL_JOBS) --output-groups 0 --coverage-line \
+  -O3 --threads 1 -j $(VL_JOBS) --output-groups 0 --coverage-line --coverage-user \
   -MAKEFLAGS "-j $(TB_VL_BUILD_JOBS) OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=-O0"
 # A run that names no coverage file of its own (accuracy, acquisition) writes its data to
 # /dev/null, because the default file lands in the working folder, which is the repository root.

@@ -8,3 +8,4 @@ dv/tb/vn_tb_env.sv
 dv/tb/vn_tb_tests.sv
 dv/tb/vn_tb_monitor.sv
 dv/tb/vn_tb_source_monitor.sv
+dv/tb/vn_tb_cover.sv

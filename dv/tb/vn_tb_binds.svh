@@ -120,3 +120,37 @@ bind vn_butterfly vn_tb_coef_monitor #(
     .wr_valid_i (coef_wr_valid_i),
     .wr_i       (coef_wr_i)
 );
+
+bind vn_seq vn_tb_cover_seq u_tb_cover (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .push_i         (push_i),
+    .push_rej_i     (push_rej),
+    .push_overflow_i(push_overflow),
+    .commit_i       (commit_i),
+    .abort_i        (abort_o),
+    .busy_i         (busy_q),
+    .commit_rej_i   (commit_rej),
+    .rec_start_i    (rec_start_q),
+    .rec_desc_i     (rec_desc_q),
+    .rec_cfg_i      (rec_cfg_q)
+);
+
+bind vn_adapt_ctl vn_tb_cover_ctl u_tb_cover (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .decide_i (decide),
+    .restart_i(restart),
+    .change_i (change),
+    .below_i  (below6_q),
+    .fire_i   (upd_q.fire),
+    .stage_i  (stage_q),
+    .cal_end_i(cal_end_i)
+);
+
+bind vn_adapt_cal vn_tb_cover_cal u_tb_cover (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .read_i(read),
+    .weak_i(weak7_q)
+);

@@ -845,7 +845,31 @@ package vn_tb_env_pkg;
       end
     endtask
 
+    // bus events of the cover plan, one name and count a line
+    function automatic void write_cover();
+      int fd;
+      if (out_dir == "") return;
+      fd = $fopen({out_dir, "/cover.txt"}, "w");
+      if (fd == 0) begin
+        fail($sformatf("cannot write %s/cover.txt", out_dir));
+        return;
+      end
+      if (mem != null) begin
+        $fdisplay(fd, "mem.read_full %0d", mem.rd_full_taken);
+        $fdisplay(fd, "mem.read_error_behind %0d", mem.rd_errors_behind);
+        $fdisplay(fd, "mem.w_before_aw %0d", mem.w_early);
+        $fdisplay(fd, "mem.write_error %0d", mem.wr_errors_sent);
+        $fdisplay(fd, "mem.w_stall %0d", mem.w_stalled);
+      end
+      if (src != null) begin
+        $fdisplay(fd, "stream.input_gap %0d", src.gaps);
+        $fdisplay(fd, "stream.output_stall %0d", snk.stalled);
+      end
+      $fclose(fd);
+    endfunction
+
     task automatic finish();
+      write_cover();
       if (mem != null)
         $display(
             "cover: read peak outstanding %0d, write peak outstanding %0d, read errors %0d, write errors %0d, W before AW %0d, R stalls %0d, W stalls %0d",

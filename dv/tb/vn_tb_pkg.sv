@@ -324,6 +324,8 @@ package vn_tb_pkg;
     int unsigned wr_beats = 0;
     int unsigned wr_errors_sent = 0;
     int unsigned rd_outstanding_peak = 0;
+    int unsigned rd_full_taken = 0;
+    int unsigned rd_errors_behind = 0;
     int unsigned wr_outstanding_peak = 0;
     int unsigned r_stalled = 0;
     int unsigned w_stalled = 0;
@@ -481,6 +483,7 @@ package vn_tb_pkg;
         ar_q.push_back(b);
         rd_bursts++;
         if (ar_q.size() > rd_outstanding_peak) rd_outstanding_peak = ar_q.size();
+        if (ar_q.size() == MAX_OUTSTANDING) rd_full_taken++;
       end
 
       // read data
@@ -504,6 +507,7 @@ package vn_tb_pkg;
               resp = rd_err_at[addr];
               rd_err_at.delete(addr);
               rd_errors_sent++;
+              if (ar_q.size() > 1) rd_errors_behind++;
             end
             vif.rvalid <= 1'b1;
             vif.rid    <= '0;

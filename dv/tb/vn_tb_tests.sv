@@ -29,19 +29,25 @@ package vn_tb_tests_pkg;
     addr_t staged[4] = '{20'h00100, 20'h00108, 20'h0011C, 20'h00208};
 
     // refused commits: shadow word, bad value, COMMIT_STATUS cause
-    addr_t bad_addr[5] = '{20'h00308, 20'h00308, 20'h00314, 20'h00318, 20'h00318};
-    word_t bad_value[5] = '{
+    addr_t bad_addr[7] = '{
+        20'h00308, 20'h00308, 20'h00314, 20'h00318, 20'h00330, 20'h00710, 20'h00318
+    };
+    word_t bad_value[7] = '{
         32'h0000_1F04,
         32'h0000_020F,
         32'h0000_0802,
         32'h0000_0105,
+        32'h0800_2507,
+        32'h2608_0006,
         32'h0000_0000
     };
-    word_t bad_cause[5] = '{
+    word_t bad_cause[7] = '{
         32'h0000_0400,
         32'h0000_0800,
         32'h0000_1000,
         32'h0000_2000,
+        32'h0000_8000,
+        32'h0001_0000,
         32'h0000_4000
     };
 
@@ -474,7 +480,7 @@ package vn_tb_tests_pkg;
         env.host.rd(a, keep);
         env.host.wr(a, bad_value[i]);
         env.host.wr(REG_CTRL, 32'h1);
-        env.expect_reg(REG_COMMIT_STATUS, bad_cause[i], 32'h0000_7F00, $sformatf(
+        env.expect_reg(REG_COMMIT_STATUS, bad_cause[i], 32'h0001_FF00, $sformatf(
                        "COMMIT_STATUS, case %0d", i));
         env.expect_reg(REG_INT_STATUS, 32'h1 << IRQ_COMMIT_REJECT, '1,
                        "INT_STATUS after a refused commit");
@@ -687,6 +693,7 @@ package vn_tb_tests_pkg;
       env.host.wr(REG_CTRL, 32'h1);
       env.poll(REG_STATUS, 32'h1 << ST_COMMIT_LAUNCHED, 32'h1 << ST_COMMIT_LAUNCHED,
                "commit launch", 100_000, 0);
+      env.host.wr(REG_CTRL, 32'h1);
       env.host.wr(REG_CTRL, 32'h2);
       if (env.mem != null) env.mem.r_stall_pct = read_stall;
       if (env.src != null) begin
@@ -699,6 +706,9 @@ package vn_tb_tests_pkg;
       if (!value[IRQ_COMMIT_ABORT])
         fail($sformatf("no COMMIT_ABORT (INT_STATUS 0x%08h): the marker was not in flight", value));
       if (value[IRQ_COMMIT_DONE]) fail("COMMIT_DONE set for an aborted commit");
+      if (!value[IRQ_COMMIT_REJECT]) fail("no COMMIT_REJECT for the commit while busy");
+      env.expect_reg(REG_COMMIT_STATUS, 32'h0000_0100, 32'h0001_FF00,
+                     "COMMIT_STATUS.REJ_BUSY of the commit while busy");
       env.expect_reg(REG_STATUS, 32'h0000_2000, '1, "STATUS after the aborted commit");
       for (int i = 0; i < BLK_WORDS; i++)
         env.expect_reg(blk_addr(REG_BLK_ACTIVE, i), active[i], '1,
