@@ -130,7 +130,8 @@ Tests
      - A commit placed with BLOCK_LOG2 0 and a soft reset written as soon as COMMIT_LAUNCHED is
        seen. COMMIT_ABORT must be set, the active set must be the old one and the pending set the
        aborted one. The record then runs without a new commit and is checked against the model
-       with the active set read back.
+       with the active set read back. A second commit written while the first is in flight must
+       be refused with REJ_BUSY.
      - Design review 4
    * - ``queue8``
      - both
@@ -452,7 +453,8 @@ Tests
      - Stage 0 on nine short records with I-Q skews of 0, plus and minus 0.45, 0.55 and 0.75 symbol
        in one polarization and 0.7 with 0.3 in the two. The read skew must lie within the
        specification's read accuracy of the channel's, modulo one symbol, and the candidates,
-       alias list and loaded skew must be the model's (``expect_stage0``).
+       alias list and loaded skew must be the model's (``expect_stage0``). A tenth record has a
+       weak tone (roll-off 0.02, ``cal_tone_min`` 255), and its weak flags must be the model's.
      - Design review 25
    * - ``cal_pair``
      - both

@@ -154,7 +154,7 @@ while an acquisition run used 2 to 4 of the cores.
 | `make throughput` | The throughput run (memory build, one million symbols), with the loops open and again with both loops closed, and the long record `ratio_long` (150,000 symbols at 5.377 samples per symbol with the timing loop closed) |
 | `make formal` | Formal proofs, then every proof's properties as concurrent assertions in a random simulation of the same wrapper (`make formal-sim`) |
 | `make mutants` | Every row of the mutant table, each fault on a copy of the tree (`dv/mutants/`), four rows at a time (`MUTANT_JOBS`) |
-| `make coverage` | Line and branch coverage of the RTL, merged from the data that each top-level test writes under Verilator in `make test` (the Verilator models count coverage), against 90%, with exclusions and their reasons in `dv/coverage_exclusions.txt` (none so far). A listed test that left no data fails it. |
+| `make coverage` | Line and branch coverage of the RTL, merged from the data that each top-level test writes under Verilator in `make test` (the Verilator models count coverage), against 90%, with exclusions and their reasons in `dv/coverage_exclusions.txt` (none so far), and the hits of the plan's 63 cover points (verification plan, Cover points), each of which must be hit unless `dv/cover_exclusions.txt` gives its reason (none so far). A listed test that left no data fails it. |
 | `make synth` | Synthesis of every unit and of both builds at the ASAP7 slow corner |
 | `make accuracy` | The two accuracy records through the memory build, checked against the model, and their output SNR against the double-precision twin (outside CI) |
 | `make acquisition` | Seeded random acquisition cases through the memory build, each checked against the model, with the misses listed: 4 by default, `ACQ_CASES=200` for the full set (outside CI) |
@@ -389,8 +389,11 @@ Each line is a target not met, a check not run or a weakness found so far.
   states. The block store's indices and the table index are bounded by assertions.
 - The RAM tiling follows least macro area, which gives 38 small macros for each write-DMA buffer
   and 192 register files for the phase-search window, and layout may prefer fewer, larger tiles.
-- Coverage counts lines and branches as Verilator defines them. The cover points of a test plan
-  are not collected, and the per-file figures (`build/cov/report.txt`) show the lowest coverage in
+- Coverage counts lines and branches as Verilator defines them. Three cover properties outside
+  the plan's table are not reached by a CI test and are reported without failing the job: a
+  push refused because the queue is full (no CI test pushes a ninth descriptor), the write DMA
+  at its largest number of outstanding bursts (the tests peak at 5), and the PRBS checker's
+  all-zero seed (the too-few-ones check refuses that stream first). The per-file figures (`build/cov/report.txt`) show the lowest coverage in
   the arctangent (83% of lines) and the stream input (87%).
 - With the same PRBS polynomial on X and Y the hypotheses with and without polarization swap
   both verify, and the checker reports the lower one.
