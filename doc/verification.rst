@@ -2006,15 +2006,17 @@ Short blind loop of the engine
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 The engine's short loop runs the blind stages at a delay of 32 vectors and an interval of at least
-8, with the first stage held (``cal`` and ``cal_hold`` both 1) or frozen. The twin applies the
-decisions of a short update 32 vectors after it, where the engine applies them after 96 and
-passes over the short updates while a decision is pending. Both move a stage change by less than
-one interval of the decision-directed stage, against blind stages of thousands of vectors, so the
-twin keeps its simpler timing. Each row ran draws 0 to 39 with ``make acquisition-twin ACQ_CASES=40
-ACQ_JOBS=2`` and the row's settings in ``ACQ_TWIN_SETTINGS``. The short loop keeps the blind span
-of the defaults in vectors. CMA runs over 1,760 updates (64-QAM 2,200, shift 3 from update 1,100
-and 4 from 1,650) and the guard over 660, at the defaults' shifts, because the increment is the
-gradient summed over the interval and its rate per vector does not depend on K.
+8, with the first stage held (``cal`` and ``cal_hold`` both 1) or frozen. The twin keeps the
+engine's timing (Adaptation, section Intervals and updates). The increments of a short update
+take effect 32 vectors after it and its decision 96 vectors after it, the controller passes over
+the short updates while a decision is pending, a restart loads the guard counter at its vector w,
+and the interval follows the stage in effect at each vector. The rows marked earlier timing were
+measured with a twin that applied the decisions of a short update 32 vectors after it. Each row
+ran draws 0 to 39 with ``make acquisition-twin ACQ_CASES=40 ACQ_JOBS=2`` and the row's settings
+in ``ACQ_TWIN_SETTINGS``. The short loop keeps the blind span of the defaults in vectors. CMA
+runs over 1,760 updates (64-QAM 2,200, shift 3 from update 1,100 and 4 from 1,650) and the guard
+over 660, at the defaults' shifts, because the increment is the gradient summed over the interval
+and its rate per vector does not depend on K.
 
 .. list-table:: Draws 0 to 39 with stage 0
    :header-rows: 1
@@ -2032,14 +2034,23 @@ gradient summed over the interval and its rate per vector does not depend on K.
      - 3 of 20
      - 2 of 20
      - 5 of 40
-   * - Short loop, K = 8 and D = 32, first stage held
+   * - Short loop, K = 8 and D = 32, first stage held, earlier timing
      - 4 of 20
      - 2 of 20
      - 6 of 40
-   * - The same with the nearer candidate for an ambiguous read (``alias_zero`` 0)
+   * - The same with the nearer candidate for an ambiguous read (``alias_zero`` 0), earlier
+       timing
      - 13 of 20
      - 5 of 20
      - 18 of 40
+   * - Short loop, K = 8 and D = 32, first stage held, the engine's timing
+     - 5 of 20
+     - 2 of 20
+     - 7 of 40
+   * - The same with the nearer candidate for an ambiguous read, the engine's timing
+     - 12 of 20
+     - 5 of 20
+     - 17 of 40
 
 .. list-table:: Misses on draws 0 to 39 by loaded skew, frequency word and eye at the record's end
    :header-rows: 1
@@ -2050,8 +2061,8 @@ gradient summed over the interval and its rate per vector does not depend on K.
      - Eye
      - Defaults
      - Held
-     - Short loop
-     - Short loop, nearer candidate
+     - Short loop, earlier timing
+     - Short loop, nearer candidate, earlier timing
    * - Right
      - Within 1e-3
      - Open
@@ -2116,6 +2127,61 @@ gradient summed over the interval and its rate per vector does not depend on K.
      - 16 / 18
      - 7 / 15
 
+.. list-table:: Misses of the short-loop rows with the engine's timing on draws 0 to 39
+   :header-rows: 1
+   :widths: 22 22 20 18 18
+
+   * - Loaded skew
+     - Frequency word
+     - Eye
+     - Short loop
+     - Short loop, nearer candidate
+   * - Right
+     - Within 1e-3
+     - Open
+     - 0 / 0
+     - 1 / 0
+   * - Right
+     - Within 1e-3
+     - Closed
+     - 0 / 3
+     - 0 / 7
+   * - Right
+     - Off
+     - Closed
+     - 0 / 0
+     - 0 / 1
+   * - Zero
+     - Within 1e-3
+     - Open
+     - 2 / 0
+     - 0 / 0
+   * - Zero
+     - Within 1e-3
+     - Closed
+     - 6 / 4
+     - 0 / 0
+   * - Zero
+     - Off
+     - Closed
+     - 7 / 10
+     - 0 / 0
+   * - Wrong
+     - Within 1e-3
+     - Closed
+     - 0 / 0
+     - 2 / 0
+   * - Wrong
+     - Off
+     - Closed
+     - 0 / 1
+     - 5 / 7
+   * - All
+     -
+     -
+     - 15 / 18
+     - 8 / 15
+
 The cells give 16-QAM / 64-QAM misses, classed as in Results with stage 0. The eye is the mean
 measure of the last 8 updates. Holding the first stage loses most draws whether the blind loop
 is long or short (5 and 6 of 40 against 24). With zero skew loaded for an ambiguous read, which
@@ -2124,13 +2190,21 @@ and 29 of the misses of either run carry such a zero. The frequency word was als
 them, against 6 at the defaults. With the nearer candidate loaded the short loop locks 18 of 40
 and its locks come earlier (median symbol 77,880 against 84,728 over all locks), but 14 misses carry the
 wrong candidate, which only alias restarts could correct, and none fits in the record. The short
-loop alone changed the count by one draw (6 against 5 of 40, both with the first stage held). No
-run gained on the subset, so no 200-draw run was made and the defaults stay at K = 88 and
-D = 96. The settings of the short-loop rows, as ``ACQ_TWIN_SETTINGS``, are
+loop alone changed the count by one draw (6 against 5 of 40, both with the first stage held).
+
+With the engine's timing the short loop locks 7 of 40 (16-QAM 5, 64-QAM 2), one 16-QAM draw
+more than with the earlier timing, and 17 of 40 with the nearer candidate, one 16-QAM draw
+fewer. The miss classes barely move. Of the short loop's misses 29 carry a zero, 17 of them with
+the frequency word off, and 14 misses with the nearer candidate carry the wrong one. The harness
+gives skew 15 16-QAM and 15 64-QAM and closed eye 3 64-QAM for the short loop, and skew 7 16-QAM
+and 7 64-QAM, closed eye 7 64-QAM, open eye 1 16-QAM and frequency 1 64-QAM with the nearer
+candidate. Every case of both runs ended in its first attempt. No run gained on the subset, so
+no 200-draw run was made and the defaults stay at K = 88 and D = 96. The settings of the
+short-loop rows, as ``ACQ_TWIN_SETTINGS``, are
 ``{"cal": 1, "cal_hold": 1, "blind_interval": 8, "blind_delay": 32, "cma_limit": 1760,
 "guard_updates": 660, "qam64": {"acq_taps": 11, "mimo_acq_taps": 7, "cma_limit": 2200,
 "cma_steps": [[1100, 3], [1650, 4]], "foe_blocks": 8, "dd_shift": 8, "mimo_dd_shift": 8}}``,
-with ``"alias_zero": 0`` added for the last row.
+with ``"alias_zero": 0`` added for the rows with the nearer candidate.
 
 Results with stage 0
 ^^^^^^^^^^^^^^^^^^^^
@@ -2203,6 +2277,22 @@ difference was not found.
        draws on this set (16-QAM loses 2, 64-QAM gains 7)
      - ``make acquisition-twin ACQ_CASES=200 ACQ_FIRST=200 ACQ_JOBS=2
        ACQ_TWIN_SETTINGS='{"cal": 0}'``
+   * - Draws 0 to 199, stage-0 defaults, twin with the specification's alias rule and short-loop
+       timing
+     - at least 196 of 200
+     - 122 of 200 (16-QAM 93 of 100, 64-QAM 29 of 100), target missed, no change against the
+       present tree. Locks from symbol 67,612 (median 82,888), the 64-QAM locks from symbol
+       91,124 (median 97,268). Misses by the harness's cause: skew 6 16-QAM and 56 64-QAM, open
+       eye 1 16-QAM, closed eye 11 64-QAM, frequency 4 64-QAM
+     - ``make acquisition-twin ACQ_CASES=200 ACQ_JOBS=2 ACQ_TWIN_SETTINGS='{"cal": 1}'``
+   * - Draws 200 to 399, the same twin and defaults
+     - at least 196 of 200
+     - 122 of 200 (16-QAM 87 of 100, 64-QAM 35 of 100), target missed, no change against the
+       present tree. Locks from symbol 60,396 (median 83,536), the 64-QAM locks from symbol
+       88,072 (median 98,668). Misses by the harness's cause: skew 10 16-QAM and 45 64-QAM, open
+       eye 2 16-QAM, closed eye 19 64-QAM, frequency 1 16-QAM and 1 64-QAM
+     - ``make acquisition-twin ACQ_CASES=200 ACQ_FIRST=200 ACQ_JOBS=2
+       ACQ_TWIN_SETTINGS='{"cal": 1}'``
 
 A miss is classed by the skew loaded at the record's end against the channel's I-Q skew. It is
 right when both polarizations lie within a quarter symbol of the channel's, zero when a
@@ -2359,6 +2449,12 @@ below 0.5.
      - 71
      - 13
      - 65
+
+The twin with the specification's alias rule and short-loop timing gives the same counts, lock
+symbols and miss classes on both sets as the present tree above. The harness's cause skew stands
+for the classes zero and wrong of the table. Every case of both sets ended in its first attempt,
+so no restart happened and the alias rule did not act, and the blind delay of 96 of the defaults
+makes no update short.
 
 On the present tree 61 of the 78 misses of draws 0 to 199 carry a polarization loaded with zero
 skew, 55 of them 64-QAM. The walk of the timing target does not separate the 64-QAM misses. Of

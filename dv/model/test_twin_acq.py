@@ -112,15 +112,80 @@ class TwinAcquisitionTest(unittest.TestCase):
         self.assertGreater(np.mean(eye[stage == vn_twin_acq.CMA][:4]), 2 * np.mean(eye[-10:]))
 
     def test_blind_queue_timing(self):
-        # blind updates every 8 vectors applied 32 later, decision-directed ones on the interval
+        # blind updates every 8 vectors applied 32 later, their decisions and the decision-directed
+        # updates 96 later
         history = self.queued_result["history"]
         self.assertEqual([stage for _, _, stage in history[:3]], [vn_twin_acq.CMA, vn_twin_acq.FOE, vn_twin_acq.DD])
-        self.assertEqual(history[1][0], QUEUED["cma_limit"] * 8 - 1 + 32)
+        self.assertEqual(history[1][0], QUEUED["cma_limit"] * 8 - 1 + vn_twin_acq.DELAY)
         blind = [at for at in self.queued.coef_at if 0 < at <= history[2][0]]
         self.assertTrue(all((at - 31) % 8 == 0 for at in blind))
         dd = [at for at in self.queued.coef_at if at > history[2][0] + vn_twin_acq.DELAY]
         self.assertGreater(len(dd), 5)
         self.assertTrue(np.all(np.diff(dd) == vn_twin_acq.INTERVAL))
+
+    def test_short_updates_while_a_decision_is_pending(self):
+        # the updates between a decision and its vector w are passed over by the controller; those
+        # that land before w still adapt, those that land at or after w use no vector
+        for change in self.queued_result["history"][1:3]:
+            w = change[0]
+            decided = w - vn_twin_acq.DELAY
+            traced = [row[0] for row in self.queued.trace if decided <= row[0] < w]
+            self.assertEqual(traced, [decided])
+            landed = [at for at in self.queued.coef_at if decided + 32 < at < w + 32]
+            self.assertEqual(landed, list(range(decided + 40, w, 8)))
+
+    def test_interval_follows_the_stage_in_effect(self):
+        # blind intervals of 8 run up to the change to decision-directed, the next ends 88 vectors
+        # after the last of them
+        w = self.queued_result["history"][2][0]
+        ends = [row[0] for row in self.queued.trace if row[0] >= w - vn_twin_acq.DELAY]
+        last_blind = w - 8
+        self.assertEqual(ends[1], last_blind + vn_twin_acq.INTERVAL)
+
+    def test_restart_of_the_short_loop(self):
+        # a monitor that fires at the first unguarded update restarts 96 vectors later, the
+        # guard counter loads at that vector, and the old attempt keeps adapting until then
+        guard = 20
+        case = vn_twin_acq.Case(self.record, dict(QUEUED, det_threshold=5.0, guard_updates=guard, attempts=3))
+        result = case.run()
+        first = 7 + 8 * guard + vn_twin_acq.DELAY
+        second = first + 8 * guard + vn_twin_acq.DELAY
+        self.assertEqual([restart[0] for restart in result["restarts"]], [first, second])
+        self.assertTrue(all(restart[1] == "singular" for restart in result["restarts"]))
+        index = case.coef_at.index(first)
+        self.assertTrue(np.array_equal(case.coef_values[index][1], case.initial_coefficients(1)[1]))
+        decided = first - vn_twin_acq.DELAY
+        landed = [at for at in case.coef_at if decided + 32 < at <= first]
+        self.assertEqual(landed, list(range(decided + 40, first, 8)) + [first])
+
+    def timeouts(self, settings, eyes):
+        # lock timeouts of the decision-directed stage with the given smoothed eyes, on a case whose
+        # read skews have two candidates each; returns the alias index and initial state after each
+        case = vn_twin_acq.Case(self.record, dict(SETTINGS, attempts=10, cal_iq_log2=5, cal_iq_blocks=2, **settings))
+        case.read_skew = [0.3, -0.45]
+        case.aliases = vn_twin_acq.vn_twin_cal.alias_schedule(case.read_skew, case.s["alias_skew"])
+        out = []
+        for k, eye in enumerate(eyes):
+            w = 500 * (k + 1)
+            case.stage = vn_twin_acq.DD
+            case.stage_updates = case.s["lock_limit"]
+            case.eyes = [eye] * case.s["measure_updates"]
+            case.control(w - vn_twin_acq.DELAY, w, case.coef_values[-1][1], False)
+            out.append((case.alias_index, case.state))
+        return out
+
+    def test_alias_schedule_on_timeouts(self):
+        # an open eye moves to the next alias, and so does a closed eye of an attempt that an alias
+        # restart began while an entry is left; every other timeout moves the initial state
+        closed, opened = 0.7, 0.3
+        steps = self.timeouts({}, [closed, opened, closed, closed, closed, closed])
+        self.assertEqual(steps, [(0, 1), (1, 1), (2, 1), (3, 1), (3, 2), (3, 3)])
+        steps = self.timeouts({}, [opened, opened, closed, opened])
+        self.assertEqual(steps, [(1, 0), (2, 0), (3, 0), (0, 0)])
+
+        # with alias_eye at 0 every timeout tries the next alias
+        steps = self.timeouts({"alias_eye": 0}, [closed] * 5)
+        self.assertEqual(steps, [(1, 0), (2, 0), (3, 0), (0, 1), (1, 1)])
 
     def test_blind_stage_held_to_the_timing_walk(self):
         for record, settings in ((dict(self.record, walk_end=2000), dict(SETTINGS, blind_settle=500)),
@@ -135,12 +200,9 @@ class TwinAcquisitionTest(unittest.TestCase):
             self.assertTrue(2500 <= change < 2500 + vn_twin_acq.INTERVAL, change)
 
     def test_tracking_waits_for_the_eye(self):
-        # with a threshold no eye reaches, the word stays at the last coarse estimate; a coarse word
-        # of the last frequency block can still land within the frequency delay after the change,
-        # because the blind delay is shorter
+        # with a threshold no eye reaches, the word stays at the last coarse estimate
         start = self.queued_result["history"][2][0]
-        words = [word for at, word in zip(self.queued.freq_at, self.queued.freq_values)
-                 if at >= start + vn_twin_acq.FOE_DELAY]
+        words = [word for at, word in zip(self.queued.freq_at, self.queued.freq_values) if at >= start]
         self.assertEqual(words, [])
         tracked = [word for at, word in zip(self.case.freq_at, self.case.freq_values) if at > self.result["history"][2][0]]
         self.assertGreater(len(tracked), 3)

@@ -145,6 +145,22 @@ class TwinStageZeroTest(unittest.TestCase):
         self.assertIsNotNone(self.result["lock"])
         self.assertGreater(self.result["lock"], 4 * self.case.cal_end)
 
+    def test_alias_restart_of_the_short_loop(self):
+        # a timeout that advances the alias enters stage 0 at its w, and the short loop resumes
+        # only at the end of the imbalance step
+        settings = dict(self.settings, cal_hold=1, cma_limit=48, foe_blocks=2, lock_limit=4, blind_interval=8,
+                        blind_delay=32, attempts=3, alias_eye=0)
+        case = vn_twin_acq.Case(dict(self.record, prbs=np.array([0, 1])), settings)
+        case.aliases = [(), (0,), (1,), (0, 1)]
+        result = case.run()
+        w, reason, _, _, _, skewed = result["restarts"][0]
+        self.assertEqual((reason, skewed), ("timeout", True))
+        end = w + 4 * 64
+        self.assertIn((w, 1, vn_twin_acq.CAL), result["history"])
+        self.assertIn((end, 1, vn_twin_acq.CMA), result["history"])
+        landed = [at for at in case.coef_at if w - vn_twin_acq.INTERVAL < at < end + 40]
+        self.assertEqual(landed, [w, end, end + 32])
+
 
 if __name__ == "__main__":
     unittest.main()

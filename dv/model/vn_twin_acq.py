@@ -261,6 +261,7 @@ class Case:
             s["start_word"] = self.true_freq
         self.interval = max(int(s["interval"]), 1)
         self.blind_interval = max(int(s["blind_interval"]), 1)
+        self.short_loop = int(s["blind_delay"]) < int(s["delay"])
         self.last_end = -1
         x = np.asarray(record["x"], dtype=float)
         self.vectors = int(record["outputs"]) // 8
@@ -296,6 +297,7 @@ class Case:
         # coefficients, frequency word and stage, each from the vector it takes effect at
         self.coef_at = [0]
         self.coef_values = [self.initial_coefficients(0)]
+        self.loads = []
         self.freq_at = [0]
         self.freq_values = [float(s["start_word"])]
         self.stage_at = [0]
@@ -316,10 +318,14 @@ class Case:
         self.coarse = None
         self.track_start = None
         self.guard = int(s["guard_updates"])
+        self.guard_load = None
         self.updates_total = 0
+        self.update_ends = []
+        self.decided = []
         self.acquired = False
         self.history = [(0, 0, CMA)]
         self.restarts = []
+        self.by_alias = False
         if s["cal"] and not self.oracle_cal:
             self.calibrate()
 
@@ -370,6 +376,23 @@ class Case:
             raise RuntimeError("schedules must grow")
         points.append(v)
         values.append(value)
+
+    def load(self, v, values):
+        # with the short loop a restart load waits until the updates that land before it are placed
+        if v == self.coef_at[-1]:
+            self.coef_values[-1] = values
+        elif self.short_loop:
+            self.loads.append((v, values))
+        else:
+            self.schedule(self.coef_at, self.coef_values, v, values)
+
+    def flush(self, v):
+        while self.loads and self.loads[0][0] <= v:
+            at, values = self.loads.pop(0)
+            if at == self.coef_at[-1]:
+                self.coef_values[-1] = values
+            else:
+                self.schedule(self.coef_at, self.coef_values, at, values)
 
     def initial_coefficients(self, state):
         s = self.s
@@ -488,6 +511,7 @@ class Case:
     def advance(self, vector):
         # everything up to and including vector through the phase search and the checkers
         target = min(vector + 1, self.vectors)
+        self.flush(vector + 16)
         self.run_mimo(target + 8)
         self.run_bfly(target + 5)
         self.run_bps(target)
@@ -593,10 +617,22 @@ class Case:
     def update(self, m):
         # the interval that ends with vector m, applied at m + D with the controller's decision
         s = self.s
-        if m < self.cal_end:
+        if self.short_loop:
+            if self.guard_load is not None and m >= self.guard_load:
+                self.guard = int(s["guard_updates"])
+                self.guard_load = None
+            stage, attempt = self.lookup(self.stage_at, self.stage_values, m)
+            if stage == CAL:
+                self.last_end = m
+                return
+            if stage < DD:
+                self.short_update(m, stage, attempt)
+                return
+        elif m < self.cal_end:
             self.last_end = m
             return
-        w = m + (int(s["blind_delay"]) if self.stage < DD else int(s["delay"]))
+        w = m + (int(s["blind_delay"]) if self.stage < DD and not self.short_loop else int(s["delay"]))
+        self.flush(w)
         vectors = np.arange(self.last_end + 1, m + 1)
         self.last_end = m
         current = (self.stage, self.attempt)
@@ -608,6 +644,8 @@ class Case:
             if len(vectors):
                 raise RuntimeError("an update would overtake an earlier one")
             return
+        # with the short loop an update with D = 96 that uses no vector sends nothing
+        sends = len(vectors) or not self.short_loop
         mimo, bfly = self.coef_values[-1]
         mimo, bfly = mimo.copy(), bfly.copy()
         stage = self.stage
@@ -636,6 +674,7 @@ class Case:
                 bfly[3] = np.conj(self.coef_values[-1][1][0][::-1])
                 bfly[2] = -np.conj(self.coef_values[-1][1][1][::-1])
         self.updates_total += 1
+        self.update_ends.append(m)
         guarded = self.guard > 0
         if guarded:
             self.guard -= 1
@@ -646,11 +685,70 @@ class Case:
         self.stage_updates += 1
         if stage < DD:
             self.blind_updates += 1
-        self.schedule(self.coef_at, self.coef_values, w, (mimo, bfly))
+        if sends:
+            self.schedule(self.coef_at, self.coef_values, w, (mimo, bfly))
+        self.control(m, w, bfly, guarded)
+
+    def short_update(self, m, stage, attempt):
+        # a blind update of the short loop lands blind_delay after m and its decision the full delay
+        # after m, and the controller passes over it while an earlier decision is still ahead of m
+        s = self.s
+        landing = m + int(s["blind_delay"])
+        w = m + int(s["delay"])
+        vectors = np.arange(self.last_end + 1, m + 1)
+        self.last_end = m
+        tags = [self.lookup(self.stage_at, self.stage_values, int(v)) for v in vectors]
+        vectors = vectors[np.array([tag == (stage, attempt) for tag in tags], dtype=bool)]
+        if any(m < point <= landing for point in self.decided):
+            vectors = vectors[:0]
+        passed = any(point > m for point in self.decided)
+        self.flush(landing)
+        mimo, bfly = self.coef_values[-1]
+        mimo, bfly = mimo.copy(), bfly.copy()
+        measure = eye = None
+        if len(vectors):
+            if s["all_slots"]:
+                slots = np.tile(np.arange(4), len(vectors))
+                vectors = np.repeat(vectors, 4)
+            else:
+                slots = vectors % 4
+            e, measure, _, eye = self.errors(vectors, slots, stage)
+            grad_b, grad_m = self.gradients(vectors, slots, e, self.centers(vectors))
+
+            # the step schedule counts every update since the latest restart in effect at m,
+            # because the short loop cannot wait for the controller's count
+            start = max([0] + [restart[0] for restart in self.restarts if restart[0] <= m])
+            count = len(self.update_ends) - bisect.bisect_left(self.update_ends, start)
+            radial = stage == RDE or (stage == FOE and s["rde_limit"] > 0)
+            shift = s["rde_shift"] if radial else self.stepped(s["cma_shift"], s["cma_steps"], count)
+            mimo_shift = self.stepped(s["mimo_shift"], s["mimo_steps"], count)
+            bfly += grad_b / 2.0 ** (shift + 30) * self.tap_mask(stage)[None, :]
+            mimo += grad_m / 2.0 ** (mimo_shift + 30) * self.mimo_mask(stage)
+            if self.guard > 0:
+                bfly[3] = np.conj(self.coef_values[-1][1][0][::-1])
+                bfly[2] = -np.conj(self.coef_values[-1][1][1][::-1])
+            if landing <= self.coef_at[-1]:
+                raise RuntimeError("a short update would land behind an earlier one")
+            self.schedule(self.coef_at, self.coef_values, landing, (mimo, bfly))
+        self.updates_total += 1
+        self.update_ends.append(m)
+        guarded = self.guard > 0
+        if guarded:
+            self.guard -= 1
+        if passed:
+            return
+        if measure is not None:
+            self.measures.append(measure)
+            self.eyes.append(eye)
+            self.trace.append((m, stage, self.attempt, measure, eye))
+        self.stage_updates += 1
+        if self.stage < DD:
+            self.blind_updates += 1
         self.control(m, w, bfly, guarded)
 
     def change(self, w, stage):
         self.stage = stage
+        self.decided.append(w)
         self.stage_updates = 0
         self.measures = []
         self.eyes = []
@@ -710,13 +808,17 @@ class Case:
         self.start_word = (self.coarse - np.sign(self.coarse) * 0.25) if alias else float(s["start_word"])
 
         # an open eye without lock moves the skew alias schedule on and a closed eye the initial
-        # butterfly state, or, with alias_eye at 0, every timeout tries the next alias
+        # butterfly state, except in an attempt that an alias restart began, which moves on to the
+        # next combination while one is left; with alias_eye at 0 every timeout tries the next
         # combination and the initial state moves on once they have all been tried
         eye = self.smoothed(self.eyes)
         if s["alias_eye"] > 0:
-            skewed = reason == "timeout" and len(self.aliases) > 1 and eye is not None and eye < s["alias_eye"]
+            opened = eye is not None and eye < s["alias_eye"]
+            trial = self.by_alias and self.alias_index + 1 < len(self.aliases)
+            skewed = reason == "timeout" and len(self.aliases) > 1 and (opened or trial)
         else:
             skewed = reason == "timeout" and len(self.aliases) > 1
+        self.by_alias = skewed
         self.restarts.append((w, reason, self.attempt, word, alias, skewed))
         if skewed:
             self.alias_index = (self.alias_index + 1) % len(self.aliases)
@@ -726,7 +828,12 @@ class Case:
             self.state += 1
         self.attempt += 1
         self.coarse = None
-        self.guard = int(s["guard_updates"])
+
+        # with the short loop the guard counter loads at w, after the updates passed over before it
+        if self.short_loop:
+            self.guard_load = w
+        else:
+            self.guard = int(s["guard_updates"])
         self.blind_updates = 0
         self.acquired = False
         end = None
@@ -738,15 +845,15 @@ class Case:
             self.first = vn_twin_cal.first_stage(self.skews(), self.cross, self.gain)
             held = self.initial_coefficients(self.state)
             end = self.balance(w)
-        self.coef_values[-1] = self.initial_coefficients(self.state)
+        staged = end is not None and end > w
+        self.load(w, held if staged else self.initial_coefficients(self.state))
         if w > self.freq_at[-1]:
             self.schedule(self.freq_at, self.freq_values, w, self.start_word)
         else:
             self.freq_values[-1] = self.start_word
         self.change(w, CMA)
-        if end is not None and end > w:
-            self.coef_values[-1] = held
-            self.schedule(self.coef_at, self.coef_values, end, self.initial_coefficients(self.state))
+        if staged:
+            self.load(end, self.initial_coefficients(self.state))
             self.stage_values[-1] = (CAL, self.attempt)
             self.history[-1] = (w, self.attempt, CAL)
             self.schedule(self.stage_at, self.stage_values, end, (CMA, self.attempt))
@@ -798,6 +905,17 @@ class Case:
     def current_interval(self):
         return self.blind_interval if self.stage < DD else self.interval
 
+    def next_end(self, last):
+        # with the short loop K follows the stage in effect at each vector, as in the block
+        if not self.short_loop:
+            return last + self.current_interval()
+        v = last + 1
+        while True:
+            stage = self.lookup(self.stage_at, self.stage_values, v)[0]
+            if v - last >= (self.blind_interval if stage < DD else self.interval):
+                return v
+            v += 1
+
     def run(self):
         size = 1 << int(self.s["foe_block_log2"])
         block = size - 1
@@ -814,7 +932,7 @@ class Case:
             else:
                 self.advance(end)
                 self.update(end)
-                end += self.current_interval()
+                end = self.next_end(end)
         self.advance(self.vectors - 1)
         return self.result()
 
