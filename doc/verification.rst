@@ -1186,15 +1186,15 @@ with supervision) is modelled first in ``dv/model/vn_twin_acq.py``, a double-pre
 keeps the block's vector timing. The adaptation engine takes one symbol per polarization per
 vector, in the slot that rotates with the vector index, sums gradients over an interval of K
 vectors and applies them D vectors after the interval's last vector. The blind stages can take
-their own interval and delay (D_CMA), which stands for a short queue of increment sets in
-flight. Each vector carries the stage and attempt that were current when it passed, and an
-update applies only the vectors of the current stage and attempt, so the first update after a
-change is empty. The PRBS lock, the
+their own interval and a delay below D (D_CMA), which runs them in the short loop of the engine,
+with the controller's decisions still taking effect D vectors after the update. Each vector carries
+the stage and attempt that were current when it passed, and an update applies only the vectors of
+the current stage and attempt, so the first update after a change is empty. The PRBS lock, the
 locked hypothesis and the phase of the phase search are read with their own vector. A frequency
 word takes effect 48 vectors after the block end that produced it. The checker is the checker of
-the model fed a vector at a time (``test_twin_acq.py`` compares the two on a stream with a loss
-of lock). The resampler output comes from the timing pull-in of ``vn_twin_timing.py``, computed
-once per case and cached in the build folder.
+the model fed a vector at a time (``test_twin_acq.py`` compares the two on a stream with a loss of
+lock). The resampler output comes from the timing pull-in of ``vn_twin_timing.py``, computed once
+per case and cached in the build folder.
 
 ``make acquisition-twin ACQ_CASES=200 ACQ_JOBS=2`` runs the draws of ``make acquisition``
 (``random_case`` of ``vn_targets.py``, unchanged) through the twin and prints, per case, the
@@ -1853,8 +1853,9 @@ factor of both polarizations are stored, and every restart reloads the first sta
 
 A read skew s of magnitude above ``alias_skew`` has a second candidate s -/+ 1 within the 0.8
 symbol of the draws. The alias schedule lists the combinations to try: none flipped, then the
-polarization whose read skew lies nearest half a symbol, then the other, then both. A timeout
-with the eye measure below ``alias_eye`` advances the schedule, any other restart the initial
+polarization whose read skew lies nearest half a symbol, then the other, then both. A timeout with
+the eye measure below ``alias_eye`` advances the schedule, and so does a timeout of an attempt that
+an alias restart began while the schedule has an entry left. Any other restart advances the initial
 butterfly state. An alias restart reruns the imbalance step from the restart vector with the
 flipped polarization's cross factor at zero, and the butterfly holds its initial state until it
 ends. The frequency alias of the coarse estimate is unchanged.
