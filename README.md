@@ -173,7 +173,7 @@ Build products go to `build/`. The tools and the commands for them are described
 | Throughput, memory build, 1,000,000 symbols, 2 samples per symbol, 8-bit samples, 200-clock read latency, 10% of R and W beats stalled | at least 3.8 symbols per clock per polarization | 3.99 with the loops open and 3.99 with the timing loop and the coarse frequency estimate closed (1,000,000 symbols in 250,506 clocks each, results bit-exact with the model), on the present tree | `make throughput` |
 | Accuracy: output SNR against the double-precision twin, 16-QAM at 18 dB and 64-QAM at 24 dB with the full impairment set | within 0.3 dB | Not measured with the present block settings, which enable stage 0: both records are bit-exact with the model, but the 16-QAM record locks from symbol 98,396, which leaves too few symbols to measure, and the 64-QAM record locks in neither the block nor the twin. Without stage 0, on the tree before it, 16-QAM met the target (0.11 dB below the twin at most, locked from symbol 60,228, measured over 38,680 symbols) | `make accuracy` |
 | Acquisition: seeded random polarization states and impairment sets locked within 100,000 symbols from center taps | at least 196 of 200 | Not met: 92 of 200 (16-QAM 89 of 100, 64-QAM 3 of 100) with stage 0 enabled, every case bit-exact with the model and its symbol count within one of the channel's ratio. Locks from symbol 72,212 (median 86,068). Misses: 81 with a loaded skew more than a quarter symbol from the channel's (16-QAM 10, 64-QAM 71), 11 64-QAM with the frequency word off, 15 64-QAM with a closed eye and one 16-QAM with an open eye. The twin locks 122 of the same draws. Without stage 0, on the tree before it, 85 of 200 (82, 3) | `make acquisition ACQ_CASES=200`, run as cases 0 to 35, 36 to 99 and 100 to 199 (`ACQ_FIRST`) |
-| Acquisition of the same 200 draws by the staged sequence in the double-precision twin, at the settings of the acquisition records | at least 196 of 200 | Not met: 122 of 200 (16-QAM 93, 64-QAM 29) with stage 0, against 109 (88, 21) without it. On draws 200 to 399, which no setting was tuned on, 122 (87, 35) with stage 0 and 117 (89, 28) without. The earlier documented 113 and 134 on draws 0 to 199 are not reproduced with the front ends computed afresh, and the cause is not found. The short blind loop with the first stage held locked 6 of draws 0 to 39 against 24 for these settings | `make acquisition-twin ACQ_CASES=200 ACQ_JOBS=2` with `ACQ_TWIN_SETTINGS='{"cal": 1}'` or `'{"cal": 0}'`, and `ACQ_FIRST=200` |
+| Acquisition of the same 200 draws by the staged sequence in the double-precision twin, at the settings of the acquisition records | at least 196 of 200 | Not met: 122 of 200 (16-QAM 93, 64-QAM 29) with stage 0, against 109 (88, 21) without it. On draws 200 to 399, which no setting was tuned on, 122 (87, 35) with stage 0 and 117 (89, 28) without. The earlier documented 113 and 134 on draws 0 to 199 are not reproduced with the front ends computed afresh, and the cause is not found. The twin with the specification's alias rule and short-loop timing gives the same 122 and 122, case by case. The short blind loop with the first stage held locked 7 of draws 0 to 39 against 24 for these settings | `make acquisition-twin ACQ_CASES=200 ACQ_JOBS=2` with `ACQ_TWIN_SETTINGS='{"cal": 1}'` or `'{"cal": 0}'`, and `ACQ_FIRST=200` |
 | The same draws with oracle settings of the twin, measured before the frequency delay changed from 24 to 48 vectors except the last | at least 196 of 200 | first stage at the channel's exact inverse 165 of 200 (96, 69), frequency word at the channel's offset 138 of 200 (82, 56), both 171 of 200 (99, 72) | `make acquisition-twin ACQ_CASES=200 ACQ_JOBS=2 ACQ_ORACLE=cal`, `freq`, `both` |
 | Symbol count within one of samples divided by the ratio, over the front end of the 200 acquisition draws, with the timing pull-in of the twin | 200 of 200 | 200 of 200, worst 0.544 symbol, no slip, measured before the twin read its settings in register units (its self-tests give the same behaviour since) | `make timing-twin ACQ_CASES=200 ACQ_JOBS=2` |
 | Setup slack at the ASAP7 slow corner, 2,500 ps clock, layout estimate of the synthesis tool | 0 ps or more | Stream build met by 100.9 ps (3.60 million cells, 0.711 mm2) on the tree with stage 0, before the short blind loop and the MIMO filter's window copies. Memory build met by 57 ps (3.63 million cells, 0.726 mm2) on the tree before stage 0. On the present tree the adaptation engine alone meets it by 9.6 ps (1.10 million cells, 0.184 mm2). The MIMO filter meets it by 7.7 ps and the butterfly by 2.5 ps on the present RTL, and the other units by 1 to 10 ps on the tree before stage 0. Neither build has been synthesized on the present tree | `make synth` (units one by one, `build/syn/<unit>/synth.log`) |
@@ -266,7 +266,8 @@ Each line is a target not met, a check not run or a weakness found so far.
 
 - The acquisition target is not met. The staged acquisition with stage 0 and the alias schedule
   is specified, modelled and built in both builds, with its settings as registers at the twin's
-  values. Its double-precision twin locks 122 of the 200 draws against 196 required, and even
+  values. Its double-precision twin locks 122 of the 200 draws against 196 required (the same with the
+  specification's alias rule and short-loop timing in the twin), and even
   with the first stage at the channel's exact inverse and the frequency word at the channel's
   offset it locked 171 on an earlier tree, because decision-directed adaptation does not converge
   from the marginal eye that blind adaptation reaches on many 64-QAM draws. `make acquisition ACQ_CASES=200` on the RTL locks
@@ -287,15 +288,18 @@ Each line is a target not met, a check not run or a weakness found so far.
 - The short blind loop is built but gains nothing at the present settings, so the acquisition
   and accuracy records keep the blind stages at an interval of 88 and a delay of 96. It needs the
   first stage held or frozen, and on draws 0 to 39 of the twin a held first stage locks 5 and the
-  short loop with it 6, against 24 for the defaults, because with an ambiguous read loaded as zero
+  short loop with it 7, against 24 for the defaults, because with an ambiguous read loaded as zero
   skew a held first stage never learns the pairing (`make acquisition-twin ACQ_CASES=40`, settings
-  in the verification plan). The twin also applies a short update's decisions 32 vectors after it,
-  where the block applies them after 96 and passes over short updates while a decision is
-  pending. The short loop's own gradient engine and history make the adaptation engine 1.10
+  in the verification plan). The twin applies a short update's increments 32 vectors after it and
+  its decision after 96, and passes over short updates while a decision is pending, as the block
+  does. With the MIMO filter adapting (`cal_hold` 0) the twin still runs the short delay, which
+  the block refuses at commit. The short loop's own gradient engine and history make the adaptation engine 1.10
   million cells against 0.70 million without it.
 - The alias schedule rule that a timeout of an attempt begun by an alias restart advances the
   alias came from the top-level test `cal_pair`, in which the plan's rule never reached the
-  needed pairing. It has run in no twin study, which still follows the plan's rule.
+  needed pairing. The twin follows it as well, but at the defaults no attempt times out within
+  the record (every case of both 200-draw sets ends in its first attempt), so no twin run has
+  exercised it.
 - The symbol count is not within one of samples divided by the true ratio on short records at
   positive clock offsets. The loop corrects nothing before vector 607 (handover at the end of the
   pull-in plus the correction delay), and at the ends of the tracking range the clamp leaves
