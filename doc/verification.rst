@@ -981,7 +981,8 @@ afresh and on a tree whose twin differs from this one only in settings that are 
 locks 109 of the same 200 draws (16-QAM 88, 64-QAM 21, ``make acquisition-twin ACQ_CASES=200
 ACQ_JOBS=2``). Of the block's misses, 9 of the 16-QAM and 18 of the 64-QAM draws lock in the
 twin, and the block locks three 16-QAM draws (36, 76 and 160) that the twin does not. So the
-fixed-point chain loses draws against the twin, mostly 64-QAM ones, and the cause is not found.
+fixed-point chain loses draws against the twin, mostly 64-QAM ones. The causes found are given
+under Fixed-point noise budget.
 The model's closed loops fall short of the twin as well (see the model's known failures). A first
 run on the tree before a restart's guard load moved to the restart's own vector, stopped after
 84 draws, gave the same outcome on each of them.
@@ -2554,6 +2555,246 @@ seed, against -15.8 to -20.9 dB over the acquisition draws, so a guaranteed figu
 yet. A record too short for the pull-in and the walk of the target (about 60,000 symbols at 2
 samples per symbol and 210 ppm) can still miss the count, and a commit that closes the loop in
 mid-record is not modelled.
+
+Fixed-point noise budget
+------------------------
+
+The noise budget compares each unit of the chain with the same unit computed on real numbers from
+the same input, in the steady state, so that acquisition plays no part. ``make noise-budget``
+(``dv/model/noise_budget.py``) runs the channels of the two accuracy records over 40,000 symbols
+each, with three changes. The sample clock is at -20 ppm and the resampler steps at that exact
+ratio with the timing loop open, because a ratio word above one would select an anti-alias filter
+that the accuracy records do not use. The first stage holds the exact inverse of the channel's I-Q
+skew and imbalance, and the butterfly a least-squares fit against the transmitted symbols on
+20,000 symbols of the same channel without phase noise, both rounded to the host's 16 bits. The
+frequency word holds the channel's offset, and adaptation is frozen except where stated.
+
+The SNR of a unit is the power of its unrounded output over the power of the difference between
+the block's output and the unrounded one, the unit being fed the block's own input. The loss of a
+unit is the drop in output SNR when the chain is computed in fixed point up to and including the
+unit, and on real numbers after it, against the same chain one unit earlier. The output SNR is
+that of Accuracy (one complex gain fitted against the transmitted symbols), measured over the
+symbols from 2,048 to 128 before the end. The unrounded units are those of the twin
+(``vn_twin.py``), and ``test_noise_budget.py`` checks that its two filters equal the model's less
+their output rounding. The chain of the twin reaches 17.03 / 17.05 dB (X / Y) on 16-QAM at 18 dB
+and 21.01 / 20.99 dB on 64-QAM at 24 dB with these taps.
+
+.. list-table:: Noise budget per unit, steady state, ``make noise-budget``
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Unit
+     - SNR at its output, 16-QAM
+     - SNR at its output, 64-QAM
+     - Loss (X / Y), 16-QAM
+     - Loss (X / Y), 64-QAM
+   * - ADC of the channel, 8 bits
+     - 21.8 dB
+     - 22.1 dB
+     - none against the twin, which sees the same samples
+     - none against the twin
+   * - Ingest DC and gain
+     - exact (loops off in these records)
+     - exact
+     - 0
+     - 0
+   * - Anti-alias filter
+     - exact (coefficient set 0 at a ratio of one or below)
+     - exact
+     - 0
+     - 0
+   * - Resampler
+     - 37.2 dB
+     - 37.3 dB
+     - 0.131 / 0.137 dB
+     - 0.350 / 0.356 dB
+   * - MIMO filter
+     - 78.5 dB
+     - 78.4 dB
+     - below 0.005 dB
+     - below 0.005 dB
+   * - Butterfly
+     - 76.8 dB
+     - 76.9 dB
+     - below 0.005 dB
+     - below 0.005 dB
+   * - Frequency removal
+     - 77.4 dB
+     - 77.4 dB
+     - below 0.005 dB
+     - below 0.005 dB
+   * - Phase search
+     - 40.2 dB
+     - 43.4 dB
+     - below 0.005 dB
+     - below 0.005 dB
+   * - Decision
+     - exact (no decision of 80,000 differs)
+     - exact
+     - 0
+     - 0
+   * - Adaptation, decision error
+     - 59.9 dB
+     - 55.4 dB
+     - with the engine below
+     - with the engine below
+   * - Adaptation, CMA error
+     - 70.8 dB
+     - 71.9 dB
+     - not used in the steady state
+     - not used in the steady state
+   * - Whole chain
+     -
+     -
+     - 0.129 / 0.138 dB
+     - 0.350 / 0.355 dB
+
+The channel generator sets the level that the first stage expects, which drives the 8-bit ADC
+into clipping on 4.4 % (16-QAM) and 4.2 % (64-QAM) of the samples. The clipped samples sit at the
+rails of the 12-bit ingest range, the cubic interpolator overshoots between them, and its output is
+saturated to 12 bits (Resampler and timing, Interpolator), where the twin keeps the overshoot. So
+the resampler's loss comes from saturation and not from rounding. In the acquisition draws with the
+timing loop closed, 1.6 % to 2.1 % of the resampler's outputs reach the 12-bit limit on the 13
+draws of the hypothesis table below. The
+phase search's lower SNR comes from test phases that differ from the twin's choice, which costs
+nothing at the output in the steady state. Without the distance limit discussed below it is 44.5 dB
+on 64-QAM.
+
+The adaptation rows run decision-directed adaptation (forced mode, guard off, the MIMO step shift
+of the decision-directed stage) from the same taps, and measure the output SNR over the second
+half of the record. The engine's error, gradient and increment arithmetic costs at most 0.003 dB.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 16 40 16
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
+   * - Loss of the block against the twin in the steady state, 16-QAM at 18 dB
+     - at most 0.3 dB
+     - 0.129 / 0.138 dB (X / Y)
+     - ``make noise-budget``
+   * - The same, 64-QAM at 24 dB
+     - at most 0.3 dB
+     - 0.350 / 0.355 dB, target missed, and the make target fails. The resampler accounts for
+       all of it
+     - ``make noise-budget``
+   * - Output SNR after decision-directed adaptation from the same taps, block arithmetic,
+       engine unrounded (registers, gradients and increments) and unrounded decision errors too
+     -
+     - 16.893 / 16.966, 16.895 / 16.966 and 16.895 / 16.965 dB on 16-QAM, 20.717 / 20.697,
+       20.717 / 20.697 and 20.720 / 20.698 dB on 64-QAM
+     - ``make noise-budget``
+
+With the resampler's output widened to 13 bits in a copy of the model outside the tree, the
+resampler's SNR rose to 69.9 dB, the MIMO filter's stayed at 78.5 dB, and the loss of the whole
+chain fell to 0.003 dB at most on both records. No make target runs that copy.
+
+Acquisition against the twin
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+On the 64-QAM draws 1 to 99 (the odd ones) the twin locks 14 of 50 (``make acquisition-twin
+ACQ_CASES=100 ACQ_TWIN_SETTINGS='{"cal": 1}'``): draws 1, 7, 19, 21, 29, 41, 43, 53, 55, 57, 71,
+75, 85 and 97, every one between symbol 91,124 and 99,944. The block locks draw 71 only (``make
+acquisition ACQ_CASES=200``). The decision-directed stage of 64-QAM starts near symbol 91,500 in
+the twin and 93,700 in the block, so every 64-QAM lock of either comes within the last 9,000
+symbols of the record, and a small delay or a slightly worse eye turns it into a miss. The draws
+below were run in the model, which is bit-exact with the block, and in the twin. Each hypothesis
+was tested with one change in a copy of the model or the twin outside the tree, which no make
+target runs.
+
+.. list-table:: Hypotheses tested on the 64-QAM draws that the twin locks and the block misses
+   :header-rows: 1
+   :widths: 46 40 14
+
+   * - Change
+     - Outcome
+     - Held
+   * - Phase search distances of the block in the twin, each error part limited to 31 as in
+       Frequency derotation and phase search, Distances
+     - the twin locks 2 of its 14 (29, 71), and every final frequency word lies below the
+       channel's offset (by 2e-5 to 9.6e-4 of the symbol rate). Distances quantized to 1/32 of the
+       level unit without the limit lock all of draws 7, 19, 41, 43 and 55, with the limit none
+       of them, and a tie-break by the unquantized distance changes nothing
+     - yes
+   * - The limit removed, or raised to 127, in the model
+     - draws 7, 19, 41 and 43 lock (97,784, 99,896, 97,268, 92,256 without the limit), 55 does
+       not
+     - yes
+   * - Block's stage schedule in the twin (end of stage 0 moved from vector 3,072 to the block's
+       3,351, which moves every later stage to the block's vector)
+     - the twin locks 10 of its 14 (1, 21, 29 and 97 lost)
+     - in part
+   * - The same with the twin's resampler output clipped to 12 bits
+     - 9 of 14 (1, 21, 55, 75 and 97 lost)
+     - in part
+   * - Resampler output of 13 bits in the model
+     - draw 7 locks (98,544), the other 12 miss
+     - in part
+   * - The model's own front end (ingest, closed timing loop, 12-bit resampler) into the twin
+     - draw 41 locks at the same symbol as with the twin's front end (92,232)
+     - no
+   * - The model's first-stage load of stage 0 into the twin (cross factors 0.065 / 0.108, gains
+       0.892 / 0.998, against 0.051 / 0.113 and 0.942 / 0.990)
+     - draw 41 locks at 92,232
+     - no
+   * - Adaptation engine without rounding in the model (registers as real numbers, errors,
+       gradients and increments unrounded, multipliers of 16 bits)
+     - draw 41 misses with the same stage vectors, so no update that rounds to zero holds the
+       block back
+     - no
+   * - Coarse frequency estimator of the twin on the block's own butterfly output (draw 41)
+     - 0.04669 against the block's 0.04659 of the symbol rate, both 1.7e-3 to 1.8e-3 below the
+       channel's offset. At the start of the decision-directed stage the coarse error lay
+       between -6.0e-3 and +3.3e-3 in the block (draws 19, 41, 43, 53, 55) and between -5.0e-3
+       and +3.5e-3 in the twin on the block's schedule (7, 19, 41, 43, 53, 55, 57, 75, 85)
+     - no
+   * - Coarse word at the channel's offset in the model
+     - draws 41 and 55 miss, the word drifting 4.7e-4 and 1.9e-4 below the offset in the
+       decision-directed stage. With the 13-bit resampler as well, 55 locks at 99,992
+     - no
+
+The block's stage 0 ends at vector 3,351 against 3,072 in the twin. The 279 vectors are 31 for
+each of its nine first-stage loads, which come at vectors 2,079 to 3,351, 159 apart, where the
+twin's imbalance blocks are 128 vectors long. Its decision-directed stage therefore starts at
+vector 23,415 against 22,887 (2,112 symbols later). This is a matter of latency and not of
+arithmetic.
+
+The distance limit of the phase search is what loses most of the 64-QAM draws. With the block's
+distances the fine frequency tracking settles below the channel's offset, and without the limit
+it follows the twin's. Why the limit biases the tracking was not analysed. The budget does not
+show it, because the limit costs nothing once the eye is open. The stage schedule and the
+resampler's saturation account for a few more draws each.
+
+.. list-table:: 64-QAM draws 1 to 99 (50 draws) locked within 100,000 symbols
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Chain
+     - Locked
+     - Draws
+   * - Block (the model), ``make acquisition ACQ_CASES=200``
+     - 1 of 50
+     - 71
+   * - Twin, ``make acquisition-twin ACQ_CASES=100 ACQ_TWIN_SETTINGS='{"cal": 1}'``
+     - 14 of 50
+     - 1, 7, 19, 21, 29, 41, 43, 53, 55, 57, 71, 75, 85, 97
+   * - Model without the distance limit (copy outside the tree)
+     - 13 of 50
+     - 7, 11, 19, 25, 29, 41, 43, 57, 61, 63, 71, 75, 95
+   * - Model without the distance limit and with a 13-bit resampler output (copy outside the
+       tree)
+     - 17 of 50
+     - 7, 11, 19, 25, 29, 39, 41, 43, 53, 55, 57, 61, 63, 71, 75, 89, 95
+
+Without the limit the model locks 8 of the twin's 14 and 5 that the twin misses. With the 13-bit
+resampler output as well it locks 10 of the twin's 14, and draws 41 and 55 at the symbols where
+the twin locks them on the block's schedule (95,128 and 97,412). Three of the four it still misses
+(1, 21 and 97, the fourth being 85) are draws that the block's schedule costs the twin. Every one
+of these locks still comes after symbol 92,000, so the 64-QAM draws remain at the edge of the
+record, and the target stays out of reach at these settings.
 
 Running
 -------

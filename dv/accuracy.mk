@@ -12,7 +12,10 @@ ACQ_TWIN_SETTINGS ?= {}
 # oracle run of the twin: cal, freq or both (empty for none)
 ACQ_ORACLE ?=
 
-.PHONY: accuracy acquisition acquisition-twin timing-twin
+# symbols of each steady-state record of the noise budget
+BUDGET_SYMBOLS ?= 40000
+
+.PHONY: accuracy acquisition acquisition-twin timing-twin noise-budget
 
 accuracy: $(TB_OUT)/verilator/mem/stamp
 	$(PYTHON) dv/model/vn_targets.py accuracy --simulator "$(TARGETS_SIM)" --test $(TARGETS_TEST) \
@@ -32,3 +35,9 @@ acquisition-twin:
 # symbol of the channel's ratio and no slip
 timing-twin:
 	$(PYTHON) dv/model/vn_twin_timing.py --cases $(ACQ_CASES) --first $(ACQ_FIRST) --jobs $(ACQ_JOBS)
+
+# the fixed-point noise budget of the chain in the steady state, each unit against its unrounded
+# twin on the same input, 16-QAM at 18 dB and 64-QAM at 24 dB
+noise-budget:
+	mkdir -p $(TARGETS_OUT)
+	$(PYTHON) dv/model/noise_budget.py --symbols $(BUDGET_SYMBOLS) --json $(TARGETS_OUT)/noise_budget.json
