@@ -159,6 +159,7 @@ while an acquisition run used 2 to 4 of the cores.
 | `make accuracy` | The two accuracy records through the memory build, checked against the model, and their output SNR against the double-precision twin (outside CI) |
 | `make acquisition` | Seeded random acquisition cases through the memory build, each checked against the model, with the misses listed: 4 by default, `ACQ_CASES=200` for the full set (outside CI) |
 | `make acquisition-twin` | The staged acquisition of the double-precision twin over the same draws, `ACQ_CASES=200 ACQ_JOBS=2` for the full set, `ACQ_ORACLE=cal`, `freq` or `both` for the oracle runs and `ACQ_TWIN_SETTINGS` for settings of the twin's own (outside CI) |
+| `make noise-budget` | The fixed-point noise budget of the chain in the steady state, 16-QAM at 18 dB and 64-QAM at 24 dB, each unit against its unrounded form on the same input. It fails when the block falls more than 0.3 dB short of the twin (outside CI) |
 | `make timing-twin` | The timing pull-in of the twin over the front end of the same draws (outside CI) |
 | `make pnr` | Layout of every unit in `syn/layout/units.txt` and its summary, or of one unit with `make pnr-<unit>` (outside CI) |
 | `make pnr-equiv` | Equivalence of every routed netlist with its RTL from a hardware reset (from any power-up with `PNR_EQUIV_RESET` empty), or of one unit with `make pnr-equiv-<unit>` (outside CI) |
@@ -178,6 +179,7 @@ Build products go to `build/`. The tools and the commands for them are described
 | Symbol count within one of samples divided by the ratio, over the front end of the 200 acquisition draws, with the timing pull-in of the twin | 200 of 200 | 200 of 200, worst 0.544 symbol, no slip, measured before the twin read its settings in register units (its self-tests give the same behaviour since) | `make timing-twin ACQ_CASES=200 ACQ_JOBS=2` |
 | Setup slack at the ASAP7 slow corner, 2,500 ps clock, layout estimate of the synthesis tool | 0 ps or more | Stream build met by 100.9 ps (3.60 million cells, 0.711 mm2) on the tree with stage 0, before the short blind loop and the MIMO filter's window copies. Memory build met by 57 ps (3.63 million cells, 0.726 mm2) on the tree before stage 0. On the present tree the adaptation engine alone meets it by 9.6 ps (1.10 million cells, 0.184 mm2). The MIMO filter meets it by 7.7 ps and the butterfly by 2.5 ps on the present RTL, and the other units by 1 to 10 ps on the tree before stage 0. Neither build has been synthesized on the present tree | `make synth` (units one by one, `build/syn/<unit>/synth.log`) |
 | In-band SNR at 8 samples per symbol, 64-QAM, 24 dB channel SNR with white receiver noise | within 1 dB of 24 dB | 24.04 dB (X) and 24.09 dB (Y), and 18.03 dB with the anti-alias filter bypassed | `make test-model` |
+| Fixed-point loss of the chain against the twin in the steady state, converged taps, 16-QAM at 18 dB and 64-QAM at 24 dB (X / Y) | at most 0.3 dB, the accuracy target | Not met on 64-QAM: 0.35 / 0.36 dB, and 0.13 / 0.14 dB on 16-QAM. All of it is the resampler's output saturating at 12 bits, every other unit costs less than 0.005 dB and the adaptation arithmetic at most 0.003 dB | `make noise-budget` |
 | Loss of the phase-search distance quantization against the unquantized twin, QPSK, 16-QAM at 18 dB, 64-QAM at 24 dB | at most 0.1 dB (asserted) | at most 0.04 dB | `make test-model` |
 | Loss of the closed timing and frequency loops of the model against the twin | at most 0.3 dB (asserted) | Not met, a known failure of the model tests: QPSK at 14 dB and 100 ppm 9.52 / 9.40 dB against the twin's 10.21 / 10.02 dB, and 16-QAM at -100 ppm and 64-QAM from a start at the offset further off | `make test-model` |
 | Output SNR of the model and its twin with CMA adaptation from center taps (X / Y) | within 0.3 dB | 16.57 / 16.42 dB against 16.56 / 16.42 dB | `make test-model` |
@@ -272,14 +274,24 @@ Each line is a target not met, a check not run or a weakness found so far.
   offset it locked 171 on an earlier tree, because decision-directed adaptation does not converge
   from the marginal eye that blind adaptation reaches on many 64-QAM draws. `make acquisition ACQ_CASES=200` on the RTL locks
   92, against 122 for the twin, almost all of the loss on 64-QAM (3 of 100 against 29), with every
-  case bit-exact with the model. So the fixed-point chain loses 64-QAM draws that the twin locks,
-  and the cause is not found. In 80 of the 81 misses with a wrongly loaded skew the skew left
+  case bit-exact with the model. Most of that loss comes from the phase search's limit of 31 on
+  each error part of its distances. With the block's distances the twin locks 2 of the 14 64-QAM
+  draws among 1 to 99 that it locks with its own, and without the limit the model locks 13 of
+  those 50 draws. The block's stage 0 also ends 279 vectors later than the twin's, which costs the
+  twin 4 of the 14, and the resampler's 12-bit output costs a few more (verification plan,
+  Fixed-point noise budget). Every 64-QAM lock of either chain comes after symbol 92,000. In 80 of the 81 misses with a wrongly loaded skew the skew left
   wrong was an ambiguous read that the defaults load as zero (`cal_alias_zero` 1), and the alias
   schedule needs more attempts than fit in the record at an interval of 88 and a delay of 96.
 - One read skew of the 400 polarizations of `make acquisition ACQ_CASES=200` lies outside the
   specification's read limit of 0.18 symbol. It is X of case 186, 0.221 symbol off at a DGD of
   0.44 symbol and -85 ppm, while the limit was measured with no clock offset. The rms over all
   400 is 0.036.
+- The resampler's output saturates at 12 bits where the cubic interpolator overshoots between
+  the ADC's clipped samples (about 4% of the samples of the accuracy channels clip), which costs
+  0.35 dB on 64-QAM at 24 dB in the steady state, beyond the 0.3 dB of the accuracy target
+  (`make noise-budget`). A 13-bit output removed the loss in a copy of the model. The
+  specification's widths have not yet followed the budget, and the specification holds no
+  budget per unit.
 - `make accuracy` does not measure the target with the present block settings. Stage 0 loads
   zero skew for the ambiguous read of the 16-QAM record's X polarization (an I-Q skew of 0.4
   symbol), which moves its lock to symbol 98,396, too late for the 16,384 symbols of the
