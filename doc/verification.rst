@@ -445,7 +445,9 @@ Tests
        first stage frozen, to lock in stage 4, and a lock timeout that restarts into the short loop
        and ends with ACQ_FAILED. Four commits that the specification refuses (a delay other than 96
        or 32, an interval below 8, the short delay with the first stage adapting) must each set
-       COMMIT_REJECT with the interval cause and leave the active set unchanged.
+       COMMIT_REJECT with the interval cause and leave the active set unchanged. A third record
+       commits the short delay in stage 1 after blind stages at 96, so the first short update
+       ends an interval whose earlier vectors ran with the delay of 96.
      - Design review 28
    * - ``cal_skew``
      - both
@@ -463,7 +465,10 @@ Tests
    * - ``cal_restart``
      - both
      - A restart after a wrong-alias attempt, with the coefficient log checked update by update,
-       the imbalance blocks rerun after the alias restart and the calibrated readout after it.
+       the imbalance blocks rerun after the alias restart and the calibrated readout after it. Two
+       more records repeat it with a CMA step change after one blind update, and without
+       imbalance blocks and with one CMA update per stage 1, where the update decided between the
+       alias restart and its vector w must not count as one of stage 1.
      - Design review 26
    * - ``cal_imbalance``
      - both
@@ -585,7 +590,12 @@ the others under Verilator.
        stage 0 (its vector and all 240 registers) with alias restarts, an entry at an
        initializing commit and HOLD. The ``blind_short`` run takes the short blind loop at an
        interval of 8, a delay of 32 and 31 taps through three records, one with an initializing
-       commit, with every increment, guard write and status word compared.
+       commit, with every increment, guard write and status word compared. ``first_commit`` places
+       an initializing commit of the automatic mode on the first data vector of two records.
+       ``clear_entry`` issues a clear while the start vector of a stage-0 record is between the
+       MIMO input and the phase-search output, and then runs a record with alias restarts.
+       ``forced_commit`` ends stage 0 and then makes an initializing commit of forced CMA in the
+       same interval, whose update must leave out the stage-0 vectors.
    * - ``test-adapt-grad``
      - ``vn_adapt`` alone, from random initial state. The testbench stands in for ``vn_mimo``,
        ``vn_butterfly``, ``vn_foe`` and ``vn_bps`` with their latencies and look-ahead and for the

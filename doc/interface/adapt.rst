@@ -362,6 +362,13 @@ input vector ``m + 20``. At most two short updates are then in flight, whatever 
 The loop keeps its own copy of the settings, the stage and the guard counter, taken as the vectors
 leave the butterfly, which gives the same values as after the phase search.
 
+The short loop forms errors only for short vectors, at which the mode is automatic, the stage in
+effect is 1, 2 or 3 and ``acq_blind_delay`` is 32. A short update therefore sums its gradient over
+the short vectors of its interval alone. This matters for the first short update after a commit
+that sets the delay to 32 in a blind stage, or that hands a forced mode to the automatic mode with
+that delay, because its interval began with the delay of 96. The vectors before the commit are
+left out of its increments but still count in its update values (see Acquisition controller).
+
 The short loop scales the increments of all 31 taps of the four butterfly filters in 8 clocks
 whatever the acquisition tap count, so its minimum interval is ``K_min(N) = 8`` for every
 acquisition tap count N from 3 to 31. It runs at the single delay of 32 vectors, because a queue
@@ -421,8 +428,10 @@ mode from the stage in effect at the vector.
      - Decision-directed, data-aided per output polarization (see Errors).
 
 A commit changes the mode from its own vector on. An interval whose vectors ran in different modes
-sums their errors alike and takes the shift of its last vector. In a forced mode the controller
-keeps its stage and attempt and decides nothing, so every unit keeps its stage as well.
+sums their errors alike and takes the shift of its last vector. A short update is the exception,
+because its gradient leaves out the vectors that did not run in the short loop (see Intervals and
+updates). In a forced mode the controller keeps its stage and attempt and decides nothing, so
+every unit keeps its stage as well.
 
 First-stage calibration
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -189,6 +189,7 @@ class Engine:
         self.capture = None
         self.count = 0
         self.pending = []
+        self.short_vectors = set()
         self.foe = None
         self.reach = min([DELAY] + [int(blk["acq_blind_delay"]) for blk in self.sets
                                     if int(blk["adapt_mode"]) == AUTO])
@@ -337,6 +338,8 @@ class Engine:
             # commit that voids a decision lowers it again inside the interval
             if mode != FROZEN:
                 self.pending.append((v, slot, errors, self.centers(v), dispersion, power, aided))
+                if self.short(settings, stage):
+                    self.short_vectors.add(v)
         self.count += 1
         interval = max(int(settings["adapt_interval"]), MIN_INTERVAL)
         if int(settings["adapt_mode"]) == AUTO and stage <= 3 and int(settings["acq_blind_interval"]):
@@ -427,7 +430,11 @@ class Engine:
         if not short and point != owner.restart_point:
             raise RuntimeError(f"restart point {point} at update {m}, {owner.restart_point} expected")
         used = [entry for entry in self.pending if entry[0] > point]
-        grad_bfly, grad_mimo = self.gradients(used)
+
+        # the short loop forms the errors of its own vectors only, so a short update whose
+        # interval began with the delay of 96 leaves those vectors out of its gradient
+        summed = [entry for entry in used if entry[0] in self.short_vectors] if short else used
+        grad_bfly, grad_mimo = self.gradients(summed)
         aided_all = all(any(entry[6][pol] for entry in used) for pol in range(2))
 
         # step shifts and masks
@@ -587,6 +594,7 @@ class Adapt:
 
     def initializing_commit(self, c, settings):
         # stage 1, attempt 0 from the commit vector, and the decisions that it overtakes are void
+        kept = self.fixed_point if self.fixed_point < c - 1 else -1
         self.controller_reset()
         self.effect = [entry for entry in self.effect if entry[0] < c] + [(c, 1, 0)]
         self.overtaken += [(w, decision["stage"], decision["attempt"]) for w, decision in self.decisions if w >= c]
@@ -598,8 +606,10 @@ class Adapt:
             self.fixed_point = c
             self.guard = int(settings["adapt_guard_updates"])
         else:
-            self.restart_point = max([w - 1 for w, _ in self.decisions] + [-1])
-            self.fixed_point = -1
+            # a commit of a forced mode keeps the earlier commit points of the automatic mode and
+            # ends of stage 0, which it does not void
+            self.fixed_point = kept
+            self.restart_point = max([w - 1 for w, _ in self.decisions] + [kept])
 
     def enter_cal(self, e, end):
         # stage 0 from vector e, stage 1 from end when the record reaches it

@@ -129,13 +129,16 @@ module vn_adapt_cal
 
   // Record starts and initializing commits are counted as the sequencer counts them, but earlier.
   // A restart decided for an update of an older count belongs to a run that this unit has
-  // already left, and the sequencer drops it, so it is dropped here too.
+  // already left, and the sequencer drops it, so it is dropped here too. A soft reset sets the
+  // count to 0 in both, because it can drop an initializing vector that this unit has counted
+  // before the sequencer sees it.
   logic [GEN_W-1:0] gen_q;
   logic             alias_live;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) gen_q <= '0;
-    else if (clear_i || init) gen_q <= gen_q + 1'b1;
+    else if (clear_i) gen_q <= '0;
+    else if (init) gen_q <= gen_q + 1'b1;
   end
 
   assign alias_live = alias_valid_i && alias_gen_i == gen_q && !init;
@@ -717,6 +720,8 @@ module vn_adapt_cal
   `VN_ASSERT(cal_load_ahead, rs_data && tone_run && tone_tag.final_block |-> !load_pend_q)
   `VN_ASSERT(cal_iq_load_ahead, iq_in && iq_last |-> !load_pend_q)
   `VN_ASSERT(cal_alias_idle, alias_live |-> !load_pend_q && !iq_active_q && !iq_wait_q)
+  `VN_ASSERT(cal_alias_from_list, alias_live |-> count_q > 3'd1)
+  `VN_ASSERT(cal_restart_load_idle, restart_load_i |-> !image_busy)
   `VN_COVER(cal_skew_load_c, load_valid_o && load_skew_q)
   `VN_COVER(cal_iq_load_c, load_valid_o && !load_skew_q)
   `VN_COVER(cal_alias_c, alias_live)

@@ -160,7 +160,6 @@ module vn_adapt_cal_image
   `VN_ASSERT(cal_index_in_table,
              rows2_q |-> $signed(idx1_q[0]) >= -8'sd64 && $signed(idx1_q[0]) <= 8'sd64 &&
              $signed(idx1_q[1]) >= -8'sd64 && $signed(idx1_q[1]) <= 8'sd64)
-  `VN_ASSERT(cal_image_quiet, reset_i |-> !image2_q)
 
 endmodule
 

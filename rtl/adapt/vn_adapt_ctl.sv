@@ -144,6 +144,10 @@ module vn_adapt_ctl
   logic                        acquired_q;
   logic                        failed_q;
   logic          [ VIDX_W-1:0] w3_q;
+  logic                        cal_rerun_q;
+  logic                        cal_over;
+  vn_acq_stage_e               stage;
+  logic          [       15:0] n_cur;
 
   // 1: update values and block counts
   logic                        valid1_q;
@@ -275,7 +279,7 @@ module vn_adapt_ctl
   logic                 blocks_met5_q;
 
   always_comb begin
-    unique case (stage_q)
+    unique case (stage)
       STAGE_CMA: thresh = upd_q.cfg.cma_thresh;
       STAGE_RDE: thresh = upd_q.cfg.rde_thresh;
       STAGE_FOE: thresh = upd_q.cfg.eye_thresh;
@@ -346,10 +350,16 @@ module vn_adapt_ctl
   logic          [       2:0] next_state;
   logic          [VIDX_W-1:0] w;
 
+  // An alias restart without imbalance blocks has no end of stage 0 to wait for, and stage 1
+  // takes over at its own w, so an update from w on is decided in stage 1 with n back at 0.
+  assign cal_over = stage_q == STAGE_CAL && !cal_rerun_q && upd_q.vidx >= wlast_q;
+  assign stage    = cal_over ? STAGE_CMA : stage_q;
+  assign n_cur    = cal_over ? '0 : n_q;
+
   assign decide       = valid6_q && live && !passed;
-  assign n_next       = n_q == '1 ? n_q : n_q + 1'b1;
-  assign acquired     = acquired_q || (stage_q == STAGE_DD && lock6_q);
-  assign timeout      = stage_q == STAGE_DD && !acquired && n_next >= upd_q.cfg.lock_updates;
+  assign n_next       = n_cur == '1 ? n_cur : n_cur + 1'b1;
+  assign acquired     = acquired_q || (stage == STAGE_DD && lock6_q);
+  assign timeout      = stage == STAGE_DD && !acquired && n_next >= upd_q.cfg.lock_updates;
   assign due          = !acquired && (timeout || upd_q.fire);
   assign restart      = due && 4'(attempt_q) + 1'b1 < upd_q.cfg.attempts;
   assign next_attempt = restart ? attempt_q + 1'b1 : attempt_q;
@@ -368,8 +378,8 @@ module vn_adapt_ctl
 
   always_comb begin
     change     = 1'b0;
-    next_stage = stage_q;
-    unique case (stage_q)
+    next_stage = stage;
+    unique case (stage)
       STAGE_CMA: begin
         change = below6_q || n_next >= upd_q.cfg.cma_updates;
         next_stage = (modulation_i != MOD_QPSK && upd_q.cfg.rde_updates != '0) ? STAGE_RDE :
@@ -403,6 +413,7 @@ module vn_adapt_ctl
       acquired_q      <= 1'b0;
       failed_q        <= 1'b0;
       w3_q            <= '0;
+      cal_rerun_q     <= 1'b0;
       acq_valid_o     <= 1'b0;
       acq_short_o     <= 1'b0;
       alias_o         <= 1'b0;
@@ -423,6 +434,7 @@ module vn_adapt_ctl
       acquired_q  <= 1'b0;
       failed_q    <= 1'b0;
       w3_q        <= '0;
+      cal_rerun_q <= 1'b0;
       acq_valid_o <= 1'b0;
       alias_o       <= 1'b0;
       alias_trial_q <= 1'b0;
@@ -434,15 +446,18 @@ module vn_adapt_ctl
       cal_o       <= 1'b0;
       fail_o      <= 1'b0;
       if (decide) begin
-        if (stage_q != STAGE_DD && blind_q != '1) blind_q <= blind_q + 1'b1;
+        if (stage inside {STAGE_CMA, STAGE_RDE, STAGE_FOE} && blind_q != '1) begin
+          blind_q <= blind_q + 1'b1;
+        end
         acquired_q <= acquired;
         n_q        <= n_next;
+        stage_q    <= stage;
         if (due && !restart) begin
           failed_q <= 1'b1;
           fail_o   <= !failed_q;
         end
         if (restart || change) begin
-          stage_q <= next_stage;
+          stage_q <= alias_advance ? STAGE_CAL : next_stage;
           attempt_q <= next_attempt;
           state_q <= next_state;
           n_q <= '0;
@@ -450,6 +465,7 @@ module vn_adapt_ctl
           acq_short_o <= upd_q.short_loop;
           alias_o <= alias_advance;
           if (restart) alias_trial_q <= alias_advance;
+          if (alias_advance) cal_rerun_q <= rerun_i;
           cal_o <= alias_advance && rerun_i;
           acq_o <= '{
               valid: 1'b1,
@@ -472,7 +488,10 @@ module vn_adapt_ctl
       end
 
       // the end of stage 0 is a change to stage 1, which restarts the count of the stage
-      if (cal_end_i) n_q <= '0;
+      if (cal_end_i) begin
+        n_q <= '0;
+        if (stage_q == STAGE_CAL) stage_q <= STAGE_CMA;
+      end
     end
   end
 
@@ -512,7 +531,10 @@ module vn_adapt_ctl
              upd_move |-> !valid1_q && !valid2_q && !valid3_q && !valid4_q && !valid5_q && !valid6_q)
   `VN_COVER(ctl_passed_c, valid6_q && live && passed)
   `VN_ASSERT(ctl_event_is_change, acq_valid_o |-> acq_o.restart || acq_o.stage != STAGE_CMA)
-  `VN_ASSERT(ctl_stage_in_range, stage_q inside {STAGE_CMA, STAGE_RDE, STAGE_FOE, STAGE_DD})
+  `VN_ASSERT(ctl_cal_on_alias_trial, stage_q == STAGE_CAL |-> alias_trial_q && attempt_q != '0)
+  `VN_ASSERT(ctl_restart_sends_stage1, acq_valid_o && acq_o.restart |-> acq_o.stage == STAGE_CMA)
+  `VN_COVER(ctl_cal_decide_c, decide && stage_q == STAGE_CAL && !cal_over)
+  `VN_COVER(ctl_cal_over_c, decide && cal_over)
   `VN_ASSERT(ctl_state_behind_attempt, state_q <= attempt_q)
   `VN_ASSERT(ctl_alias_on_restart, alias_o |-> acq_valid_o && acq_o.restart && acq_o.timeout)
   `VN_COVER(ctl_alias_c, alias_o)

@@ -159,8 +159,6 @@ module vn_adapt_seq
   // restart point: the sums restart after it
   logic [POINTS-1:0]             points_valid;
   logic [POINTS-1:0][VIDX_W-1:0] points;
-  logic                          point_valid;
-  logic [VIDX_W-1:0]             point;
 
   // An initializing commit at c voids the decisions of the interval ends from c - 96 on, whose
   // points are c - 1 or later, so it drops them before it adds its own.
@@ -176,15 +174,25 @@ module vn_adapt_seq
           points       = {VIDX_W'(0), points[POINTS-1:1]};
         end
       end
-      if (init_auto) begin
-        points_valid = {points_valid[POINTS-2:0], 1'b1};
-        points       = {points[POINTS-2:0], vec_idx_i};
-      end
+    end
+
+    // a commit on the record's first vector sets its point after the record start clears them
+    if (init_auto) begin
+      points_valid = {points_valid[POINTS-2:0], 1'b1};
+      points       = {points[POINTS-2:0], vec_idx_i};
     end
   end
 
-  assign point_valid = points_valid[0];
-  assign point       = points[0];
+  // The sums restart at every point, because a later decision can be pushed before the vector of
+  // an earlier one has passed.
+  logic at_point;
+
+  always_comb begin
+    at_point = 1'b0;
+    for (int i = 0; i < POINTS; i++) begin
+      if (points_valid[i] && vec_idx_i == points[i]) at_point = 1'b1;
+    end
+  end
 
   // Restart point of the update: changes that take effect after its increments land do not
   // count, so the short loop never waits for a decision that is still in flight.
@@ -265,7 +273,7 @@ module vn_adapt_seq
   assign guarded    = upd && guard != '0;
   assign mag        = det_mag_i[vec_idx_i[CTAP_BLOCK_LOG2]];
   assign empty      = pending;
-  assign discard    = int_end || (point_valid && vec_idx_i == point);
+  assign discard    = int_end || at_point;
 
   assign capture_block = vec_idx_i[VIDX_W-1:CTAP_BLOCK_LOG2];
   assign judged        = upd && !guarded && !empty &&
@@ -357,7 +365,7 @@ module vn_adapt_seq
       singular_q    <= 1'b0;
       det_q         <= '0;
       mode_q        <= ADAPT_FROZEN;
-      gen_q         <= gen_q + 1'b1;
+      gen_q         <= '0;
       point_valid_q <= '0;
       point_q       <= '0;
       stage_q       <= STAGE_CMA;
@@ -488,10 +496,11 @@ module vn_adapt_seq
 
   `VN_ASSERT_KNOWN(seq_valid_known, valid_o)
   `VN_ASSERT(seq_count_below_interval, count_q < 9'(256))
-  `VN_ASSERT(seq_mode_in_use, valid_o |-> mode_o != ADAPT_AUTO)
   `VN_ASSERT(seq_fire_unguarded, fire_o |-> dec_o.upd && !dec_o.guarded)
   `VN_ASSERT(seq_queue_room, push |-> !queue_valid_q[QUEUE-1] || (vec_valid_i && apply))
   `VN_ASSERT(seq_push_alone, !(ctl_valid_i && cal_end_valid_i))
+  `VN_ASSERT(seq_points_increasing,
+             push && !(vec_valid_i && init) && point_valid_q[0] |-> pushed.vidx - 1'b1 > point_q[0])
   `VN_ASSERT(seq_cal_end_ahead, cal_end_valid_i && vec_valid_i |-> vec_idx_i < cal_end_vidx_i - 1'b1)
   `VN_ASSERT(seq_queue_ahead,
              vec_valid_i && queue_valid_q[0] && !init |-> vec_idx_i <= queue_q[0].vidx)

@@ -355,10 +355,75 @@ def blind_short(outdir):
     w.write(outdir, "blind_short")
 
 
+def first_commit(outdir):
+    # an initializing commit of the automatic mode on the record's first data vector, which sets
+    # the restart point to 0: the first interval leaves vector 0 out and the monitor judges no
+    # update of capture block 0
+    w = Writer(np.random.default_rng(9))
+    short = dict(CMA, adapt_mode=4, acq_bfly_taps=31, acq_blind_interval=8, acq_blind_delay=32, adapt_mimo_frozen=1,
+                 adapt_mu_cma_shift=4, adapt_cma_updates=40, foe_mode=1, foe_block_log2=6, acq_foe_blocks=2,
+                 adapt_lock_updates=8, acq_attempts=3, acq_initial=[0, 2, 1], adapt_det_thresh=30000,
+                 adapt_guard_updates=4, phases=32, bps_window=33)
+    case = {"seed": 50, "records": [
+        {"channel": dict(QPSK, symbols=2400), "blk": dict(CMA, adapt_mu_cma_shift=5),
+         "commits": [{"blk": short, "coef_load": 1, "host_coef": {}, "vidx": 0, "block_log2": 6}]},
+        {"channel": dict(QPSK, symbols=2400), "blk": dict(CMA, adapt_mode=4, adapt_cma_updates=3),
+         "commits": [{"blk": dict(CMA, adapt_mode=4, adapt_cma_updates=3, adapt_interval=90), "coef_load": 1,
+                      "host_coef": {}, "vidx": 0, "block_log2": 6}]},
+    ]}
+    w.run(case)
+    w.write(outdir, "first_commit")
+
+
+def clear_entry(outdir):
+    # a soft reset while the start vector of a record that enters stage 0 is between the MIMO input
+    # and the phase-search output, then a record whose lock timeouts make alias restarts, which
+    # only run when the stage-0 unit and the sequencer count the same generation after the reset
+    w = Writer(np.random.default_rng(10))
+    blind = {"prbs_x": "prbs7", "prbs_y": "prbs7"}
+    staged = dict(CMA, adapt_mode=4, adapt_cma_updates=2, foe_mode=1, foe_block_log2=6, acq_foe_blocks=1,
+                  adapt_lock_updates=2, acq_measure_updates=1, acq_attempts=3, acq_initial=[0, 1, 2],
+                  adapt_guard_updates=2, cal_enable=1, cal_alias_zero=0, cal_tone_log2=6, cal_tone_blocks=2,
+                  cal_iq_log2=4, cal_iq_blocks=3, cal_alias_skew=38, cal_alias_eye=65535)
+    skewed = dict(QPSK, skew=[0.4, -0.4, 0.05, -0.05], iq_phase_deg=[8, -4], iq_gain_db=[1, -0.5])
+    case = {"seed": 48, "records": [{"channel": dict(skewed, symbols=6000), "rec": blind, "blk": staged}]}
+    entry = vn_case.plan(case)[0]
+    data, _ = vn_case.record_bytes(entry)
+    rs = vn_model.Model().run(vn_case.model_record(entry, data, [], False)).streams["rs"]
+    start = int(np.flatnonzero(rs.side["sor"])[0])
+    w.run(case, stop=start + 4)
+    w.reset("clear", wait=4)
+    w.stim.append("idle 4")
+    w.stat()
+    w.run(case)
+    w.write(outdir, "clear_entry")
+
+
+def forced_commit(outdir):
+    # stage 0 ends at vector 300 and an initializing commit of forced CMA follows at 320 in the same
+    # interval, which keeps the end of stage 0 as the restart point, so the update at 351 leaves
+    # out the stage-0 vectors
+    w = Writer(np.random.default_rng(11))
+    blind = {"prbs_x": "prbs7", "prbs_y": "prbs7"}
+    staged = dict(CMA, adapt_mode=4, adapt_cma_updates=4, foe_mode=1, foe_block_log2=6, acq_foe_blocks=1,
+                  adapt_lock_updates=4, acq_measure_updates=1, acq_attempts=2, acq_initial=[0, 1],
+                  cal_enable=1, cal_alias_zero=0, cal_tone_log2=6, cal_tone_blocks=2, cal_iq_log2=4,
+                  cal_iq_blocks=3, cal_alias_skew=38)
+    skewed = dict(QPSK, skew=[0.2, -0.2, 0.05, -0.05], iq_phase_deg=[8, -4], iq_gain_db=[1, -0.5])
+    case = {"seed": 51, "records": [
+        {"channel": dict(skewed, symbols=2400), "rec": blind, "blk": staged,
+         "commits": [{"blk": dict(CMA, adapt_mu_cma_shift=4), "coef_load": 1, "host_coef": {}, "vidx": 320,
+                      "block_log2": 6}]},
+    ]}
+    w.run(case)
+    w.write(outdir, "forced_commit")
+
+
 def main():
     outdir = pathlib.Path(sys.argv[1])
     outdir.mkdir(parents=True, exist_ok=True)
-    for make in (modes, commit, guard, snapshot, resets, stages, calibration, blind_short):
+    for make in (modes, commit, guard, snapshot, resets, stages, calibration, blind_short, first_commit,
+                 clear_entry, forced_commit):
         make(outdir)
 
 
