@@ -346,6 +346,27 @@ Each line is a target not met, a check not run or a weakness found so far.
   its top-level tests, because no short 64-QAM record locks.
 - The frequency unit's testbench takes its expected values from a reference of the
   specification written apart from the model by the unit's designer.
+- Two automatic initializing commits on consecutive vectors leave the specification, the model and
+  the RTL with three different restart points (the specification keeps the first commit's vector,
+  the RTL an older point, the model none). No test reaches this.
+- With the shortest stage-0 settings the end of stage 0 reaches the sequencer only about 6 clocks
+  after the entry vector leaves its queue, estimated from the specification's delay table. A probe
+  at those settings passes, and `seq_points_increasing` would fire if the order broke, but no
+  assertion states the margin itself.
+- The host sees CAL_STATUS.STATE cleared when a record start or commit leaves the phase search,
+  about 50 clocks after it reaches the MIMO input, and the other CAL_STATUS fields one clock later
+  than the specification's clock rule. At an alias restart ALIAS and FLIP change one clock after
+  STATE. The tests read these fields after the record, so none of them sees the difference.
+- The adaptation sequencer decides each vector in one long combinational chain (a 32-bit match
+  that selects the stage and its delay, three 32-bit compares and the guard selects), and the
+  restart at every pending point adds two 32-bit compares beside it. The energy-error gain of the
+  short loop's error path and the stage-0 moment scaling each hold two adder levels after a wide
+  shift. These are the first paths to look at if the adaptation engine stops meeting the clock.
+- The butterfly tap mask is written in both the long and the short update path, and the center
+  image of stage 0 repeats the MIMO filter's center set. The short loop's second sequencer leaves
+  its statistics, determinant and update outputs unused, which synthesis removes. Several
+  declarations in the stage-0 files hold more than one name per line, and their local types lack
+  the vn_ prefix.
 - Adaptation updates come at most every 88 vectors and apply 96 vectors late, because the engine
   holds one set of increments at a time. The center taps used by the first-stage mapping and the
   determinant monitor are captured every 64 vectors, and the guard mirrors the X filters as they
