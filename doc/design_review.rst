@@ -298,3 +298,35 @@ specification, the model and the RTL. The tests are described in the verificatio
        status bit.
      - cal_commit, both builds (commits during the pull-in, after it and in the decision-directed
        stage, each locking), and the tone port check of ``make test-resampler``
+   * - 30
+     - After an alias restart the controller took the updates decided before the restart's own
+       vector as stage-1 updates, where the specification keeps stage 0 until its end. The blind
+       update count rose by one, and with one CMA update per stage or no imbalance blocks the
+       stages changed early.
+     - Wrong step schedule and early stage changes after an alias restart
+     - The controller holds stage 0 from an alias restart until stage 0 ends, or until the
+       restart's own vector when no imbalance blocks are set, and counts blind updates only in
+       stages 1 to 3.
+     - cal_restart records 1 and 2 (a step shift after one blind update, no imbalance blocks with
+       one CMA update per stage), both builds
+   * - 31
+     - A soft reset while a record start was between the MIMO input and the phase-search output
+       left the generation counts of stage 0 and of the sequencer one apart, after which stage 0
+       ignored every alias restart and never ended.
+     - Adaptation stops after a soft reset until hardware reset
+     - A soft reset sets both generation counts to zero.
+     - clear_entry in ``make test-adapt``
+   * - 32
+     - An initializing commit on a record's first vector set no restart point, so vector 0 entered
+       the first interval's sums.
+     - Sums that differ from the specification's on a rare commit timing
+     - The restart point of an automatic initializing commit is also set on the record's first
+       vector, and the sums restart at every pending point.
+     - first_commit in ``make test-adapt``
+   * - 33
+     - The short loop sums only the vectors that ran with the short delay, while the
+       specification summed every vector of a mixed interval after a commit from delay 96 to 32.
+     - Model and RTL differ on the first short update after the change
+     - The specification and the model take the short loop's rule. The update values and measure
+       still use every vector after the restart point.
+     - acq_blind_short record 3 (a commit from delay 96 to 32 in a blind stage), both builds
