@@ -307,8 +307,8 @@ specification, the model and the RTL. The tests are described in the verificatio
      - The controller holds stage 0 from an alias restart until stage 0 ends, or until the
        restart's own vector when no imbalance blocks are set, and counts blind updates only in
        stages 1 to 3.
-     - cal_restart records 1 and 2 (a step shift after one blind update, no imbalance blocks with
-       one CMA update per stage), both builds
+     - cal_restart, both builds (two further records, one with a step change after one blind
+       update, one without imbalance blocks and with one CMA update in stage 1)
    * - 31
      - A soft reset while a record start was between the MIMO input and the phase-search output
        left the generation counts of stage 0 and of the sequencer one apart, after which stage 0
@@ -329,4 +329,5 @@ specification, the model and the RTL. The tests are described in the verificatio
      - Model and RTL differ on the first short update after the change
      - The specification and the model take the short loop's rule. The update values and measure
        still use every vector after the restart point.
-     - acq_blind_short record 3 (a commit from delay 96 to 32 in a blind stage), both builds
+     - acq_blind_short, both builds (its third record commits the short delay in stage 1 after
+       blind stages at 96)
