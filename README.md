@@ -139,12 +139,10 @@ The test command, run by CI on a clean clone, is:
 make -j6 lint elab && make -j6 throughput test formal mutants coverage
 ```
 
-A run of `.ci/run` on a clean clone with an empty HOME took 32 minutes (1,930 s) on this 8-core
-machine when idle, on the tree before the first-stage calibration and the short blind loop. The
-top-level models are compiled file by file at -O1, because at Verilator's default of one grouped
-file per job and -Os each took about 25 minutes to compile. A clean-clone run of the tree before the last change to the
-adaptation engine, which moved its ring constants into the package, took 31 minutes (1,887 s)
-while an acquisition run used 2 to 4 of the cores.
+A run of `.ci/run` on a clean clone of the present RTL with an empty HOME took 30 minutes
+(1,817 s) on this 8-core machine when idle. The top-level models are compiled file by file at
+-O1, because at Verilator's default of one grouped file per job and -Os each took about 25
+minutes to compile.
 
 | Target | What it runs |
 | --- | --- |
@@ -187,7 +185,7 @@ Build products go to `build/`. The tools and the commands for them are described
 | Routed netlist proved equal to its RTL, from reset, on the earlier tree | every laid-out unit | 25 of the 27 units and submodules of the first table under Layout proved. vn_adapt_err and vn_foe gave no answer within 1,500 s, and the modules of the second table were not run | `make pnr-equiv-<unit>` |
 | Synthesized netlist of each build (full size), top-level test `short_records` without the bound monitors, earlier tree | pass | pass on both builds, 12 records each bit-exact with the model | `make gate-test-mem`, `make gate-test-stream` |
 | Synthesized netlist of each build started from X: every ready, valid, response and interrupt output known after reset, earlier tree | pass | pass on both builds, 72 clocks through 4 writes and 7 reads | `make gate-xstart-mem`, `make gate-xstart-stream` |
-| Line and branch coverage of the RTL over the 105 top-level test runs, both builds | 90% of lines and of branches | 97.8% of 6,802 lines, 97.1% of 7,606 branches | `make coverage` |
+| Line and branch coverage of the RTL over the 105 top-level test runs, both builds, and the plan's cover points | 90% of lines and of branches, every cover point hit or excluded with its reason | 98.0% of 6,815 lines, 97.5% of 7,557 branches, 63 of 63 cover points hit over the 101 passing runs (the 4 known failures not counted) | `make coverage` |
 | Mutant table, 30 one-line faults, each on a copy of the tree | every row killed or proved equivalent, at most two waived | 27 killed, 2 proved equivalent (M06, M08), 1 waived (M27) | `make mutants` |
 
 ## Layout
@@ -426,11 +424,16 @@ Each line is a target not met, a check not run or a weakness found so far.
   states. The block store's indices and the table index are bounded by assertions.
 - The RAM tiling follows least macro area, which gives 38 small macros for each write-DMA buffer
   and 192 register files for the phase-search window, and layout may prefer fewer, larger tiles.
-- Coverage counts lines and branches as Verilator defines them. Three cover properties outside
-  the plan's table are not reached by a CI test and are reported without failing the job: a
-  push refused because the queue is full (no CI test pushes a ninth descriptor), the write DMA
-  at its largest number of outstanding bursts (the tests peak at 5), and the PRBS checker's
-  all-zero seed (the too-few-ones check refuses that stream first). The per-file figures (`build/cov/report.txt`) show the lowest coverage in
+- Coverage counts lines and branches as Verilator defines them. Thirteen cover properties outside
+  the plan's table had no hit in the CI run and are reported without failing the job:
+  `vn_adapt.adapt_short_and_long_c`, `vn_butterfly.inc_on_load_c`, `vn_butterfly.sor_commit_c`,
+  `vn_foe.foe_cover_events`, `vn_foe_track.foe_track_cover_depth`, `vn_mimo.inc_on_load_c`,
+  `vn_mimo.sor_commit_c`, `vn_prbs_check.zero_seed_c`, `vn_resampler.rs_cover_commit_sor`,
+  `vn_sout.empty_last_beat`, `vn_tb_cover_seq.push_refused_full`, `vn_wdma.outstanding_full` and
+  `vn_win_port.read_timed_out`. Among them, no CI test pushes a ninth descriptor, the write DMA
+  peaks at 5 outstanding bursts, the too-few-ones check refuses an all-zero PRBS stream before
+  the zero-seed check, and no top-level test places a commit on a record's first vector (the
+  unit run `first_commit` of `make test-adapt` does). The per-file figures (`build/cov/report.txt`) show the lowest coverage in
   the arctangent (83% of lines) and the stream input (87%).
 - With the same PRBS polynomial on X and Y the hypotheses with and without polarization swap
   both verify, and the checker reports the lower one.
