@@ -25,8 +25,8 @@ import vn_twin_cal
 FIT_SYMBOLS = 20_000
 SETTLE = 2_048
 TAIL = 128
-BFLY_TAPS, BFLY_CENTER = 31, 15
-MIMO_TAPS, MIMO_CENTER = 15, 7
+BFLY_TAPS, BFLY_CENTER = vn_twin.BFLY_TAPS, vn_twin.BFLY_CENTER
+MIMO_TAPS = vn_twin.MIMO_TAPS
 LAGS = range(-6, 7)
 CLOCK_PPM = -20.0
 
@@ -99,25 +99,8 @@ def record_samples(vectors, field="samp"):
 
 # float stages on record arrays, the arithmetic of the twin
 
-def float_mimo(x, coef):
-    y = np.zeros(x.shape)
-    for o in range(4):
-        for i in range(4):
-            full = np.convolve(x[i], coef[4 * o + i])
-            y[o] += 2.0 * full[MIMO_CENTER:MIMO_CENTER + x.shape[1]]
-    return y
-
-
-def float_bfly(y, coef):
-    pol = np.array([y[0] + 1j * y[1], y[2] + 1j * y[3]])
-    sym = np.zeros((2, y.shape[1] // 2), dtype=complex)
-    for out_pol in range(2):
-        total = np.zeros(y.shape[1], dtype=complex)
-        for in_pol in range(2):
-            full = np.convolve(pol[in_pol], coef[2 * out_pol + in_pol])
-            total += full[BFLY_CENTER:BFLY_CENTER + y.shape[1]]
-        sym[out_pol] = total[0::2]
-    return sym
+float_mimo = vn_twin.mimo_filter
+float_bfly = vn_twin.butterfly
 
 
 def float_derotate(sym, word):

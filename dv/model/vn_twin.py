@@ -118,6 +118,29 @@ def wrapped(turns):
     return (turns + 0.5) % 1.0 - 0.5
 
 
+
+def mimo_filter(x, coef):
+    # 4x4 real filter, twice the input at a center tap of 1.0
+    y = np.zeros(x.shape)
+    for o in range(4):
+        for i in range(4):
+            full = np.convolve(x[i], coef[4 * o + i])
+            y[o] += 2.0 * full[MIMO_CENTER:MIMO_CENTER + x.shape[1]]
+    return y
+
+
+def butterfly(y, coef):
+    # 2x2 complex filter, symbols at the even samples
+    pol = np.array([y[0] + 1j * y[1], y[2] + 1j * y[3]])
+    sym = np.zeros((2, y.shape[1] // 2), dtype=complex)
+    for out_pol in range(2):
+        total = np.zeros(y.shape[1], dtype=complex)
+        for in_pol in range(2):
+            full = np.convolve(pol[in_pol], coef[2 * out_pol + in_pol])
+            total += full[BFLY_CENTER:BFLY_CENTER + y.shape[1]]
+        sym[out_pol] = total[0::2]
+    return sym
+
 class FrequencyLoop:
     # the frequency unit on real numbers: a fixed word, or the coarse estimate of foe_mode 2 from
     # the fourth powers of the kept pairs of its input, summed over every block since the epoch
@@ -289,24 +312,8 @@ class Twin:
         if any(int(item["adapt_mode"]) for item in record.blk_sets):
             return self.adaptive(record, x, outputs, mod)
 
-        # 4x4 real filter, twice the input at a center tap of 1.0
-        coef = self.mimo * active(blk["mimo_taps"], MIMO_TAPS, MIMO_CENTER)[None, :]
-        y = np.zeros_like(x)
-        for o in range(4):
-            for i in range(4):
-                full = np.convolve(x[i], coef[4 * o + i])
-                y[o] += 2.0 * full[MIMO_CENTER:MIMO_CENTER + x.shape[1]]
-
-        # butterfly at the even samples
-        coef = self.bfly * active(blk["bfly_taps"], BFLY_TAPS, BFLY_CENTER)[None, :]
-        pol = np.array([y[0] + 1j * y[1], y[2] + 1j * y[3]])
-        sym = np.zeros((2, x.shape[1] // 2), dtype=complex)
-        for out_pol in range(2):
-            total = np.zeros(x.shape[1], dtype=complex)
-            for in_pol in range(2):
-                full = np.convolve(pol[in_pol], coef[2 * out_pol + in_pol])
-                total += full[BFLY_CENTER:BFLY_CENTER + x.shape[1]]
-            sym[out_pol] = total[0::2]
+        y = mimo_filter(x, self.mimo * active(blk["mimo_taps"], MIMO_TAPS, MIMO_CENTER)[None, :])
+        sym = butterfly(y, self.bfly * active(blk["bfly_taps"], BFLY_TAPS, BFLY_CENTER)[None, :])
 
         # frequency derotation with the exact NCO phase
         if int(blk["foe_mode"]) >= 2:
