@@ -208,6 +208,13 @@ QPSK = {"modulation": "qpsk", "symbols": 3000, "snr_db": 20, "pol_theta": 0.6, "
         "iq_gain_db": [0.8, 0.3], "iq_phase_deg": [6, -4], "skew": [0, 0.1, 0, -0.05]}
 CMA = {"adapt_mode": 1, "adapt_mu_cma_shift": 3, "adapt_mu_mimo_shift": 8, "adapt_interval": 88}
 
+# staged acquisition with stage 0 whose lock timeouts make alias restarts
+STAGE0 = dict(CMA, adapt_mode=4, adapt_cma_updates=2, foe_mode=1, foe_block_log2=6, acq_foe_blocks=1,
+              adapt_lock_updates=2, acq_measure_updates=1, acq_attempts=3, acq_initial=[0, 1, 2],
+              adapt_guard_updates=2, cal_enable=1, cal_alias_zero=0, cal_tone_log2=6, cal_tone_blocks=2,
+              cal_iq_log2=4, cal_iq_blocks=3, cal_alias_skew=38, cal_alias_eye=65535)
+SKEWED = dict(QPSK, skew=[0.4, -0.4, 0.05, -0.05], iq_phase_deg=[8, -4], iq_gain_db=[1, -0.5])
+
 
 def modes(outdir):
     w = Writer(np.random.default_rng(1))
@@ -313,11 +320,8 @@ def calibration(outdir):
     # blind stages with the skew read past the alias margin loaded as zero
     w = Writer(np.random.default_rng(7))
     blind = {"prbs_x": "prbs7", "prbs_y": "prbs7"}
-    staged = dict(CMA, adapt_mode=4, adapt_cma_updates=2, foe_mode=1, foe_block_log2=6, acq_foe_blocks=1,
-                  adapt_lock_updates=2, acq_measure_updates=1, acq_attempts=3, acq_initial=[0, 1, 2],
-                  adapt_guard_updates=2, cal_enable=1, cal_alias_zero=0, cal_tone_log2=6, cal_tone_blocks=2,
-                  cal_iq_log2=4, cal_iq_blocks=3, cal_alias_skew=38, cal_alias_eye=65535)
-    skewed = dict(QPSK, skew=[0.4, -0.4, 0.05, -0.05], iq_phase_deg=[8, -4], iq_gain_db=[1, -0.5])
+    staged = dict(STAGE0)
+    skewed = dict(SKEWED)
     case = {"seed": 48, "records": [
         {"channel": dict(skewed, symbols=6000), "rec": blind, "blk": staged},
         {"channel": dict(skewed, symbols=4000, skew=[0.2, -0.25, 0, 0]), "rec": blind, "blk": dict(staged, cal_enable=0),
@@ -381,11 +385,8 @@ def clear_entry(outdir):
     # only run when the stage-0 unit and the sequencer count the same generation after the reset
     w = Writer(np.random.default_rng(10))
     blind = {"prbs_x": "prbs7", "prbs_y": "prbs7"}
-    staged = dict(CMA, adapt_mode=4, adapt_cma_updates=2, foe_mode=1, foe_block_log2=6, acq_foe_blocks=1,
-                  adapt_lock_updates=2, acq_measure_updates=1, acq_attempts=3, acq_initial=[0, 1, 2],
-                  adapt_guard_updates=2, cal_enable=1, cal_alias_zero=0, cal_tone_log2=6, cal_tone_blocks=2,
-                  cal_iq_log2=4, cal_iq_blocks=3, cal_alias_skew=38, cal_alias_eye=65535)
-    skewed = dict(QPSK, skew=[0.4, -0.4, 0.05, -0.05], iq_phase_deg=[8, -4], iq_gain_db=[1, -0.5])
+    staged = dict(STAGE0)
+    skewed = dict(SKEWED)
     case = {"seed": 48, "records": [{"channel": dict(skewed, symbols=6000), "rec": blind, "blk": staged}]}
     entry = vn_case.plan(case)[0]
     data, _ = vn_case.record_bytes(entry)
