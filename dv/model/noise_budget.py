@@ -212,21 +212,20 @@ def float_multipliers(regs, taps, center, length):
     return values * (active[None, :] if values.ndim == 2 else active[None, :, None])
 
 
-class FloatMimo(vn_mimo.Mimo):
+class FloatTaps:
+    # coefficient registers held as real numbers
     @staticmethod
     def add(regs, value):
         return np.asarray(regs, dtype=float) + value
 
+
+class FloatMimo(FloatTaps, vn_mimo.Mimo):
     @staticmethod
     def multipliers(regs, taps):
         return float_multipliers(regs, taps, vn_mimo.CENTER, vn_mimo.TAPS)
 
 
-class FloatButterfly(vn_butterfly.Butterfly):
-    @staticmethod
-    def add(regs, value):
-        return np.asarray(regs, dtype=float) + value
-
+class FloatButterfly(FloatTaps, vn_butterfly.Butterfly):
     @staticmethod
     def multipliers(regs, taps):
         return float_multipliers(regs, taps, vn_butterfly.CENTER, vn_butterfly.TAPS)

@@ -652,13 +652,7 @@ class Case:
         measure = eye = None
         narrow = stage == DD and self.stage_updates < s["dd_narrow_updates"]
         if len(vectors):
-            # the block's engine takes the slot that rotates with the vector index, every slot is
-            # a diagnostic of the update rate only
-            if s["all_slots"]:
-                slots = np.tile(np.arange(4), len(vectors))
-                vectors = np.repeat(vectors, 4)
-            else:
-                slots = vectors % 4
+            vectors, slots = self.slots(vectors)
             e, measure, aided, eye = self.errors(vectors, slots, stage)
             grad_b, grad_m = self.gradients(vectors, slots, e, self.centers(vectors))
             if stage < DD:
@@ -689,6 +683,13 @@ class Case:
             self.schedule(self.coef_at, self.coef_values, w, (mimo, bfly))
         self.control(m, w, bfly, guarded)
 
+    def slots(self, vectors):
+        # the block's engine takes the slot that rotates with the vector index, every slot is a
+        # diagnostic of the update rate only
+        if self.s["all_slots"]:
+            return np.repeat(vectors, 4), np.tile(np.arange(4), len(vectors))
+        return vectors, vectors % 4
+
     def short_update(self, m, stage, attempt):
         # a blind update of the short loop lands blind_delay after m and its decision the full delay
         # after m, and the controller passes over it while an earlier decision is still ahead of m
@@ -707,11 +708,7 @@ class Case:
         mimo, bfly = mimo.copy(), bfly.copy()
         measure = eye = None
         if len(vectors):
-            if s["all_slots"]:
-                slots = np.tile(np.arange(4), len(vectors))
-                vectors = np.repeat(vectors, 4)
-            else:
-                slots = vectors % 4
+            vectors, slots = self.slots(vectors)
             e, measure, _, eye = self.errors(vectors, slots, stage)
             grad_b, grad_m = self.gradients(vectors, slots, e, self.centers(vectors))
 
