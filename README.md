@@ -175,7 +175,7 @@ Build products go to `build/`. The tools and the commands for them are described
 | Acquisition of the same 200 draws by the staged sequence in the double-precision twin, at the settings of the acquisition records | at least 196 of 200 | Not met: 122 of 200 (16-QAM 93, 64-QAM 29) with stage 0, against 109 (88, 21) without it. On draws 200 to 399, which no setting was tuned on, 122 (87, 35) with stage 0 and 117 (89, 28) without. The earlier documented 113 and 134 on draws 0 to 199 are not reproduced with the front ends computed afresh, and the cause is not found. The twin with the specification's alias rule and short-loop timing gives the same 122 and 122, case by case. The short blind loop with the first stage held locked 7 of draws 0 to 39 against 24 for these settings | `make acquisition-twin ACQ_CASES=200 ACQ_JOBS=2` with `ACQ_TWIN_SETTINGS='{"cal": 1}'` or `'{"cal": 0}'`, and `ACQ_FIRST=200` |
 | The same draws with oracle settings of the twin, measured before the frequency delay changed from 24 to 48 vectors except the last | at least 196 of 200 | first stage at the channel's exact inverse 165 of 200 (96, 69), frequency word at the channel's offset 138 of 200 (82, 56), both 171 of 200 (99, 72) | `make acquisition-twin ACQ_CASES=200 ACQ_JOBS=2 ACQ_ORACLE=cal`, `freq`, `both` |
 | Symbol count within one of samples divided by the ratio, over the front end of the 200 acquisition draws, with the timing pull-in of the twin | 200 of 200 | 200 of 200, worst 0.544 symbol, no slip, measured before the twin read its settings in register units (its self-tests give the same behaviour since) | `make timing-twin ACQ_CASES=200 ACQ_JOBS=2` |
-| Setup slack at the ASAP7 slow corner, 2,500 ps clock, layout estimate of the synthesis tool | 0 ps or more | Stream build met by 100.9 ps (3.60 million cells, 0.711 mm2) on the tree with stage 0, before the short blind loop and the MIMO filter's window copies. Memory build met by 57 ps (3.63 million cells, 0.726 mm2) on the tree before stage 0. On the present tree the adaptation engine alone meets it by 9.6 ps (1.10 million cells, 0.184 mm2). The MIMO filter meets it by 7.7 ps and the butterfly by 2.5 ps on the present RTL, and the other units by 1 to 10 ps on the tree before stage 0. Neither build has been synthesized on the present tree | `make synth` (units one by one, `build/syn/<unit>/synth.log`) |
+| Setup slack at the ASAP7 slow corner, 2,500 ps clock, layout estimate of the synthesis tool | 0 ps or more | Met by both builds on the present RTL. Memory build by 120.3 ps (4.11 million cells, 0.806 mm2), stream build by 9.6 ps (3.99 million cells, 0.777 mm2). The stream build met by 17.5 ps on the tree before the adaptation controller's last fixes, and the memory build by 100.7 ps on the tree before the guard mirror became one module. The adaptation engine alone met by 9.6 ps, the MIMO filter by 7.7 ps and the butterfly by 2.5 ps on earlier RTL, and the other units by 1 to 10 ps on the tree before stage 0 | `make synth` (units one by one, `build/syn/<unit>/synth.log`) |
 | In-band SNR at 8 samples per symbol, 64-QAM, 24 dB channel SNR with white receiver noise | within 1 dB of 24 dB | 24.04 dB (X) and 24.09 dB (Y), and 18.03 dB with the anti-alias filter bypassed | `make test-model` |
 | Fixed-point loss of the chain against the twin in the steady state, converged taps, 16-QAM at 18 dB and 64-QAM at 24 dB (X / Y) | at most 0.3 dB, the accuracy target | Not met on 64-QAM: 0.35 / 0.36 dB, and 0.13 / 0.14 dB on 16-QAM. All of it is the resampler's output saturating at 12 bits, every other unit costs less than 0.005 dB and the adaptation arithmetic at most 0.003 dB | `make noise-budget` |
 | Loss of the phase-search distance quantization against the unquantized twin, QPSK, 16-QAM at 18 dB, 64-QAM at 24 dB | at most 0.1 dB (asserted) | at most 0.04 dB | `make test-model` |
@@ -390,20 +390,19 @@ Each line is a target not met, a check not run or a weakness found so far.
 - A statistics clear takes 4,096 clocks, and symbols that arrive meanwhile are not counted. At most
   one snapshot capture starts per record, and one that runs past the record end continues into the
   next record. The power accumulators round once per vector, in units of 16 LSB squared.
-- The full-size builds were not synthesized on the present tree. The stream build met the clock
-  by 100.9 ps on the tree with stage 0 and the butterfly's carry-select output add, before the
-  short blind loop and the MIMO filter's four window copies, and the memory build by 57 ps on the
-  tree before stage 0. The adaptation engine alone meets it by only 9.6 ps on the present tree
-  (it missed by 148 ps before its increment select and calibration moments were pipelined), the
-  butterfly by 2.5 ps and the MIMO filter by 7.7 ps. At those margins synthesis trades the spare
-  time of the product stages for area, so more RTL pipelining there does not buy margin. Netlists timed with ideal clocks
-  and no buffering show about -2,850 ps on the read address of the adaptation engine's butterfly
-  history RAM, one unbuffered net into the address pins of 28 macros. Synthesis reports 28 nets
-  that drive many register pins in each build, the largest 455 pins in the acquisition controller
-  of the stream build, and leaves their buffers to layout. Units alone show negative netlist
-  slack in the adaptation engine (-2,888 ps), the phase search (-2,391 ps), the write DMA
-  (-934 ps), the butterfly (-358 ps), the MIMO filter (-225 ps), the resampler (-204 ps), the
-  frequency unit (-166 ps), the ingest (-113 ps) and the statistics unit (-95 ps).
+- The stream build meets the clock by only 9.6 ps on the present RTL (a product stage of the
+  anti-alias filter), and the adaptation engine alone met it by 9.6 ps, the butterfly by 2.5 ps
+  and the MIMO filter by 7.7 ps on earlier RTL. At those margins synthesis trades the spare time
+  of the product stages for area, so more RTL pipelining there does not buy margin. The units
+  have not been synthesized one by one on the present RTL. Netlists timed with ideal clocks and
+  no buffering show about -3,400 ps in both builds on the read address of the short loop's
+  butterfly history RAM, where the head of the short loop's error queue passes an adder into one
+  unbuffered net to the address pins of 28 macros. Synthesis reports 28 nets in each build that
+  drive many register pins, among them 603 pins in the stage-0 arctangent of the stream build,
+  and leaves their buffers to layout. Units alone showed negative netlist slack on earlier RTL in
+  the adaptation engine (-2,888 ps), the phase search (-2,391 ps), the write DMA (-934 ps), the
+  butterfly (-358 ps), the MIMO filter (-225 ps), the resampler (-204 ps), the frequency unit
+  (-166 ps), the ingest (-113 ps) and the statistics unit (-95 ps).
 - Layout passes every unit and submodule of `syn/layout/units.txt` laid out so far (see Layout),
   but the rows were measured before the adder tree's carry-select levels and the butterfly
   gradient fix, so vn_adapt_grad_bfly, vn_mimo and vn_butterfly have not been laid out in their
