@@ -191,9 +191,7 @@ def front_fixed(record):
 
 def front_float(record):
     cfg = record.rec_cfg
-    samples, counts = vn_ingest.unpack(record.data, int(cfg["pack"]), cfg["adc_bits"])
-    aligned = vn_ingest.deskew(samples, cfg["deskew"])
-    filtered = vn_twin.antialias(vn_twin.loops(aligned, counts, cfg), cfg["ratio"])
+    filtered = vn_twin.front_end(record.data, cfg)
     return vn_twin.resample(filtered, cfg["ratio"])
 
 

@@ -4,7 +4,6 @@ import numpy as np
 
 import vn_channel
 import vn_config
-import vn_ingest
 import vn_model
 import vn_resampler
 import vn_twin
@@ -127,9 +126,7 @@ def twin_with(record, loop=None, timing=None):
 
 def twin_timing(record, true_ratio, loop):
     cfg = record.rec_cfg
-    samples, counts = vn_ingest.unpack(record.data, int(cfg["pack"]), cfg["adc_bits"])
-    aligned = vn_ingest.deskew(samples, cfg["deskew"])
-    filtered = vn_twin.antialias(vn_twin.loops(aligned, counts, cfg), cfg["ratio"])
+    filtered = vn_twin.front_end(record.data, cfg)
     saved = vn_twin_timing.Loop
     vn_twin_timing.Loop = loop
     try:

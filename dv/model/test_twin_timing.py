@@ -4,7 +4,6 @@ import numpy as np
 
 import vn_channel
 import vn_config
-import vn_ingest
 import vn_targets
 import vn_twin
 import vn_twin_timing
@@ -26,9 +25,7 @@ def run(channel):
     data = vn_channel.pack_record(generated["codes"], generated["adc_bits"], 8)
     cfg = vn_config.rec_settings({"sps": channel["sps"], "modulation": channel["modulation"],
                                   "adc_bits": generated["adc_bits"], "pack": 8})
-    samples, counts = vn_ingest.unpack(data, int(cfg["pack"]), cfg["adc_bits"])
-    aligned = vn_ingest.deskew(samples, cfg["deskew"])
-    filtered = vn_twin.antialias(vn_twin.loops(aligned, counts, cfg), cfg["ratio"])
+    filtered = vn_twin.front_end(data, cfg)
     blk = vn_config.blk_settings(None, LOOP)
     trace = {}
     _, valid = vn_twin_timing.timing_loop(filtered, cfg["ratio"], blk, trace=trace)

@@ -119,6 +119,13 @@ def wrapped(turns):
 
 
 
+def front_end(data, cfg):
+    # unpack, deskew, the ingest loops and the anti-alias filter
+    samples, counts = vn_ingest.unpack(data, int(cfg["pack"]), cfg["adc_bits"])
+    aligned = vn_ingest.deskew(samples, cfg["deskew"])
+    return antialias(loops(aligned, counts, cfg), cfg["ratio"])
+
+
 def mimo_filter(x, coef):
     # 4x4 real filter, twice the input at a center tap of 1.0
     y = np.zeros(x.shape)

@@ -13,7 +13,6 @@ import vn_case
 import vn_const
 import vn_decide
 import vn_foe
-import vn_ingest
 import vn_prbs
 import vn_targets
 import vn_twin
@@ -100,9 +99,7 @@ def front_of(case):
 def front_of_entry(entry):
     data, generated = vn_case.record_bytes(entry)
     cfg, blk = entry["rec_cfg"], entry["blk"]
-    samples, counts = vn_ingest.unpack(data, int(cfg["pack"]), cfg["adc_bits"])
-    aligned = vn_ingest.deskew(samples, cfg["deskew"])
-    filtered = vn_twin.antialias(vn_twin.loops(aligned, counts, cfg), cfg["ratio"])
+    filtered = vn_twin.front_end(data, cfg)
     trace = {}
     x, outputs = timing_front(filtered, cfg["ratio"], blk, trace)
     channel = entry["channel"]

@@ -11,7 +11,6 @@ import sys
 import numpy as np
 
 import vn_case
-import vn_ingest
 import vn_resampler
 import vn_targets
 import vn_twin
@@ -182,9 +181,7 @@ def front_end(entry):
     # filter of the twin
     data, generated = vn_case.record_bytes(entry)
     cfg = entry["rec_cfg"]
-    samples, counts = vn_ingest.unpack(data, int(cfg["pack"]), cfg["adc_bits"])
-    aligned = vn_ingest.deskew(samples, cfg["deskew"])
-    return vn_twin.antialias(vn_twin.loops(aligned, counts, cfg), cfg["ratio"]), cfg
+    return vn_twin.front_end(data, cfg), cfg
 
 
 def study(seed, blk=None):
