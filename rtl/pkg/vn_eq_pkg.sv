@@ -32,6 +32,7 @@ package vn_eq_pkg;
   localparam int unsigned ADC_BITS_MIN = 6;
   localparam int unsigned ADC_BITS_MAX = 10;
   localparam int unsigned SAMP_W = 12;
+  localparam int unsigned RS_SAMP_W = 13;
   localparam int unsigned EQ_W = 14;
   localparam int unsigned SYM_W = 16;
   localparam int unsigned COEF_W = 16;
@@ -139,6 +140,7 @@ package vn_eq_pkg;
 
   // sample and symbol types
   typedef logic signed [SAMP_W-1:0] vn_samp_t;
+  typedef logic signed [RS_SAMP_W-1:0] vn_rs_samp_t;
   typedef logic signed [EQ_W-1:0] vn_eq_t;
 
   typedef struct packed {
@@ -205,15 +207,15 @@ package vn_eq_pkg;
 
   // resampler to mimo
   typedef struct packed {
-    logic                                       valid;
-    vn_side_t                                   side;
-    vn_samp_t [NUM_TRIB-1:0][VEC_SAMPLES-1:0]   samp;
+    logic                                          valid;
+    vn_side_t                                      side;
+    vn_rs_samp_t [NUM_TRIB-1:0][VEC_SAMPLES-1:0]   samp;
   } vn_vec_rs_t;
 
   // resampler to a calibration stage: the ten entries of the symmetric 4x4 timing-tone matrix,
   // (0,0) (1,1) (2,2) (3,3) (0,1) (0,2) (0,3) (1,2) (1,3) (2,3), as real and imaginary parts
   localparam int unsigned TONE_ENTRIES = 10;
-  localparam int unsigned TONE_W = 29;
+  localparam int unsigned TONE_W = 31;
 
   typedef logic signed [TONE_W-1:0] vn_tone_part_t;
 
