@@ -8,7 +8,6 @@ RATIO_FRAC = 28
 STEP_MIN = 0x0A00_0000
 STEP_MAX = 0x4000_0000
 FLUSH_VECTORS = 11
-SAMP_W = 12
 
 
 def clamp_step(ratio):
@@ -41,7 +40,7 @@ def interpolate(samples, positions):
     h2 = 16 * d2 + rnd(d3 * frac, 8)
     h1 = 16 * d1 + rnd(h2 * frac, 12)
     h0 = 16 * d0 + rnd(h1 * frac, 12)
-    return vn_fixed.sat(rnd(h0, 5), SAMP_W)
+    return rnd(h0, 5)
 
 
 def process(samples, ratio, commit_vidx=(), input_error=False, blk_sets=None):
