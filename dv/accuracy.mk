@@ -9,6 +9,8 @@ ACQ_FIRST ?= 0
 ACQ_JOBS ?= 1
 # settings of the twin's acquisition run that replace its defaults, as a JSON object
 ACQ_TWIN_SETTINGS ?= {}
+# block settings of both accuracy records that replace theirs, as a JSON object
+ACC_SETTINGS ?= {}
 # oracle run of the twin: cal, freq or both (empty for none)
 ACQ_ORACLE ?=
 
@@ -19,7 +21,7 @@ BUDGET_SYMBOLS ?= 40000
 
 accuracy: $(TB_OUT)/verilator/mem/stamp
 	$(PYTHON) dv/model/vn_targets.py accuracy --simulator "$(TARGETS_SIM)" --test $(TARGETS_TEST) \
-	  --out $(TARGETS_OUT) --seed $(SEED)
+	  --out $(TARGETS_OUT) --seed $(SEED) --settings '$(ACC_SETTINGS)'
 
 acquisition: $(TB_OUT)/verilator/mem/stamp
 	$(PYTHON) dv/model/vn_targets.py acquisition --simulator "$(TARGETS_SIM)" --test $(TARGETS_TEST) \

@@ -241,23 +241,30 @@ def record_entry(case_path, index):
     return vn_case.plan(case)[index]
 
 
-def accuracy_case():
+def accuracy_case(settings=None):
     # the channels of the accuracy case file, with the block-class sets of the acquisition draws
+    # and any fields of settings in place of theirs
     with open(os.path.join(CASES, "accuracy.json")) as handle:
         case = json.load(handle)
     case["defaults"]["blk"] = dict(BLOCK)
     for record, (modulation, _) in zip(case["records"], POINTS):
-        record["blk"] = dict(FORMATS[modulation])
+        record["blk"] = dict(FORMATS[modulation], **(settings or {}))
     return case
 
 
 def accuracy(args):
     simulator = args.simulator.split()
-    out_dir = os.path.join(args.out, "accuracy")
+    settings = json.loads(args.settings)
+    unknown = sorted(set(settings) - set(BLOCK))
+    if unknown:
+        raise SystemExit(f"not a block setting of the accuracy records: {', '.join(unknown)}")
+    out_dir = os.path.join(args.out, "accuracy" if not settings else "accuracy-settings")
     os.makedirs(out_dir, exist_ok=True)
     case_path = os.path.join(out_dir, "case.json")
     with open(case_path, "w") as handle:
-        json.dump(accuracy_case(), handle, indent=1)
+        json.dump(accuracy_case(settings), handle, indent=1)
+    if settings:
+        print(f"block settings replaced in both records: {json.dumps(settings, sort_keys=True)}")
     started = time.time()
     reasons = simulate(case_path, out_dir, simulator, args.test, args.seed)
     print(f"simulation and model comparison: {'; '.join(reasons) or 'bit-exact'} "
@@ -458,6 +465,7 @@ def main(argv=None):
     parser.add_argument("--cases", type=int, default=4)
     parser.add_argument("--first", type=int, default=0)
     parser.add_argument("--jobs", type=int, default=1, help="acquisition cases run at once")
+    parser.add_argument("--settings", default="{}", help="accuracy: block settings in place of the defaults, a JSON object")
     args = parser.parse_args(argv)
     return accuracy(args) if args.target == "accuracy" else acquisition(args)
 
