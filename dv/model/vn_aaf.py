@@ -1,6 +1,5 @@
 import numpy as np
 
-import vn_fixed
 
 DELAY = 7
 ONE = 1 << 14
@@ -46,7 +45,7 @@ def filter_samples(samples, ratio):
                 z += tap * padded[:, shift:shift + count]
             elif count + shift > 0:
                 z[:, -shift:] += tap * samples[:, :count + shift]
-    return vn_fixed.sat((z + (ONE >> 1)) >> 14, 12)
+    return (z + (ONE >> 1)) >> 14
 
 
 def group_counts(counts):

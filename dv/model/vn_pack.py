@@ -7,7 +7,7 @@ SIDE = [("sor", 1, ()), ("eor", 1, ()), ("commit", 1, ()), ("err", 1, ()),
 
 LAYOUTS = {
     "grp": [("valid", 1, ()), ("first", 1, ()), ("last", 1, ()), ("err", 1, ()),
-            ("count", 5, ()), ("samp", 12, (4, 16))],
+            ("count", 5, ()), ("samp", 13, (4, 16))],
     "rs": [("valid", 1, ())] + SIDE + [("samp", 13, (4, 8))],
     "mimo": [("valid", 1, ())] + SIDE + [("samp", 14, (4, 8))],
     "bfly": [("valid", 1, ())] + SIDE + [("sym", 14, (2, 4, 2))],

@@ -40,7 +40,7 @@ def interpolate(samples, positions):
     h2 = 16 * d2 + rnd(d3 * frac, 8)
     h1 = 16 * d1 + rnd(h2 * frac, 12)
     h0 = 16 * d0 + rnd(h1 * frac, 12)
-    return rnd(h0, 5)
+    return vn_fixed.sat(rnd(h0, 5), 13)
 
 
 def process(samples, ratio, commit_vidx=(), input_error=False, blk_sets=None):

@@ -197,12 +197,12 @@ package vn_eq_pkg;
 
   // ingest to resampler, up to GRP_SAMPLES per tributary
   typedef struct packed {
-    logic                                       valid;
-    logic                                       first;
-    logic                                       last;
-    logic                                       err;
-    logic [GRP_COUNT_W-1:0]                     count;
-    vn_samp_t [NUM_TRIB-1:0][GRP_SAMPLES-1:0]   samp;
+    logic                                          valid;
+    logic                                          first;
+    logic                                          last;
+    logic                                          err;
+    logic [GRP_COUNT_W-1:0]                        count;
+    vn_rs_samp_t [NUM_TRIB-1:0][GRP_SAMPLES-1:0]   samp;
   } vn_grp_t;
 
   // resampler to mimo
