@@ -9,23 +9,25 @@ module vn_farrow
     input logic rst_ni,
     input logic clear_i,
 
-    input logic                valid_i,
-    input vn_samp_t [     3:0] tap_i,
-    input logic     [MU_W-1:0] mu_i,
+    input logic                   valid_i,
+    input vn_rs_samp_t [     3:0] tap_i,
+    input logic        [MU_W-1:0] mu_i,
 
-    output logic     valid_o,
-    output vn_samp_t samp_o
+    output logic        valid_o,
+    output vn_rs_samp_t samp_o
 );
 
   localparam int unsigned STAGES = 9;
   localparam int unsigned GUARD = 4;
-  localparam int unsigned H_W = 21;
+  localparam int unsigned H_W = 22;
   localparam int unsigned P_W = H_W + MU_W + 1;
-  localparam int unsigned D_W = 16;
+  localparam int unsigned D_W = 17;
   localparam int signed HALF_A = 1 << (MU_W - GUARD - 1);
   localparam int signed HALF_B = 1 << (MU_W - 1);
-  localparam logic signed [SAMP_W-1:0] SAMP_MAX = {1'b0, {(SAMP_W - 1) {1'b1}}};
-  localparam logic signed [SAMP_W-1:0] SAMP_MIN = {1'b1, {(SAMP_W - 1) {1'b0}}};
+  localparam int signed PEAK_LOW = -(5 << (RS_SAMP_W - 3));
+  localparam int signed PEAK_HIGH = -PEAK_LOW - 1;
+  localparam logic signed [RS_SAMP_W-1:0] SAMP_MAX = {1'b0, {(RS_SAMP_W - 1) {1'b1}}};
+  localparam logic signed [RS_SAMP_W-1:0] SAMP_MIN = {1'b1, {(RS_SAMP_W - 1) {1'b0}}};
 
   logic [STAGES-1:0] valid_q;
 
@@ -58,21 +60,21 @@ module vn_farrow
   end
 
   // coefficient pre-sums
-  logic signed [  SAMP_W:0] diff_a_q;
-  logic signed [  SAMP_W:0] diff_b_q;
-  logic signed [  SAMP_W:0] diff_c_q;
-  logic signed [SAMP_W+2:0] outer_q;
-  logic signed [SAMP_W+2:0] center5_q;
-  vn_samp_t                 center_q;
-  vn_samp_t                 far_q;
+  logic signed [  RS_SAMP_W:0] diff_a_q;
+  logic signed [  RS_SAMP_W:0] diff_b_q;
+  logic signed [  RS_SAMP_W:0] diff_c_q;
+  logic signed [RS_SAMP_W+2:0] outer_q;
+  logic signed [RS_SAMP_W+2:0] center5_q;
+  vn_rs_samp_t                 center_q;
+  vn_rs_samp_t                 far_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_i) begin
-      diff_a_q  <= (SAMP_W + 1)'(tap_i[2]) - (SAMP_W + 1)'(tap_i[0]);
-      diff_b_q  <= (SAMP_W + 1)'(tap_i[3]) - (SAMP_W + 1)'(tap_i[0]);
-      diff_c_q  <= (SAMP_W + 1)'(tap_i[1]) - (SAMP_W + 1)'(tap_i[2]);
-      outer_q   <= ((SAMP_W + 3)'(tap_i[0]) <<< 1) + ((SAMP_W + 3)'(tap_i[2]) <<< 2);
-      center5_q <= ((SAMP_W + 3)'(tap_i[1]) <<< 2) + (SAMP_W + 3)'(tap_i[1]);
+      diff_a_q  <= (RS_SAMP_W + 1)'(tap_i[2]) - (RS_SAMP_W + 1)'(tap_i[0]);
+      diff_b_q  <= (RS_SAMP_W + 1)'(tap_i[3]) - (RS_SAMP_W + 1)'(tap_i[0]);
+      diff_c_q  <= (RS_SAMP_W + 1)'(tap_i[1]) - (RS_SAMP_W + 1)'(tap_i[2]);
+      outer_q   <= ((RS_SAMP_W + 3)'(tap_i[0]) <<< 1) + ((RS_SAMP_W + 3)'(tap_i[2]) <<< 2);
+      center5_q <= ((RS_SAMP_W + 3)'(tap_i[1]) <<< 2) + (RS_SAMP_W + 3)'(tap_i[1]);
       center_q  <= tap_i[1];
       far_q     <= tap_i[3];
     end
@@ -147,11 +149,15 @@ module vn_farrow
       end else if (rounded < (H_W - GUARD)'(SAMP_MIN)) begin
         samp_o <= SAMP_MIN;
       end else begin
-        samp_o <= SAMP_W'(rounded);
+        samp_o <= RS_SAMP_W'(rounded);
       end
     end
   end
 
+  // the kernel gains at most 1.25 over the input range
+  `VN_ASSERT(rs_farrow_peak,
+             valid_q[7] |-> rounded >= (H_W - GUARD)'(PEAK_LOW) &&
+                            rounded <= (H_W - GUARD)'(PEAK_HIGH))
   `VN_ASSERT_KNOWN(rs_farrow_valid_known, valid_o)
   `VN_ASSERT_KNOWN(rs_farrow_samp_known, valid_o ? samp_o : '0)
 

@@ -63,12 +63,12 @@ module vn_resampler
   assign restart = clear_i || rec_start_i;
 
   // buffer
-  logic                                buf_read;
-  logic     [   OCC_W-1:0]             buf_retire;
-  logic     [   OCC_W-1:0]             occupancy;
-  logic                                in_ended;
-  logic                                in_error;
-  vn_samp_t [NUM_TRIB-1:0][WINDOW-1:0] window;
+  logic                                   buf_read;
+  logic        [   OCC_W-1:0]             buf_retire;
+  logic        [   OCC_W-1:0]             occupancy;
+  logic                                   in_ended;
+  logic                                   in_error;
+  vn_rs_samp_t [NUM_TRIB-1:0][WINDOW-1:0] window;
 
   vn_rs_buffer #(
       .DEPTH (RS_BUF_SAMPLES),
@@ -351,9 +351,9 @@ module vn_resampler
   end
 
   // window past the record end reads as zero, index -1 is the held sample
-  vn_samp_t [   NUM_TRIB-1:0][WINDOW-1:0] window_masked;
-  vn_samp_t [   NUM_TRIB-1:0]             tail_q;
-  logic     [VEC_SAMPLES-1:0]             slot_valid;
+  vn_rs_samp_t [   NUM_TRIB-1:0][WINDOW-1:0] window_masked;
+  vn_rs_samp_t [   NUM_TRIB-1:0]             tail_q;
+  logic        [VEC_SAMPLES-1:0]             slot_valid;
 
   always_comb begin
     for (int k = 0; k < NUM_TRIB; k++) begin
@@ -385,7 +385,7 @@ module vn_resampler
   end
 
   // four taps per output, over the span of indices each slot can reach
-  typedef vn_samp_t [NUM_TRIB-1:0][VEC_SAMPLES-1:0][3:0] taps_t;
+  typedef vn_rs_samp_t [NUM_TRIB-1:0][VEC_SAMPLES-1:0][3:0] taps_t;
 
   logic                                 select_valid_q;
   vn_side_t                             select_side_q;
@@ -417,7 +417,7 @@ module vn_resampler
         mu_q[s] <= slot_valid[s] ? offset_q[s][RATIO_FRAC-1-:MU_W] : '0;
         for (int k = 0; k < NUM_TRIB; k++) begin
           for (int t = 0; t < 4; t++) begin
-            vn_samp_t picked;
+            vn_rs_samp_t picked;
             picked = '0;
             for (int c = (5 * s) / 8; c <= 4 * s; c++) begin
               if (base == 6'(c)) begin
@@ -436,8 +436,8 @@ module vn_resampler
   end
 
   // interpolators
-  logic [NUM_TRIB-1:0][VEC_SAMPLES-1:0] farrow_valid;
-  vn_samp_t [NUM_TRIB-1:0][VEC_SAMPLES-1:0] farrow_samp;
+  logic        [NUM_TRIB-1:0][VEC_SAMPLES-1:0] farrow_valid;
+  vn_rs_samp_t [NUM_TRIB-1:0][VEC_SAMPLES-1:0] farrow_samp;
 
   for (genvar k = 0; k < NUM_TRIB; k++) begin : g_trib
     for (genvar s = 0; s < VEC_SAMPLES; s++) begin : g_slot

@@ -18,10 +18,10 @@ module vn_rs_buffer
     input logic                       read_i,
     input logic [$clog2(DEPTH+1)-1:0] retire_i,
 
-    output logic     [$clog2(DEPTH+1)-1:0]             occupancy_o,
-    output logic                                       ended_o,
-    output logic                                       error_o,
-    output vn_samp_t [       NUM_TRIB-1:0][WINDOW-1:0] window_o
+    output logic        [$clog2(DEPTH+1)-1:0]             occupancy_o,
+    output logic                                          ended_o,
+    output logic                                          error_o,
+    output vn_rs_samp_t [       NUM_TRIB-1:0][WINDOW-1:0] window_o
 );
 
   localparam int unsigned BANKS = GRP_SAMPLES;
@@ -32,7 +32,7 @@ module vn_rs_buffer
   localparam int unsigned ROW_W = $clog2(ROWS);
   localparam int unsigned OCC_W = $clog2(DEPTH + 1);
 
-  typedef vn_samp_t [NUM_TRIB-1:0] column_t;
+  typedef vn_rs_samp_t [NUM_TRIB-1:0] column_t;
 
   column_t [       ROWS-1:0][BANKS-1:0] store_q;
 

@@ -19,7 +19,7 @@ module vn_ted
   localparam int unsigned HISTORY = 3;
   localparam int unsigned WINDOW = VEC_SAMPLES + HISTORY;
   localparam int unsigned EDGES = VEC_SAMPLES + 1;
-  localparam int unsigned EDGE_W = SAMP_W + 1;
+  localparam int unsigned EDGE_W = RS_SAMP_W + 1;
   localparam int unsigned PROD_W = 2 * EDGE_W - 1;
   localparam int unsigned GROUP_W = PROD_W + 2;
   localparam int unsigned SUM_W = TONE_W + 1;
@@ -60,8 +60,8 @@ module vn_ted
 
   // input vector and history
   logic used;
-  vn_samp_t [NUM_TRIB-1:0][HISTORY-1:0] history_q;
-  vn_samp_t [NUM_TRIB-1:0][WINDOW-1:0] window;
+  vn_rs_samp_t [NUM_TRIB-1:0][HISTORY-1:0] history_q;
+  vn_rs_samp_t [NUM_TRIB-1:0][WINDOW-1:0] window;
 
   assign used = vec_i.valid && !vec_i.side.flush && !vec_i.side.eor;
 

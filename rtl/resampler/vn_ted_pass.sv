@@ -3,7 +3,7 @@
 module vn_ted_pass
   import vn_eq_pkg::*;
 #(
-    parameter int unsigned SOURCE_W = 45,
+    parameter int unsigned SOURCE_W = 47,
     parameter int unsigned TREE_W   = 38
 ) (
     input logic clk_i,

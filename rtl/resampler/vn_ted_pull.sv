@@ -31,7 +31,7 @@ module vn_ted_pull
     output logic signed [RATIO_W-1:0] rate_o
 );
 
-  localparam int unsigned SMOOTH_W = 45;
+  localparam int unsigned SMOOTH_W = 47;
   localparam int unsigned TREE_W = 38;
   localparam int unsigned LAG_W = 41;
   localparam int unsigned REF_W = 36;
@@ -240,6 +240,11 @@ module vn_ted_pull
           .carry_i(1'b0),
           .sum_o  (block_d[e][part])
       );
+
+      // smoother and sub-block stay below 2**45
+      `VN_ASSERT(pull_smooth_range,
+                 event_used |-> smooth_d[e][part][SMOOTH_W-1] == smooth_d[e][part][SMOOTH_W-2] &&
+                                block_d[e][part][SMOOTH_W-1] == block_d[e][part][SMOOTH_W-2])
     end
   end
 
@@ -275,6 +280,7 @@ module vn_ted_pull
 
   logic pass_start;
   logic pass_normalize;
+  logic lag_forward;
   pass_e pass_kind;
   logic [TONE_ENTRIES-1:0][1:0][SMOOTH_W-1:0] pass_source;
   half_t [TONE_ENTRIES-1:0][1:0] pass_direct, pass_other;
@@ -313,7 +319,13 @@ module vn_ted_pull
       pass_start  = 1'b1;
       pass_kind   = PASS_LAG;
       pass_source = block_q;
-      pass_other  = (lag_block_q >= cfg_q.lag) ? store_q[lag_block_q-cfg_q.lag] : '0;
+      if (lag_block_q < cfg_q.lag) begin
+        pass_other = '0;
+      end else if (lag_forward) begin
+        pass_other = pass_operand;
+      end else begin
+        pass_other = store_q[lag_block_q-cfg_q.lag];
+      end
     end else if (turn_active_q) begin
       pass_start     = 1'b1;
       pass_normalize = 1'b0;
@@ -379,6 +391,11 @@ module vn_ted_pull
       stage_valid_q <= {stage_valid_q[2:0], pass_start};
     end
   end
+
+  // Take the previous sub-block from the pass while it is still on its way into the store,
+  // because sub-blocks of one vector start their lag passes on consecutive clocks.
+  assign lag_forward = stage_valid_q[0] && kind_q[0] == PASS_LAG &&
+                       pass_block_q[0] == lag_block_q - cfg_q.lag;
 
   // lag sum
   logic signed [LAG_W-1:0] lag_re_q, lag_im_q, lag_re_d, lag_im_d;

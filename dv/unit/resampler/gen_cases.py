@@ -16,7 +16,9 @@ import vn_resampler  # noqa: E402
 ONE = 1 << 28
 GROUP_MAX = 16
 SIDE_BITS = ("sor", "eor", "commit", "err", "flush", "leadin")
-TONE_W = 29
+RS_SAMP_W = 13
+TONE_W = 31
+AAF_PEAK = 3457
 PULL_FIELDS = ("timing_pull_sub_log2", "timing_pull_blocks", "timing_pull_lag", "timing_smooth_shift",
                "timing_diagonal", "timing_pull_enable", "timing_target", "timing_ramp_shift")
 
@@ -30,6 +32,15 @@ def make_samples(rng, count, amplitude):
         return rng.integers(-2048, 2048, size=(4, count))
     if amplitude == "edge":
         return rng.choice([-2048, 2047], size=(4, count))
+    if amplitude == "wide":
+        return rng.integers(-AAF_PEAK, AAF_PEAK + 1, size=(4, count))
+    if amplitude == "edge13":
+        return rng.choice([-4096, 4095], size=(4, count))
+    if amplitude in ("pairs", "pairs_aaf"):
+        # pairs of one sign, which the kernel overshoots by up to a quarter between them
+        high = 2047 if amplitude == "pairs" else AAF_PEAK
+        pattern = np.array([high, high, -high - 1, -high - 1], dtype=np.int64)
+        return np.stack([np.resize(np.roll(pattern, k), count) for k in range(4)])
     t = np.arange(count)
     tone = np.stack([np.cos(2 * np.pi * f * t + p) for f, p in
                      ((0.11, 0.0), (0.11, 1.3), (0.23, 0.4), (0.07, 2.0))])
@@ -81,7 +92,8 @@ def write_case(out, rng, ratio, count, *, error=False, half=False, block_log2=0,
               f"{loop['timing_closed']} {loop['timing_kp_shift']} {loop['timing_ki_shift']} "
               f"{loop['timing_clamp']} {integ:08x} {pull} {rate:08x}\n")
     for t in range(count):
-        out.write("S " + " ".join(f"{int(v) & 0xfff:03x}" for v in samples[:, t]) + "\n")
+        out.write("S " + " ".join(f"{int(v) & ((1 << RS_SAMP_W) - 1):04x}" for v in samples[:, t])
+                  + "\n")
     for size, gap in groups:
         out.write(f"G {size} {gap}\n")
     samp = vec.data["samp"]
@@ -92,7 +104,7 @@ def write_case(out, rng, ratio, count, *, error=False, half=False, block_log2=0,
         bits = 0
         for position, name in enumerate(SIDE_BITS):
             bits |= int(vec.side[name][n]) << position
-        words = " ".join(f"{int(samp[n, k, s]) & 0xfff:03x}"
+        words = " ".join(f"{int(samp[n, k, s]) & ((1 << RS_SAMP_W) - 1):04x}"
                          for k in range(4) for s in range(8))
         out.write(f"V {bits:02x} {int(vec.side['nvalid'][n])} {int(retired[n])} "
                   f"{int(step[n]):08x} {words}\n")
@@ -152,8 +164,18 @@ def main():
         write_case(out, rng, 0x0800_0000, 300)
         write_case(out, rng, 0x5000_0000, 300)
 
-        # saturation and small signals
+        # 12-bit pairs past the 12-bit range, pairs at the filter's peak into the saturation,
+        # inputs over the whole 13-bit range, and small signals
+        for sps in (3.0, 2.6):
+            vec = write_case(out, rng, ratio_of(sps), 900, amplitude="pairs", full_groups=True)
+            if vec.data["samp"].min() >= -2048 or vec.data["samp"].max() <= 2047:
+                raise SystemExit(f"12-bit pairs at {sps} samples per symbol stay within 12 bits")
+            vec = write_case(out, rng, ratio_of(sps), 900, amplitude="pairs_aaf", gap_percent=10)
+            if vec.data["samp"].min() != -4096 or vec.data["samp"].max() != 4095:
+                raise SystemExit(f"pairs at {sps} samples per symbol miss the 13-bit saturation")
         write_case(out, rng, ratio_of(2.6), 900, amplitude="edge")
+        write_case(out, rng, ratio_of(1.7), 900, amplitude="edge13")
+        write_case(out, rng, ratio_of(4.4), 1300, amplitude="wide", gap_percent=20)
         write_case(out, rng, ratio_of(5.7), 900, amplitude=1500.0)
 
         # empty and short records, ends with and without error
@@ -186,7 +208,7 @@ def main():
                        block_log2=int(rng.integers(0, 6)),
                        commit_at=int(rng.integers(-1, 200)),
                        gap_percent=int(rng.choice([0, 10, 50])),
-                       amplitude=("full", "edge", 300.0, 1800.0)[int(rng.integers(0, 4))])
+                       amplitude=("full", "edge", "wide", 300.0, 1800.0)[int(rng.integers(0, 5))])
 
         # timing loop closed against a sample-clock offset inside the tracking range of its
         # clamp (244 ppm at 2 samples per symbol, 148 ppm at 3.3 with the largest clamp)

@@ -89,14 +89,14 @@ module tb_resampler;
   int                ramp_shift;
   logic [RATIO_W-1:0] expect_rate;
 
-  vn_samp_t          samples            [MAX_SAMPLES] [NUM_TRIB];
+  vn_rs_samp_t       samples            [MAX_SAMPLES] [NUM_TRIB];
   int                group_size         [ MAX_GROUPS];
   int                group_gap          [ MAX_GROUPS];
   logic        [7:0] exp_bits           [MAX_VECTORS];
   int                exp_nvalid         [MAX_VECTORS];
   int                exp_retired        [MAX_VECTORS];
   logic [RATIO_W-1:0] exp_step          [MAX_VECTORS];
-  vn_samp_t          exp_samp           [MAX_VECTORS] [NUM_TRIB] [VEC_SAMPLES];
+  vn_rs_samp_t       exp_samp           [MAX_VECTORS] [NUM_TRIB] [VEC_SAMPLES];
   vn_tone_part_t     exp_tone           [MAX_VECTORS] [TONE_ENTRIES] [2];
 
   // scoreboard state
@@ -344,17 +344,21 @@ module tb_resampler;
       $fatal(1, "record too large for the testbench");
     for (int t = 0; t < count; t++) begin
       code = $fscanf(fd, " S %h %h %h %h", value[0], value[1], value[2], value[3]);
-      for (int k = 0; k < NUM_TRIB; k++) samples[t][k] = SAMP_W'(value[k]);
+      if (code != 4) $fatal(1, "bad sample line %0d", t);
+      for (int k = 0; k < NUM_TRIB; k++) samples[t][k] = RS_SAMP_W'(value[k]);
     end
     for (int g = 0; g < group_count; g++) begin
       code = $fscanf(fd, " G %d %d", group_size[g], group_gap[g]);
+      if (code != 2) $fatal(1, "bad group line %0d", g);
     end
     for (int n = 0; n < total_vectors; n++) begin
       code = $fscanf(fd, " V %h %d %d %h", exp_bits[n], exp_nvalid[n], exp_retired[n], exp_step[n]);
+      if (code != 4) $fatal(1, "bad vector line %0d", n);
       for (int k = 0; k < NUM_TRIB; k++) begin
         for (int s = 0; s < VEC_SAMPLES; s++) begin
           code = $fscanf(fd, " %h", value[0]);
-          exp_samp[n][k][s] = SAMP_W'(value[0]);
+          if (code != 1) $fatal(1, "bad sample word of vector %0d", n);
+          exp_samp[n][k][s] = RS_SAMP_W'(value[0]);
         end
       end
       if (n < data_vectors) begin

@@ -1,0 +1,115 @@
+#!/usr/bin/env python3
+"""Write the timing detector testbench cases, with tones, phases and rates from the reference model."""
+
+import argparse
+import pathlib
+import sys
+
+import numpy as np
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
+
+import vn_resampler  # noqa: E402
+
+RS_SAMP_W = 13
+TONE_W = 31
+SAMP_HIGH = (1 << (RS_SAMP_W - 1)) - 1
+SAMP_LOW = -(1 << (RS_SAMP_W - 1))
+PULL_FIELDS = ("timing_pull_sub_log2", "timing_pull_blocks", "timing_pull_lag", "timing_smooth_shift",
+               "timing_diagonal", "timing_pull_enable")
+
+
+def pairs(count, shifts, flip=1):
+    # full-scale pairs of one sign; tributaries one sample apart give cross tones at their bound
+    pattern = np.array([SAMP_HIGH, SAMP_HIGH, SAMP_LOW, SAMP_LOW], dtype=np.int64)
+    if flip < 0:
+        pattern = -1 - pattern
+    return np.stack([np.resize(np.roll(pattern, shift), count) for shift in shifts])
+
+
+def make_samples(rng, vectors, kind):
+    count = 8 * vectors
+    if kind == "random":
+        return rng.integers(SAMP_LOW, SAMP_HIGH + 1, size=(4, count))
+    if kind == "edge":
+        return rng.choice([SAMP_LOW, SAMP_HIGH], size=(4, count))
+    if kind == "pairs":
+        return pairs(count, (0, 1, 0, 1))
+    if kind == "pairs_flip":
+        return pairs(count, (0, 3, 1, 2), flip=-1)
+    raise ValueError(kind)
+
+
+def write_record(out, rng, vectors, kind, *, gap=0, flush=2, sub_log2=3, blocks=4, lag=1,
+                 smooth=6, diagonal=0, enable=1):
+    samples = make_samples(rng, vectors, kind)
+    tones, _ = vn_resampler.tributary_tones(samples, np.zeros((4, 3), dtype=np.int64))
+    limit = 1 << (TONE_W - 1)
+    if np.any(tones < -limit) or np.any(tones >= limit):
+        raise SystemExit(f"tone outside {TONE_W} bits")
+
+    first = {"timing_pull_sub_log2": sub_log2, "timing_pull_blocks": blocks, "timing_pull_lag": lag,
+             "timing_smooth_shift": smooth, "timing_diagonal": diagonal, "timing_pull_enable": enable}
+    loop = vn_resampler.PullIn(0x2000_0000, first)
+    used = vectors - 1
+    phases = loop.detect(0, tones[:used]) if used else np.zeros(0, dtype=np.int64)
+    handover = loop.handover
+
+    pull = " ".join(str(int(first[name])) for name in PULL_FIELDS)
+    out.write(f"R {vectors} {gap} {flush} {handover} {pull} {int(loop.rate) & 0xFFFF_FFFF:08x}\n")
+    for n in range(vectors):
+        bits = int(n == 0) | (int(n == vectors - 1) << 1)
+        words = " ".join(f"{int(v) & ((1 << RS_SAMP_W) - 1):04x}"
+                         for v in samples[:, 8 * n:8 * n + 8].reshape(-1))
+        parts = " ".join(f"{int(tones[n, part * 10 + e]) & ((1 << TONE_W) - 1):08x}"
+                         for e in range(10) for part in range(2))
+        phase = int(phases[n]) & 0xFFFF if n < used else 0
+        out.write(f"V {bits} {words}\nT {parts} {phase:04x}\n")
+    return tones, loop
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("out", type=pathlib.Path)
+    args = parser.parse_args()
+    rng = np.random.default_rng(args.seed)
+
+    with args.out.open("w") as out:
+        # tones over the whole 13-bit range, with gaps between vectors
+        for kind in ("random", "edge", "pairs", "pairs_flip"):
+            write_record(out, rng, 40, kind, gap=int(rng.integers(0, 3)))
+        for vectors in (1, 2, 3):
+            write_record(out, rng, vectors, "edge", gap=1)
+
+        # cross tones at their bound of 16 * 8191**2
+        tones, _ = write_record(out, rng, 200, "pairs", sub_log2=2, blocks=3, lag=2, smooth=4)
+        if int(np.max(np.abs(tones))) != 16 * (SAMP_HIGH - SAMP_LOW) ** 2:
+            raise SystemExit("pairs record misses the tone bound")
+
+        # smoother and sub-block sums near their bound of 2**45 with the longest averages
+        _, loop = write_record(out, rng, 24000, "pairs", sub_log2=12, blocks=4, lag=1, smooth=15)
+        if int(np.max(np.abs(loop.smooth))) < 1 << 44:
+            raise SystemExit("smoother stays below 2**44")
+        _, loop = write_record(out, rng, 65700, "pairs_flip", sub_log2=15, blocks=2, lag=1,
+                               smooth=15, diagonal=1)
+        if int(np.max(np.abs(np.array(loop.sums)))) == 0:
+            raise SystemExit("long pull-in formed no sub-block")
+
+        # sub-blocks of one vector, so the lag passes run on consecutive clocks
+        write_record(out, rng, 120, "random", sub_log2=0, blocks=6, lag=1, smooth=3)
+        write_record(out, rng, 120, "edge", sub_log2=0, blocks=12, lag=1, smooth=0)
+
+        # random records with the pull-in
+        for _ in range(6):
+            blocks = int(rng.integers(2, 13))
+            sub_log2 = int(rng.integers(0, 4))
+            vectors = int(rng.integers(10, (blocks << sub_log2) + 200))
+            write_record(out, rng, vectors, ("random", "edge", "pairs")[int(rng.integers(0, 3))],
+                         gap=int(rng.integers(0, 2)), sub_log2=sub_log2, blocks=blocks,
+                         lag=int(rng.integers(1, blocks)), smooth=int(rng.integers(0, 16)),
+                         diagonal=int(rng.integers(0, 2)), enable=int(rng.integers(0, 4) != 0))
+
+
+if __name__ == "__main__":
+    main()
