@@ -35,7 +35,7 @@ module vn_mimo
   localparam int unsigned BEHIND = TAPS - 1 - MIMO_CENTER;
   localparam int unsigned WIN = BEHIND + VEC_SAMPLES + AHEAD;
   localparam int unsigned TERMS = NUM_TRIB * TAPS;
-  localparam int unsigned PROD_W = SAMP_W + COEF_W;
+  localparam int unsigned PROD_W = RS_SAMP_W + COEF_W;
   localparam int unsigned SUM_W = PROD_W + $clog2(TERMS);
   localparam int unsigned LANES = NUM_TRIB * VEC_SAMPLES;
   localparam int unsigned ACC_SHIFT = COEF_ACC_W - COEF_W;
@@ -43,7 +43,7 @@ module vn_mimo
   localparam int unsigned COPIES = 4;
   localparam int unsigned COPY_OUTS = NUM_TRIB / COPIES;
 
-  typedef vn_samp_t [NUM_TRIB-1:0][WIN-1:0] vn_window_t;
+  typedef vn_rs_samp_t [NUM_TRIB-1:0][WIN-1:0] vn_window_t;
   typedef struct packed {
     logic     valid;
     vn_side_t side;
@@ -128,14 +128,14 @@ module vn_mimo
     return vn_eq_t'(rounded);
   endfunction
 
-  function automatic logic signed [PROD_W-1:0] mul(vn_coef_t coef, vn_samp_t samp);
+  function automatic logic signed [PROD_W-1:0] mul(vn_coef_t coef, vn_rs_samp_t samp);
     return $signed(PROD_W'(coef)) * $signed(PROD_W'(samp));
   endfunction
 
   // input register
-  logic                                     in_valid_q;
-  vn_side_t                                 in_side_q;
-  vn_samp_t [NUM_TRIB-1:0][VEC_SAMPLES-1:0] in_samp_q;
+  logic                                        in_valid_q;
+  vn_side_t                                    in_side_q;
+  vn_rs_samp_t [NUM_TRIB-1:0][VEC_SAMPLES-1:0] in_samp_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -152,12 +152,12 @@ module vn_mimo
   end
 
   // sample history and window
-  logic                                       data_in;
-  logic                                       sor_in;
-  vn_samp_t   [NUM_TRIB-1:0][VEC_SAMPLES-1:0] prev1_q;
-  vn_samp_t   [NUM_TRIB-1:0][     BEHIND-1:0] prev2_q;
-  vn_samp_t   [NUM_TRIB-1:0][VEC_SAMPLES-1:0] prev1;
-  vn_window_t                                 window;
+  logic                                        data_in;
+  logic                                        sor_in;
+  vn_rs_samp_t [NUM_TRIB-1:0][VEC_SAMPLES-1:0] prev1_q;
+  vn_rs_samp_t [NUM_TRIB-1:0][     BEHIND-1:0] prev2_q;
+  vn_rs_samp_t [NUM_TRIB-1:0][VEC_SAMPLES-1:0] prev1;
+  vn_window_t                                  window;
 
   assign data_in = in_valid_q && !in_side_q.leadin;
   assign sor_in  = data_in && in_side_q.sor;
