@@ -64,9 +64,11 @@ module vn_adapt_cal
   localparam int unsigned TONE_LAG = 4;
   localparam int unsigned LOAD_GAP = 32;
   localparam int unsigned RUN_COUNT_W = 13;
-  localparam int unsigned SQ_W = 2 * SAMP_W;
+  localparam int unsigned SQ_W = 2 * RS_SAMP_W;
   localparam int unsigned POW_VEC_W = SQ_W + 3;
-  localparam int unsigned BLOCK_SUM_W = 41;
+  // longest tone block, cal_tone_log2 at its maximum
+  localparam int unsigned TONE_LOG2_MAX = 12;
+  localparam int unsigned BLOCK_SUM_W = TONE_W + TONE_LOG2_MAX;
   localparam int unsigned POS_W = $clog2(BLOCK_SUM_W);
   localparam int unsigned NORM_W = 16;
   localparam int unsigned PROD_W = 2 * NORM_W;
@@ -76,8 +78,8 @@ module vn_adapt_cal
   localparam logic signed [COEF_W-1:0] GAIN_ONE = COEF_W'(1 << COEF_FRAC);
   localparam logic signed [COEF_W-1:0] GAIN_MAX = {1'b0, {(COEF_W - 1) {1'b1}}};
 
-  typedef logic signed [BLOCK_SUM_W-1:0] block_sum_t;
-  typedef logic signed [NORM_W-1:0] norm_t;
+  typedef logic signed [BLOCK_SUM_W-1:0] vn_block_sum_t;
+  typedef logic signed [NORM_W-1:0] vn_norm_t;
 
   typedef struct packed {
     logic [3:0] tone_log2;
@@ -88,7 +90,7 @@ module vn_adapt_cal
     logic [7:0] tone_min;
     logic [7:0] alias_skew;
     logic       alias_zero;
-  } run_cfg_t;
+  } vn_run_cfg_t;
 
   typedef struct packed {
     logic valid;
@@ -96,11 +98,11 @@ module vn_adapt_cal
     logic last;
     logic first_block;
     logic final_block;
-  } tone_tag_t;
+  } vn_tone_tag_t;
 
   // verilator lint_off UNUSEDSIGNAL
-  function automatic run_cfg_t run_cfg(vn_blk_cfg_t blk);
-    run_cfg_t cfg;
+  function automatic vn_run_cfg_t run_cfg(vn_blk_cfg_t blk);
+    vn_run_cfg_t cfg;
     cfg.tone_log2   = blk.cal_tone_log2;
     cfg.tone_blocks = blk.cal_tone_blocks;
     cfg.iq_log2     = blk.cal_iq_log2;
@@ -118,8 +120,8 @@ module vn_adapt_cal
   logic        init;
   logic        enter;
   vn_blk_cfg_t entry_blk;
-  run_cfg_t    cfg_q;
-  run_cfg_t    cfg;
+  vn_run_cfg_t cfg_q;
+  vn_run_cfg_t cfg;
 
   assign rs_data   = rs_valid_i && !rs_vec_i.side.flush;
   assign init      = rs_valid_i && (rs_vec_i.side.sor || (rs_vec_i.side.commit && blk_pend_i.coef_load));
@@ -144,14 +146,14 @@ module vn_adapt_cal
   assign alias_live = alias_valid_i && alias_gen_i == gen_q && !init;
 
   // tone blocks from the entry vector
-  logic                   tone_run_q;
-  logic     [RUN_COUNT_W-1:0] tone_count_q;
-  logic     [        3:0] tone_block_q;
-  logic                   tone_run;
-  logic     [RUN_COUNT_W-1:0] tone_count;
-  logic     [        3:0] tone_block;
-  logic     [RUN_COUNT_W-1:0] tone_last;
-  tone_tag_t              tone_tag;
+  logic                           tone_run_q;
+  logic         [RUN_COUNT_W-1:0] tone_count_q;
+  logic         [            3:0] tone_block_q;
+  logic                           tone_run;
+  logic         [RUN_COUNT_W-1:0] tone_count;
+  logic         [            3:0] tone_block;
+  logic         [RUN_COUNT_W-1:0] tone_last;
+  vn_tone_tag_t                   tone_tag;
 
   assign tone_run   = enter || (tone_run_q && !init);
   assign tone_count = enter ? '0 : tone_count_q;
@@ -167,22 +169,22 @@ module vn_adapt_cal
   end
 
   // load and imbalance schedule
-  logic              load_pend_q;
-  logic [VIDX_W-1:0] load_vidx_q;
-  logic              load_skew_q;
-  logic              iq_wait_q;
-  logic              iq_active_q;
-  logic [VIDX_W-1:0] iq_start_q;
+  logic                   load_pend_q;
+  logic [     VIDX_W-1:0] load_vidx_q;
+  logic                   load_skew_q;
+  logic                   iq_wait_q;
+  logic                   iq_active_q;
+  logic [     VIDX_W-1:0] iq_start_q;
   logic [RUN_COUNT_W-1:0] iq_count_q;
-  logic [       3:0] iq_block_q;
-  logic              iq_result_q;
-  logic              bf_data;
-  logic              iq_begin;
-  logic              iq_in;
+  logic [            3:0] iq_block_q;
+  logic                   iq_result_q;
+  logic                   bf_data;
+  logic                   iq_begin;
+  logic                   iq_in;
   logic [RUN_COUNT_W-1:0] iq_count;
-  logic              iq_first;
-  logic              iq_last;
-  logic              iq_final;
+  logic                   iq_first;
+  logic                   iq_last;
+  logic                   iq_final;
 
   assign bf_data  = bf_valid_i && !mimo_vec_i.side.flush;
   assign iq_begin = bf_data && iq_wait_q && bf_idx_i == iq_start_q;
@@ -195,12 +197,12 @@ module vn_adapt_cal
   assign load_valid_o = rs_valid_i && load_pend_q && rs_idx_i == load_vidx_q && !init;
 
   // sample power per vector, aligned with the tones
-  logic      [NUM_TRIB-1:0][VEC_SAMPLES-1:0][SQ_W-1:0] square1_q;
-  logic      [NUM_TRIB-1:0][1:0][POW_VEC_W-1:0]        power2_q;
-  logic      [NUM_TRIB-1:0][POW_VEC_W-1:0]             power3_q;
-  logic      [NUM_TRIB-1:0][POW_VEC_W-1:0]             power4_q;
-  tone_tag_t [TONE_LAG-1:0]                            tag_q;
-  tone_tag_t                                           tag4;
+  logic         [NUM_TRIB-1:0][VEC_SAMPLES-1:0][SQ_W-1:0] square1_q;
+  logic         [NUM_TRIB-1:0][1:0][POW_VEC_W-1:0]        power2_q;
+  logic         [NUM_TRIB-1:0][POW_VEC_W-1:0]             power3_q;
+  logic         [NUM_TRIB-1:0][POW_VEC_W-1:0]             power4_q;
+  vn_tone_tag_t [TONE_LAG-1:0]                            tag_q;
+  vn_tone_tag_t                                           tag4;
 
   always_ff @(posedge clk_i) begin
     for (int k = 0; k < NUM_TRIB; k++) begin
@@ -219,46 +221,65 @@ module vn_adapt_cal
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) tag_q <= '0;
     else if (clear_i) tag_q <= '0;
-    else if (init) tag_q <= {{(TONE_LAG - 1) {tone_tag_t'(0)}}, tone_tag};
+    else if (init) tag_q <= {{(TONE_LAG - 1) {vn_tone_tag_t'(0)}}, tone_tag};
     else tag_q <= {tag_q[TONE_LAG-2:0], tone_tag};
   end
 
   assign tag4 = tag_q[TONE_LAG-1];
 
   // block sums of the diagonal tones and of the powers
-  block_sum_t [NUM_TRIB-1:0][1:0] tone_sum_q;
-  block_sum_t [NUM_TRIB-1:0]      power_sum_q;
-  logic                           block_done_q;
-  logic                           block_first_q;
-  logic                           block_final_q;
+  vn_block_sum_t [NUM_TRIB-1:0][1:0] tone_sum_q;
+  vn_block_sum_t [NUM_TRIB-1:0][1:0] tone_sum;
+  vn_block_sum_t [NUM_TRIB-1:0]      power_sum_q;
+  vn_block_sum_t [NUM_TRIB-1:0]      power_sum;
+  logic                              block_done_q;
+  logic                              block_first_q;
+  logic                              block_final_q;
+
+  for (genvar k = 0; k < NUM_TRIB; k++) begin : g_block_sum
+    for (genvar part = 0; part < 2; part++) begin : g_tone
+      vn_csel_add #(
+          .WIDTH(BLOCK_SUM_W)
+      ) u_add (
+          .a_i    (tag4.first ? '0 : tone_sum_q[k][part]),
+          .b_i    (BLOCK_SUM_W'(tones_i.entry[k][part])),
+          .carry_i(1'b0),
+          .sum_o  (tone_sum[k][part])
+      );
+    end
+
+    vn_csel_add #(
+        .WIDTH(BLOCK_SUM_W)
+    ) u_power_add (
+        .a_i    (tag4.first ? '0 : power_sum_q[k]),
+        .b_i    (BLOCK_SUM_W'(power4_q[k])),
+        .carry_i(1'b0),
+        .sum_o  (power_sum[k])
+    );
+  end
 
   always_ff @(posedge clk_i) begin
     if (tag4.valid) begin
-      for (int k = 0; k < NUM_TRIB; k++) begin
-        for (int part = 0; part < 2; part++) begin
-          tone_sum_q[k][part] <= (tag4.first ? '0 : tone_sum_q[k][part]) +
-              BLOCK_SUM_W'(tones_i.entry[k][part]);
-        end
-        power_sum_q[k] <= (tag4.first ? '0 : power_sum_q[k]) + BLOCK_SUM_W'(power4_q[k]);
-      end
+      tone_sum_q  <= tone_sum;
+      power_sum_q <= power_sum;
     end
     block_first_q <= tag4.first_block;
     block_final_q <= tag4.final_block;
   end
 
   // norm16 of the six sums of each polarization: capture and leading one, then the shift
-  logic                                block_done1_q;
-  logic                                first1_q;
-  logic                                final1_q;
-  block_sum_t [NUM_POL-1:0][5:0]       set1_q;
-  logic       [NUM_POL-1:0]            zero1_q;
-  logic       [NUM_POL-1:0][POS_W-1:0] top1_q;
+  logic                                   block_done1_q;
+  logic                                   first1_q;
+  logic                                   final1_q;
+  vn_block_sum_t [NUM_POL-1:0][5:0]       set1_q;
+  logic          [NUM_POL-1:0]            zero1_q;
+  logic          [NUM_POL-1:0][POS_W-1:0] top1_q;
 
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < NUM_POL; p++) begin
-      block_sum_t magnitude;
+      vn_block_sum_t magnitude;
       logic [POS_W-1:0] top;
-      block_sum_t [5:0] set;
+      vn_block_sum_t [5:0] set;
       set = {power_sum_q[2*p+1], power_sum_q[2*p], tone_sum_q[2*p+1][1], tone_sum_q[2*p+1][0],
              tone_sum_q[2*p][1], tone_sum_q[2*p][0]};
       magnitude = '0;
@@ -288,10 +309,10 @@ module vn_adapt_cal
     end
   end
 
-  logic                                 block_done2_q;
-  logic                                 first2_q;
-  logic                                 final2_q;
-  norm_t      [NUM_POL-1:0][5:0]        norm2_q;
+  logic                        block_done2_q;
+  logic                        first2_q;
+  logic                        final2_q;
+  vn_norm_t [NUM_POL-1:0][5:0] norm2_q;
 
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < NUM_POL; p++) begin
@@ -362,12 +383,13 @@ module vn_adapt_cal
   end
 
   // skew: the angle of each sum, and the weak-tone test beside it
-  logic [NUM_POL-1:0] atan_valid;
-  logic signed [NUM_POL-1:0][15:0] phase;
-  logic [NUM_POL-1:0][S_W-1:0] abs_re5_q, abs_im5_q;
-  logic [NUM_POL-1:0][S_W-1:0] mag6_q;
-  logic [NUM_POL-1:0][Q_W+8-1:0] limit6_q;
-  logic [NUM_POL-1:0] weak7_q;
+  logic        [NUM_POL-1:0]            atan_valid;
+  logic signed [NUM_POL-1:0][     15:0] phase;
+  logic        [NUM_POL-1:0][  S_W-1:0] abs_re5_q;
+  logic        [NUM_POL-1:0][  S_W-1:0] abs_im5_q;
+  logic        [NUM_POL-1:0][  S_W-1:0] mag6_q;
+  logic        [NUM_POL-1:0][Q_W+8-1:0] limit6_q;
+  logic        [NUM_POL-1:0]            weak7_q;
 
   for (genvar p = 0; p < NUM_POL; p++) begin : g_atan
     vn_atan #(
@@ -386,7 +408,8 @@ module vn_adapt_cal
 
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < NUM_POL; p++) begin
-      logic [S_W-1:0] larger, smaller;
+      logic [S_W-1:0] larger;
+      logic [S_W-1:0] smaller;
       abs_re5_q[p] <= s_q[p][0][S_W-1] ? S_W'(-s_q[p][0]) : S_W'(s_q[p][0]);
       abs_im5_q[p] <= s_q[p][1][S_W-1] ? S_W'(-s_q[p][1]) : S_W'(s_q[p][1]);
       larger = abs_re5_q[p] > abs_im5_q[p] ? abs_re5_q[p] : abs_im5_q[p];
@@ -412,7 +435,8 @@ module vn_adapt_cal
   // flip set of alias index j: none, the polarization nearer half a symbol, the other, both
   function automatic logic [NUM_POL-1:0] flips(logic [1:0] j, logic [NUM_POL-1:0] cand,
                                                logic [2:0] count, logic order);
-    logic [NUM_POL-1:0] first, second;
+    logic [NUM_POL-1:0] first;
+    logic [NUM_POL-1:0] second;
     first  = order ? 2'b10 : 2'b01;
     second = order ? 2'b01 : 2'b10;
     if (count == 3'd2) return j == 2'd1 ? cand : '0;
@@ -714,6 +738,10 @@ module vn_adapt_cal
   assign skew_o        = shown_phi_q;
   assign cross_o       = shown_cross_q;
   assign gain_o        = shown_gain_q;
+
+  if (POW_VEC_W + TONE_LOG2_MAX >= BLOCK_SUM_W) begin : g_power_sum_check
+    $error("vn_adapt_cal: the power sum of the longest tone block exceeds the sum width");
+  end
 
   `VN_ASSERT(cal_tones_aligned, tag4.valid |-> tones_i.valid)
   `VN_ASSERT(cal_image_ready, load_valid_o |-> !reading_q && !iq_result_q && !image_busy)

@@ -33,7 +33,7 @@ module vn_adapt_cal_image
   localparam int unsigned LAM_W = 18;
   localparam int unsigned PROD_W = 2 * COEF_W;
 
-  typedef logic signed [15:0] fd_row_t[CAL_FD_TAPS];
+  typedef logic signed [15:0] vn_fd_row_t[CAL_FD_TAPS];
 
   function automatic vn_mimo_acc_t center_image();
     vn_mimo_acc_t set;
@@ -78,9 +78,9 @@ module vn_adapt_cal_image
   assign busy_o = rows1_q || rows2_q || rows3_q || image1_q || image2_q;
 
   // table rows of the loaded skews
-  logic [NUM_POL-1:0][IDX_W-1:0] idx1_q;
-  fd_row_t                       fd_pos_q[NUM_POL];
-  fd_row_t                       fd_neg_q[NUM_POL];
+  logic       [NUM_POL-1:0][IDX_W-1:0] idx1_q;
+  vn_fd_row_t                          fd_pos_q[NUM_POL];
+  vn_fd_row_t                          fd_neg_q[NUM_POL];
 
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < NUM_POL; p++) begin
@@ -113,9 +113,10 @@ module vn_adapt_cal_image
   end
 
   // image: the diagonal delays, q scaled by g and c times the deskewed i taken from q
-  logic        [NUM_POL-1:0][CAL_FD_TAPS-1:0][PROD_W-1:0] gained_q, crossed_q;
-  vn_mimo_acc_t                                           image_d;
-  vn_mimo_acc_t                                           image_q;
+  logic         [NUM_POL-1:0][CAL_FD_TAPS-1:0][PROD_W-1:0] gained_q;
+  logic         [NUM_POL-1:0][CAL_FD_TAPS-1:0][PROD_W-1:0] crossed_q;
+  vn_mimo_acc_t                                            image_d;
+  vn_mimo_acc_t                                            image_q;
 
   function automatic vn_acc_t sat_times4(logic signed [PROD_W-1:0] value);
     logic signed [PROD_W+1:0] wide;

@@ -36,16 +36,16 @@ module vn_adapt_cal_iq
   localparam int unsigned MIN_TOP = 14;
   localparam int unsigned MIN_SHIFT = 14;
 
-  typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic signed [SUM_W-1:0] vn_sum_t;
 
   typedef struct packed {
     logic valid;
     logic first;
     logic last;
-  } tag_t;
+  } vn_tag_t;
 
   // input samples, registered ahead of the products
-  tag_t tag0_q;
+  vn_tag_t                                                tag0_q;
   logic signed [2*NUM_POL-1:0][VEC_SAMPLES-1:0][EQ_W-1:0] samp0_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -61,8 +61,10 @@ module vn_adapt_cal_iq
   end
 
   // products
-  tag_t tag1_q;
-  logic [NUM_POL-1:0][VEC_SAMPLES-1:0][PROD_W-1:0] cross1_q, ipow1_q, qpow1_q;
+  vn_tag_t                                            tag1_q;
+  logic    [NUM_POL-1:0][VEC_SAMPLES-1:0][PROD_W-1:0] cross1_q;
+  logic    [NUM_POL-1:0][VEC_SAMPLES-1:0][PROD_W-1:0] ipow1_q;
+  logic    [NUM_POL-1:0][VEC_SAMPLES-1:0][PROD_W-1:0] qpow1_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) tag1_q <= '0;
@@ -81,8 +83,10 @@ module vn_adapt_cal_iq
   end
 
   // two adder levels, eight samples to two
-  tag_t tag2_q;
-  logic [NUM_POL-1:0][1:0][PAIR_W-1:0] cross2_q, ipow2_q, qpow2_q;
+  vn_tag_t                                tag2_q;
+  logic    [NUM_POL-1:0][1:0][PAIR_W-1:0] cross2_q;
+  logic    [NUM_POL-1:0][1:0][PAIR_W-1:0] ipow2_q;
+  logic    [NUM_POL-1:0][1:0][PAIR_W-1:0] qpow2_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) tag2_q <= '0;
@@ -104,9 +108,10 @@ module vn_adapt_cal_iq
   end
 
   // one more level, two to one
-  tag_t tag2b_q;
+  vn_tag_t                             tag2b_q;
   logic signed [NUM_POL-1:0][PAIR_W:0] cross2b_q;
-  logic [NUM_POL-1:0][PAIR_W:0] ipow2b_q, qpow2b_q;
+  logic        [NUM_POL-1:0][PAIR_W:0] ipow2b_q;
+  logic        [NUM_POL-1:0][PAIR_W:0] qpow2b_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) tag2b_q <= '0;
@@ -123,8 +128,10 @@ module vn_adapt_cal_iq
   end
 
   // block sums
-  logic done3_q;
-  sum_t [NUM_POL-1:0] cross3_q, ipow3_q, qpow3_q;
+  logic                  done3_q;
+  vn_sum_t [NUM_POL-1:0] cross3_q;
+  vn_sum_t [NUM_POL-1:0] ipow3_q;
+  vn_sum_t [NUM_POL-1:0] qpow3_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) done3_q <= 1'b0;
@@ -144,10 +151,11 @@ module vn_adapt_cal_iq
 
   // rounded log2 of the i power: the leading one, and one more when the next seven bits reach
   // 54, that is the power is at least 182 / 128 of the leading one's weight
-  logic done4_q;
-  logic [NUM_POL-1:0] ok4_q;
-  logic [NUM_POL-1:0][POS_W:0] shift4_q;
-  sum_t [NUM_POL-1:0] cross4_q, diff4_q;
+  logic                           done4_q;
+  logic    [NUM_POL-1:0]          ok4_q;
+  logic    [NUM_POL-1:0][POS_W:0] shift4_q;
+  vn_sum_t [NUM_POL-1:0]          cross4_q;
+  vn_sum_t [NUM_POL-1:0]          diff4_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) done4_q <= 1'b0;
@@ -173,21 +181,24 @@ module vn_adapt_cal_iq
     end
   end
 
-  function automatic logic signed [STEP_W-1:0] clip(sum_t value);
-    if (value > sum_t'((1 <<< (STEP_W - 1)) - 1)) return {1'b0, {(STEP_W - 1) {1'b1}}};
-    if (value < -sum_t'(1 <<< (STEP_W - 1))) return {1'b1, {(STEP_W - 1) {1'b0}}};
+  function automatic logic signed [STEP_W-1:0] clip(vn_sum_t value);
+    if (value > vn_sum_t'((1 <<< (STEP_W - 1)) - 1)) return {1'b0, {(STEP_W - 1) {1'b1}}};
+    if (value < -vn_sum_t'(1 <<< (STEP_W - 1))) return {1'b1, {(STEP_W - 1) {1'b0}}};
     return STEP_W'(value);
   endfunction
 
   // rnd(v, s) with ties away from zero on the magnitude, the rounding add and the shift taking
   // one stage each. The magnitude is taken as v ^ sign with the sign as carry in, so that the
   // negation and the rounding add share one carry-select add.
-  logic done5_q;
-  logic [NUM_POL-1:0] ok5_q;
+  logic                        done5_q;
+  logic [NUM_POL-1:0]          ok5_q;
   logic [NUM_POL-1:0][POS_W:0] shift5_q;
-  logic [NUM_POL-1:0] cross_neg5_q, diff_neg5_q;
-  logic [NUM_POL-1:0][SUM_W:0] cross_mag5_q, diff_mag5_q;
-  logic [NUM_POL-1:0][SUM_W:0] cross_mag, diff_mag;
+  logic [NUM_POL-1:0]          cross_neg5_q;
+  logic [NUM_POL-1:0]          diff_neg5_q;
+  logic [NUM_POL-1:0][SUM_W:0] cross_mag5_q;
+  logic [NUM_POL-1:0][SUM_W:0] diff_mag5_q;
+  logic [NUM_POL-1:0][SUM_W:0] cross_mag;
+  logic [NUM_POL-1:0][SUM_W:0] diff_mag;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) done5_q <= 1'b0;
@@ -196,8 +207,10 @@ module vn_adapt_cal_iq
   end
 
   for (genvar p = 0; p < NUM_POL; p++) begin : g_round
-    logic           cross_neg, diff_neg;
-    logic [SUM_W:0] cross_half, diff_half;
+    logic           cross_neg;
+    logic           diff_neg;
+    logic [SUM_W:0] cross_half;
+    logic [SUM_W:0] diff_half;
 
     assign cross_neg  = cross4_q[p][SUM_W-1];
     assign diff_neg   = diff4_q[p][SUM_W-1];
@@ -242,9 +255,10 @@ module vn_adapt_cal_iq
 
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < NUM_POL; p++) begin
-      sum_t cross_step, gain_step;
-      cross_step = sum_t'(cross_mag5_q[p] >> shift5_q[p]);
-      gain_step = sum_t'(diff_mag5_q[p] >> (shift5_q[p] + 1'b1));
+      vn_sum_t cross_step;
+      vn_sum_t gain_step;
+      cross_step = vn_sum_t'(cross_mag5_q[p] >> shift5_q[p]);
+      gain_step = vn_sum_t'(diff_mag5_q[p] >> (shift5_q[p] + 1'b1));
       cross_o[p] <= clip(cross_neg5_q[p] ? -cross_step : cross_step);
       gain_o[p] <= clip(diff_neg5_q[p] ? -gain_step : gain_step);
       ok_o[p] <= ok5_q[p];

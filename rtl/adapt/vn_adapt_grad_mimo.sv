@@ -32,7 +32,7 @@ module vn_adapt_grad_mimo
   localparam int unsigned MAP_PROD_W = ERR_W + COEF_W;
   localparam int unsigned MAP_SUM_W = MAP_PROD_W + 2;
   localparam int unsigned MAP_SHIFT = COEF_FRAC;
-  localparam int unsigned PROD_W = ERR_W + SAMP_W;
+  localparam int unsigned PROD_W = ERR_W + RS_SAMP_W;
   // sums over intervals of up to 255 vectors
   localparam int unsigned INTERVAL_W = 8;
   localparam int unsigned SUM_W = PROD_W + INTERVAL_W;
@@ -123,15 +123,15 @@ module vn_adapt_grad_mimo
   end
 
   // mapped error r_0..r_3, and the regressor read of the same vector
-  vn_flags_t                                          flags4_q;
-  logic      [NUM_TRIB-1:0][    TAPS-1:0][SAMP_W-1:0] regressor;
-  vn_samp_t  [NUM_TRIB-1:0][    TAPS-1:0]             regressor4_q;
+  vn_flags_t                                                flags4_q;
+  logic        [NUM_TRIB-1:0][    TAPS-1:0][RS_SAMP_W-1:0] regressor;
+  vn_rs_samp_t [NUM_TRIB-1:0][    TAPS-1:0]                regressor4_q;
 
   // one copy of each r_o per input tributary, 15 multipliers each, kept apart from synthesis
-  (* keep *)vn_rerr_t  [NUM_TRIB-1:0][NUM_TRIB-1:0]             rerr4_q;
+  (* keep *)vn_rerr_t    [NUM_TRIB-1:0][NUM_TRIB-1:0]                rerr4_q;
 
   vn_adapt_hist #(
-      .SAMP_BITS(SAMP_W),
+      .SAMP_BITS(RS_SAMP_W),
       .TAPS     (TAPS),
       .DEPTH    (DEPTH)
   ) u_hist (

@@ -3,7 +3,7 @@
 module vn_adapt_hist
   import vn_eq_pkg::*;
 #(
-    parameter int unsigned SAMP_BITS = SAMP_W,
+    parameter int unsigned SAMP_BITS = RS_SAMP_W,
     parameter int unsigned TAPS      = MIMO_TAPS_MAX,
     parameter int unsigned DEPTH     = 128
 ) (

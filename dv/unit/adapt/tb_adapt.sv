@@ -338,7 +338,7 @@ module tb_adapt;
         vector.side.leadin = fields[5][0];
         vector.side.nvalid = NVALID_W'(fields[6]);
         for (int t = 0; t < NUM_TRIB; t++)
-          for (int s = 0; s < VEC_SAMPLES; s++) vector.samp[t][s] = SAMP_W'(samples[t*VEC_SAMPLES+s]);
+          for (int s = 0; s < VEC_SAMPLES; s++) vector.samp[t][s] = RS_SAMP_W'(samples[t*VEC_SAMPLES+s]);
         rs_vec <= vector;
         sent++;
         @(posedge clk_i);

@@ -1,7 +1,7 @@
 # gradient engine and carry-select adder unit testbenches, included from the top Makefile
 
 GRAD_DIR   := $(BUILD)/unit/adapt_grad
-GRAD_TESTS := random extremes ties edges corner random_moved extremes_moved edges_moved
+GRAD_TESTS := random extremes ties edges corner random_moved extremes_moved edges_moved wide
 GRAD_SEED  ?= 1
 GRAD_CASES  = $(GRAD_DIR)/seed$(GRAD_SEED)
 GRAD_RTL    = $(ADAPT_PKGS) $(wildcard rtl/common/*.sv rtl/common/macros/*.sv rtl/eq/*.sv) \

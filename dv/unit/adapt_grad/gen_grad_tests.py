@@ -20,6 +20,11 @@ from vn_adapt import CMA, DD, FROZEN, RDE  # noqa: E402
 DELAY = 96
 MIN_INTERVAL = 88
 FLUSH = 11
+RS_BITS = 13
+# reach of the interpolator for 12-bit input, one LSB of rounding included
+RS_REACH = 2561
+# center taps that saturate the error mapping
+BIG_CENTERS = [[0x7FFF8000, 0x7FFF8000], [-(1 << 31), 0x7FFF0000], [0x7FFF8000, -(1 << 31)], [-(1 << 31), -(1 << 31)]]
 ADAPT_FIELDS = ("adapt_mode", "adapt_mu_cma_shift", "adapt_mu_dd_shift", "adapt_mu_mimo_shift",
                 "adapt_mu_rde_shift", "adapt_interval", "adapt_cma_updates", "adapt_rde_updates",
                 "adapt_mimo_frozen")
@@ -107,6 +112,10 @@ class Draw:
             return values
         return self.pick(-top - 1, top, size, [-top - 1, top, -1, 0, 1])
 
+    def wide(self, size):
+        # resampler output past the 12-bit range, up to the interpolator's reach
+        return self.pick(-RS_REACH, RS_REACH, size, [-RS_REACH, RS_REACH, -2049, 2048, -2048, 2047], share=0.1)
+
     def corners(self, samples):
         # corners of the 14-bit square
         samples = samples // 4
@@ -177,7 +186,7 @@ class Draw:
 
 class Record:
     def __init__(self, rng, number, modulation, vectors, act, pend=None, commit_at=None, last_valid=8,
-                 style="random", gap_share=0.3, centers=None):
+                 style="random", gap_share=0.3, centers=None, mimo_input="narrow"):
         self.number = number
         self.modulation = modulation
         self.vectors = vectors
@@ -199,7 +208,12 @@ class Record:
         if commit_at is not None:
             self.side[commit_at, 2] = 1
 
-        self.x = draw.samples(12, (total, 4, 8))
+        if mimo_input == "wide":
+            self.x = draw.wide((total, 4, 8))
+        elif mimo_input == "full":
+            self.x = draw.samples(RS_BITS, (total, 4, 8))
+        else:
+            self.x = draw.samples(12, (total, 4, 8))
         self.x[vectors:] = 0
         self.x[vectors - 1, :, last_valid:] = 0
         self.butterfly_x = draw.samples(14, (total, 4, 8))
@@ -268,6 +282,10 @@ class Record:
             cover.add(f"mode {mode}")
         corner = (self.butterfly_x[:self.vectors, 0::2] == -8192) & (self.butterfly_x[:self.vectors, 1::2] == -8192)
         cover.add("samples at -8192 - 8192j", corner.sum())
+        data = self.x[:self.vectors]
+        cover.add("MIMO input past 12 bits", ((data < -2048) | (data > 2047)).sum())
+        cover.add(f"MIMO input at {RS_REACH}", (np.abs(data) == RS_REACH).sum())
+        cover.add("MIMO input at 13-bit full scale", ((data == -4096) | (data == 4095)).sum())
         return updates
 
     def errors(self, v, slot, mode, cover):
@@ -382,7 +400,7 @@ class Record:
             fields = [
                 str(int(self.gaps[position])),
                 hex_of(self.side_word(position), 10),
-                hex_of(pack(self.x[position], 12), 384),
+                hex_of(pack(self.x[position], RS_BITS), 32 * RS_BITS),
                 hex_of(pack(self.butterfly_x[position], 14), 448),
                 hex_of(complex_pack(self.y[position], 14), 224),
                 hex_of(complex_pack(self.foe[position], 14), 224),
@@ -443,15 +461,14 @@ def random_run(outdir, seed, moved=False):
 def extremes_run(outdir, seed, moved=False):
     # saturation and shift extremes
     rng = np.random.default_rng(seed + 1)
-    big = [[0x7FFF8000, 0x7FFF8000], [-(1 << 31), 0x7FFF0000], [0x7FFF8000, -(1 << 31)], [-(1 << 31), -(1 << 31)]]
     records = [
-        Record(rng, 0, 0, 400, {"adapt_mode": CMA, "adapt_mu_cma_shift": 0, "adapt_mu_mimo_shift": 0}, centers=big,
-               style="loud"),
+        Record(rng, 0, 0, 400, {"adapt_mode": CMA, "adapt_mu_cma_shift": 0, "adapt_mu_mimo_shift": 0},
+               centers=BIG_CENTERS, style="loud"),
         Record(rng, 1, 2, 400, {"adapt_mode": DD, "adapt_mu_dd_shift": 31, "adapt_mu_mimo_shift": 31}),
         Record(rng, 2, 1, 400, {"adapt_mode": RDE, "adapt_mu_rde_shift": 1, "adapt_mu_mimo_shift": 1},
                gap_share=0.0),
         Record(rng, 3, 2, 420, {"adapt_mode": CMA, "adapt_mu_cma_shift": 2, "adapt_mu_mimo_shift": 3},
-               centers=big, gap_share=0.6, style="loud"),
+               centers=BIG_CENTERS, gap_share=0.6, style="loud"),
     ]
     write(outdir, "extremes", records,
           ["butterfly saturated high", "butterfly saturated low", "MIMO saturated high", "MIMO saturated low",
@@ -505,11 +522,32 @@ def corner_run(outdir, seed):
     write(outdir, "corner", records, ["samples at -8192 - 8192j", "butterfly increments", "mode 1", "mode 2", "mode 3"])
 
 
+def wide_run(outdir, seed):
+    # MIMO input past the old 12-bit range, within the interpolator's reach and at full 13-bit scale
+    rng = np.random.default_rng(seed + 5)
+    records = [
+        Record(rng, 0, 0, 500, {"adapt_mode": CMA, "adapt_mu_mimo_shift": 12}, mimo_input="wide"),
+        Record(rng, 1, 1, 500, {"adapt_mode": RDE, "adapt_mu_mimo_shift": 9, "adapt_interval": 255},
+               mimo_input="wide", gap_share=0.0),
+        Record(rng, 2, 2, 500, {"adapt_mode": DD, "adapt_mu_mimo_shift": 3}, mimo_input="wide", centers=BIG_CENTERS),
+        Record(rng, 3, 0, 420, {"adapt_mode": CMA, "adapt_mu_mimo_shift": 0, "adapt_interval": 255},
+               mimo_input="full", centers=BIG_CENTERS, style="loud"),
+        Record(rng, 4, 2, 420, {"adapt_mode": DD, "adapt_mu_mimo_shift": 14}, mimo_input="full"),
+    ]
+    # the butterfly input stays off -8192 - 8192j, as in the moved runs
+    for record in records:
+        record.move_corners()
+    write(outdir, "wide", records,
+          ["MIMO increments", "MIMO input past 12 bits", f"MIMO input at {RS_REACH}",
+           "MIMO input at 13-bit full scale", "MIMO saturated high", "MIMO saturated low", "mode 1", "mode 2",
+           "mode 3"])
+
+
 def main():
     outdir = pathlib.Path(sys.argv[1])
     seed = int(sys.argv[2]) if len(sys.argv) > 2 else 1
     outdir.mkdir(parents=True, exist_ok=True)
-    for make in (random_run, extremes_run, ties_run, edges_run, corner_run):
+    for make in (random_run, extremes_run, ties_run, edges_run, corner_run, wide_run):
         make(outdir, seed)
 
     # the same draws with no butterfly input at -8192 - 8192j, which the butterfly gradient gets

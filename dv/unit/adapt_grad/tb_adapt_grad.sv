@@ -14,7 +14,7 @@ module tb_adapt_grad;
   localparam int DRAIN = 400;
   localparam int MAX_POSITIONS = 32768;
 
-  typedef logic [NUM_TRIB-1:0][VEC_SAMPLES-1:0][SAMP_W-1:0] rs_samp_t;
+  typedef logic [NUM_TRIB-1:0][VEC_SAMPLES-1:0][RS_SAMP_W-1:0] rs_samp_t;
   typedef logic [NUM_TRIB-1:0][VEC_SAMPLES-1:0][EQ_W-1:0] eq_samp_t;
   typedef vn_ceq_t [NUM_POL-1:0][VEC_SYMBOLS-1:0] ceq_sym_t;
   typedef logic [VEC_SYMBOLS-1:0][PHASE_W-1:0] foe_phase_t;
