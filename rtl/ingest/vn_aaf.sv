@@ -24,6 +24,7 @@ module vn_aaf
   localparam int unsigned PROD_W = PRE_W + AAF_COEF_W;
   localparam int unsigned PART_W = PROD_W + 2;
   localparam int unsigned SUM_W = PROD_W + 3;
+  localparam int unsigned ROUND_W = SUM_W - AAF_COEF_FRAC;
   localparam int unsigned SKIP_W = $clog2(DELAY + 1);
   localparam int unsigned QUARTER_W = RATIO_W - RATIO_FRAC + 3;
   localparam int unsigned UNITY_QUARTERS = 4;
@@ -33,6 +34,7 @@ module vn_aaf
   typedef logic signed [PROD_W-1:0] prod_t;
   typedef logic signed [PART_W-1:0] part_t;
   typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic signed [ROUND_W-1:0] round_t;
 
   typedef struct packed {
     logic                   valid;
@@ -150,7 +152,7 @@ module vn_aaf
         window[m] = in_first ? '0 : hist_q[k][m];
       end
       for (int i = 0; i < GRP_SAMPLES; i++) begin
-        window[HIST+i] = flush_q ? '0 : grp_i.samp[k][i];
+        window[HIST+i] = flush_q ? '0 : vn_samp_t'(grp_i.samp[k][i]);
       end
 
       // history advances by the input count
@@ -227,30 +229,24 @@ module vn_aaf
     end
   end
 
-  // round half up and saturate
-  vn_samp_t [NUM_TRIB-1:0][GRP_SAMPLES-1:0] samp_d;
+  // round half up
+  round_t      [NUM_TRIB-1:0][GRP_SAMPLES-1:0] rounded;
+  vn_rs_samp_t [NUM_TRIB-1:0][GRP_SAMPLES-1:0] samp_d;
 
   always_comb begin
     for (int k = 0; k < NUM_TRIB; k++) begin
       for (int i = 0; i < GRP_SAMPLES; i++) begin
-        sum_t                                  sum;
-        logic signed [SUM_W-AAF_COEF_FRAC-1:0] rounded;
+        sum_t sum;
 
         sum = sum_t'(part_q[k][i][0]) + sum_t'(part_q[k][i][1]) + sum_t'(2 ** (AAF_COEF_FRAC - 1));
-        rounded = (SUM_W - AAF_COEF_FRAC)'(sum >>> AAF_COEF_FRAC);
-        if (rounded > (SUM_W - AAF_COEF_FRAC)'(2 ** (SAMP_W - 1) - 1)) begin
-          samp_d[k][i] = vn_samp_t'(2 ** (SAMP_W - 1) - 1);
-        end else if (rounded < -(SUM_W - AAF_COEF_FRAC)'(2 ** (SAMP_W - 1))) begin
-          samp_d[k][i] = vn_samp_t'(-(2 ** (SAMP_W - 1)));
-        end else begin
-          samp_d[k][i] = vn_samp_t'(rounded);
-        end
+        rounded[k][i] = ROUND_W'(sum >>> AAF_COEF_FRAC);
+        samp_d[k][i] = vn_rs_samp_t'(rounded[k][i]);
       end
     end
   end
 
-  tag_t                                     tag_out_q;
-  vn_samp_t [NUM_TRIB-1:0][GRP_SAMPLES-1:0] samp_q;
+  tag_t                                        tag_out_q;
+  vn_rs_samp_t [NUM_TRIB-1:0][GRP_SAMPLES-1:0] samp_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -296,6 +292,8 @@ module vn_aaf
   logic [31:0] in_total_q;
   logic [31:0] out_total_q;
   logic        lanes_clean;
+  logic        input_fits;
+  logic        rounded_fits;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -325,6 +323,26 @@ module vn_aaf
     end
   end
 
+  // the largest gain sum of the sets is 1.6875 (set 1), so the output of a 12-bit input fits
+  // within -3456 to 3455 and the 13-bit output never needs a clamp
+  always_comb begin
+    input_fits   = 1'b1;
+    rounded_fits = 1'b1;
+    for (int k = 0; k < NUM_TRIB; k++) begin
+      for (int i = 0; i < GRP_SAMPLES; i++) begin
+        if (i < int'(grp_i.count) &&
+            grp_i.samp[k][i] != vn_rs_samp_t'(vn_samp_t'(grp_i.samp[k][i]))) begin
+          input_fits = 1'b0;
+        end
+        if (rounded[k][i] != round_t'(samp_d[k][i])) begin
+          rounded_fits = 1'b0;
+        end
+      end
+    end
+  end
+
+  `VN_ASSERT(aaf_input_fits, !grp_i.valid || input_fits)
+  `VN_ASSERT(aaf_rounded_fits, !tag_q[2].valid || rounded_fits)
   `VN_ASSERT(aaf_count_preserved,
              grp_o.valid && grp_o.last |-> out_total_q + 32'(grp_o.count) == in_total_q)
   `VN_ASSERT(aaf_lanes_above_count_zero, !grp_o.valid || lanes_clean)

@@ -325,7 +325,11 @@ module vn_ingest
     scaled_grp.last  = tag_q[STAGES-1].last;
     scaled_grp.err   = tag_q[STAGES-1].err;
     scaled_grp.count = tag_q[STAGES-1].count;
-    scaled_grp.samp  = scaled;
+    for (int k = 0; k < NUM_TRIB; k++) begin
+      for (int i = 0; i < GRP_SAMPLES; i++) begin
+        scaled_grp.samp[k][i] = vn_rs_samp_t'(scaled[k][i]);
+      end
+    end
   end
 
   // anti-alias filter
