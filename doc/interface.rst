@@ -90,6 +90,63 @@ Stream build only:
 No port accepts a transfer while the logic behind it is in reset. Every VALID and READY output is
 low while ``rst_ni`` is asserted and until its synchronized deassertion.
 
+Fixed-point accuracy
+--------------------
+
+The output SNR must lie within 0.3 dB of that of a double-precision model of the same algorithms,
+which computes every unit on real numbers without rounding, saturation or table lookups. The 0.3 dB
+is divided among the units of the chain as in the table below. The loss of a unit is the drop in
+output SNR when the chain is computed in fixed point up to and including the unit and on real
+numbers after it, against the same chain ending one unit earlier. The loss of the adaptation
+arithmetic is the drop from an engine with unrounded errors, gradients, increments and coefficient
+registers to the block's own engine, both adapting from the same taps. Every unit must stay within
+its share in both polarizations, and the losses of all units together within 0.3 dB.
+
+.. list-table:: Fixed-point loss allowed per unit
+   :header-rows: 1
+   :widths: 26 12 62
+
+   * - Unit
+     - Share
+     - Arithmetic covered
+   * - Ingest DC and gain
+     - 0.02 dB
+     - DC and gain correction, rounded and saturated to 12 bits
+   * - Anti-alias filter
+     - 0.02 dB
+     - Filter output rounded to 13 bits
+   * - Resampler
+     - 0.03 dB
+     - The three roundings of the cubic interpolator and its saturation to 13 bits
+   * - MIMO filter
+     - 0.02 dB
+     - 16-bit multiplier coefficients, output rounded and saturated to 14 bits
+   * - Butterfly
+     - 0.02 dB
+     - 16-bit multiplier coefficients, output rounded and saturated to 14 bits
+   * - Frequency removal
+     - 0.02 dB
+     - Derotation by the phase table, output rounded and saturated to 14 bits
+   * - Phase search
+     - 0.07 dB
+     - Test-phase tables, quantized and limited distances, derotation of the chosen phase
+   * - Adaptation arithmetic
+     - 0.05 dB
+     - Decision and constant-modulus errors, gradient sums and rounded increments
+   * - All units
+     - 0.25 dB
+     - The remaining 0.05 dB is kept for the units acting together
+
+The shares were set from the 0.3 dB target and the arithmetic of each unit, not from measured
+losses, with 0.02 dB for a unit whose only loss is the rounding of its output (the loss of rounding
+noise 23 dB below an output SNR of 21 dB), 0.03 dB for the resampler's three roundings, and larger
+shares for the phase search and the adaptation engine, whose quantized distances and errors can
+change a decision or an update.
+
+The shares are checked by the noise budget of the verification plan (``make noise-budget``,
+section Fixed-point noise budget) in the steady state, on the channels of the two accuracy records
+and on the same channels at 4 samples per symbol with the ingest loops on.
+
 .. include:: interface/registers.rst
 
 .. include:: interface/control.rst

@@ -28,12 +28,12 @@ and flush slots included, in the order the hardware emits them.
    * - ``vn_ingest.py``
      - Unpacking, deskew, DC removal and gain normalization, group by group in sample time.
    * - ``vn_aaf.py``
-     - The anti-alias filter at the end of ingest: coefficient sets, the filter and the split of
-       its output into groups, flush group included.
+     - The anti-alias filter at the end of ingest: coefficient sets, the filter with its 13-bit
+       output and the split of its output into groups, flush group included.
    * - ``vn_resampler.py``
-     - Sample positions, the cubic interpolator, vector sideband, flush vectors, retired counts,
-       the timing detector, loop filter and step of the closed loop, and the arctangent that the
-       frequency estimator shares.
+     - Sample positions, the cubic interpolator with its 13-bit output, vector sideband, flush
+       vectors, retired counts, the timing detector, loop filter and step of the closed loop, and
+       the arctangent that the frequency estimator shares.
    * - ``vn_mimo.py``, ``vn_butterfly.py``
      - Coefficient registers, tap masks and the two filters, computed up to a requested vector
        with the updates and guard writes given for each output vector.
@@ -76,6 +76,9 @@ and flush slots included, in the order the hardware emits them.
    * - ``vn_targets.py``
      - The accuracy and acquisition runs: case generation, simulation, model check, lock point
        and SNR.
+   * - ``noise_budget.py``
+     - The fixed-point noise budget: every unit against its unrounded form on the same input, and
+       each unit's loss against its share of the accuracy target.
 
 State that outlives a record (the coefficient registers, the frequency NCO, the checker counters)
 is held in the unit objects of one ``Model``, so records are run in the order the hardware ran
@@ -110,7 +113,7 @@ in the model and 1.2 GB of memory, and about 6 seconds in the generator. With bo
 the model takes about 3 seconds longer for every 10,000 vectors. With DC removal or gain
 normalization on, the ingest loops run group by group and add about 20 seconds. The model's own
 tests run under ``make test-model`` (``python3 -m unittest discover -s dv/model -p 'test_*.py'``)
-in about ten seconds.
+in about two minutes.
 
 The anti-alias filter is part of ingest in the model as in the hardware, so ``grp`` output groups
 are the filter's groups. ``vn_ingest.process`` takes ``antialias=False`` to leave the filter out,

@@ -555,7 +555,8 @@ the others under Verilator.
        Every output vector, its sideband and the clock it leaves, every output credit, the sample
        credits, each commit marker, ``s_min_o`` and TIMING_STEP after every issue are compared
        with the model's resampler. The records cover ratios at both ends of the range and beyond
-       it, saturation, empty and short records, 64 test phases, commit markers, a clear and a
+       it, full-scale inputs whose interpolation leaves the 12-bit range (the generator fails
+       when none does), empty and short records, 64 test phases, commit markers, a clear and a
        hardware reset in mid-record and 24 random records. Five more close the timing loop
        (``timing_kp_shift`` 10, ``timing_ki_shift`` 16) against a sample clock offset by plus and
        minus 200 ppm with the largest clamp and by 50 ppm with a clamp of 16,384 at 2 samples per
@@ -1138,10 +1139,10 @@ locks 109 of the same 200 draws (16-QAM 88, 64-QAM 21, ``make acquisition-twin A
 ACQ_JOBS=2``). Of the block's misses, 9 of the 16-QAM and 18 of the 64-QAM draws lock in the
 twin, and the block locks three 16-QAM draws (36, 76 and 160) that the twin does not. So the
 fixed-point chain loses draws against the twin, mostly 64-QAM ones. The causes found are given
-under Fixed-point noise budget. The model's closed loops fall short of the twin as well (see
-Closed loops against the twin). A first
-run on the tree before a restart's guard load moved to the restart's own vector, stopped after
-84 draws, gave the same outcome on each of them.
+under Fixed-point noise budget and Acquisition against the twin. The model's closed loops fall
+short of the twin as well (see Closed loops against the twin). A first run on the tree before a
+restart's guard load moved to the restart's own vector, stopped after 84 draws, gave the same
+outcome on each of them.
 
 With stage 0 programmed, ``make acquisition ACQ_CASES=2 ACQ_JOBS=2`` was first run on cases 0
 and 1. Both simulations passed. The model comparison of that tree rejected the first sampled
@@ -2940,109 +2941,218 @@ Fixed-point noise budget
 ------------------------
 
 The noise budget compares each unit of the chain with the same unit computed on real numbers from
-the same input, in the steady state, so that acquisition plays no part. ``make noise-budget``
-(``dv/model/noise_budget.py``) runs the channels of the two accuracy records over 40,000 symbols
-each, with three changes. The sample clock is at -20 ppm and the resampler steps at that exact
-ratio with the timing loop open, because a ratio word above one would select an anti-alias filter
-that the accuracy records do not use. The first stage holds the exact inverse of the channel's I-Q
-skew and imbalance, and the butterfly a least-squares fit against the transmitted symbols on
-20,000 symbols of the same channel without phase noise, both rounded to the host's 16 bits. The
-frequency word holds the channel's offset, and adaptation is frozen except where stated.
+the same input, in the steady state, so that acquisition plays no part, and checks every unit
+against its share of the 0.3 dB accuracy target (interface specification, Fixed-point accuracy).
+``make noise-budget`` (``dv/model/noise_budget.py``) runs the channels of the two accuracy records
+over 40,000 symbols each, in an accuracy run and a front-end run. The accuracy run makes three
+changes to the records. The sample clock is at -20 ppm and the resampler steps at that exact ratio
+with the timing loop open, because a ratio word above one would select an anti-alias filter that the
+accuracy records do not use. The first stage holds the exact inverse of the channel's I-Q skew and
+imbalance, and the butterfly a least-squares fit against the transmitted symbols on 20,000 symbols
+of the same channel without phase noise, both rounded to the host's 16 bits. The frequency word
+holds the channel's offset, and adaptation is frozen except where stated. The front-end run takes
+the same channels at 4 samples per symbol, so that the ratio just below 2 selects anti-alias set 4,
+and turns both ingest loops on (DC and gain shifts of 10, one shared gain preset to 1.0, the
+record's own mean sample magnitude as the gain target). Its taps are fitted on its own channel in
+the same way, and it shares the clock offset and the frequency word of the accuracy run.
 
-The SNR of a unit is the power of its unrounded output over the power of the difference between
-the block's output and the unrounded one, the unit being fed the block's own input. The loss of a
-unit is the drop in output SNR when the chain is computed in fixed point up to and including the
-unit, and on real numbers after it, against the same chain one unit earlier. The output SNR is
-that of Accuracy (one complex gain fitted against the transmitted symbols), measured over the
-symbols from 2,048 to 128 before the end. The unrounded units are those of the twin
-(``vn_twin.py``), and ``test_noise_budget.py`` checks that its two filters equal the model's less
-their output rounding. The chain of the twin reaches 17.03 / 17.05 dB (X / Y) on 16-QAM at 18 dB
-and 21.01 / 20.99 dB on 64-QAM at 24 dB with these taps.
+The SNR of a unit is the power of its unrounded output over the power of the difference between the
+block's output and the unrounded one, the unit being fed the block's own input. The loss of a unit
+is the drop in output SNR when the chain is computed in fixed point up to and including the unit,
+and on real numbers after it, against the same chain one unit earlier. The loss of the adaptation
+arithmetic is the drop from the engine with unrounded errors, gradients, increments and registers to
+the block's engine (the adaptation rows below). The output SNR is that of Accuracy (one complex gain
+fitted against the transmitted symbols), measured over the symbols from 2,048 to 128 before the end.
+The unrounded units are those of the twin (``vn_twin.py``), and ``test_noise_budget.py`` checks that
+its two filters equal the model's less their output rounding, that a unit beyond its share, a chain
+beyond the target or a missing figure fails the budget, and that the front-end run reaches both
+ingest loops and an anti-alias set other than 0. The script exits with status 1 when a unit exceeds
+its share in either polarization or the sum of the units exceeds 0.3 dB, in either run. In the
+accuracy run the chain of the twin reaches 17.03 / 17.05 dB (X / Y) on 16-QAM at 18 dB and 21.01 /
+20.99 dB on 64-QAM at 24 dB with these taps. Both runs of both records take about two minutes.
 
-.. list-table:: Noise budget per unit, steady state, ``make noise-budget``
+.. list-table:: Noise budget per unit, accuracy run, ``make noise-budget``
    :header-rows: 1
-   :widths: 28 18 18 18 18
+   :widths: 22 14 14 10 20 20
 
    * - Unit
      - SNR at its output, 16-QAM
      - SNR at its output, 64-QAM
+     - Share
      - Loss (X / Y), 16-QAM
      - Loss (X / Y), 64-QAM
    * - ADC of the channel, 8 bits
      - 21.8 dB
      - 22.1 dB
+     - none
      - none against the twin, which sees the same samples
      - none against the twin
    * - Ingest DC and gain
      - exact (loops off in these records)
      - exact
-     - 0
-     - 0
+     - 0.02 dB
+     - 0 / 0
+     - 0 / 0
    * - Anti-alias filter
      - exact (coefficient set 0 at a ratio of one or below)
      - exact
-     - 0
-     - 0
+     - 0.02 dB
+     - 0 / 0
+     - 0 / 0
    * - Resampler
-     - 37.2 dB
-     - 37.3 dB
-     - 0.131 / 0.137 dB
-     - 0.350 / 0.356 dB
+     - 69.9 dB
+     - 69.9 dB
+     - 0.03 dB
+     - 0.000 / -0.001 dB
+     - 0.000 / 0.000 dB
    * - MIMO filter
      - 78.5 dB
      - 78.4 dB
-     - below 0.005 dB
-     - below 0.005 dB
+     - 0.02 dB
+     - 0.000 / 0.000 dB
+     - 0.000 / 0.000 dB
    * - Butterfly
      - 76.8 dB
-     - 76.9 dB
-     - below 0.005 dB
-     - below 0.005 dB
+     - 77.0 dB
+     - 0.02 dB
+     - 0.000 / 0.000 dB
+     - 0.000 / 0.000 dB
    * - Frequency removal
      - 77.4 dB
      - 77.4 dB
-     - below 0.005 dB
-     - below 0.005 dB
+     - 0.02 dB
+     - 0.000 / 0.000 dB
+     - 0.000 / 0.000 dB
    * - Phase search
-     - 40.2 dB
-     - 43.4 dB
-     - below 0.005 dB
-     - below 0.005 dB
+     - 40.4 dB
+     - 43.7 dB
+     - 0.07 dB
+     - -0.001 / 0.003 dB
+     - 0.002 / 0.002 dB
    * - Decision
      - exact (no decision of 80,000 differs)
      - exact
+     - none
      - 0
      - 0
    * - Adaptation, decision error
-     - 59.9 dB
-     - 55.4 dB
-     - with the engine below
-     - with the engine below
+     - 59.8 dB
+     - 55.3 dB
+     - 0.05 dB, with the engine
+     - -0.001 / 0.001 dB, the engine's loss
+     - 0.004 / 0.001 dB, the engine's loss
    * - Adaptation, CMA error
      - 70.8 dB
-     - 71.9 dB
+     - 72.0 dB
+     - with the engine
      - not used in the steady state
      - not used in the steady state
-   * - Whole chain
+   * - Whole chain, the sum of the units
      -
      -
-     - 0.129 / 0.138 dB
-     - 0.350 / 0.355 dB
+     - 0.3 dB
+     - -0.002 / 0.004 dB
+     - 0.005 / 0.002 dB
 
-The channel generator sets the level that the first stage expects, which drives the 8-bit ADC
-into clipping on 4.4 % (16-QAM) and 4.2 % (64-QAM) of the samples. The clipped samples sit at the
-rails of the 12-bit ingest range, the cubic interpolator overshoots between them, and its output is
-saturated to 12 bits (Resampler and timing, Interpolator), where the twin keeps the overshoot. So
-the resampler's loss comes from saturation and not from rounding. In the acquisition draws with the
-timing loop closed, 1.6 % to 2.1 % of the resampler's outputs reach the 12-bit limit on the 13
-draws of the hypothesis table below. The
-phase search's lower SNR comes from test phases that differ from the twin's choice, which costs
-nothing at the output in the steady state. Without the distance limit discussed below it is 44.5 dB
-on 64-QAM.
+In the accuracy run every unit lies within its share on both records. The negative losses of
+a few thousandths of a dB show the spread of the measurement on 40,000 symbols. The channel
+generator sets the level that the first stage expects, which drives the 8-bit ADC into clipping on
+4.4 % (16-QAM) and 4.2 % (64-QAM) of the samples. The clipped samples sit at the rails of the 12-bit
+ingest range and the cubic interpolator overshoots between them. The 13-bit output of the resampler
+(Resampler and timing, Interpolator) keeps the overshoot, as the twin does. With the 12-bit
+saturated output of the earlier tree the resampler's SNR was 37.2 / 37.3 dB and its loss 0.131 /
+0.137 dB on 16-QAM and 0.350 / 0.356 dB on 64-QAM, beyond the target. The phase search's lower SNR
+comes from test phases that differ from the twin's choice, which costs nothing at the output in the
+steady state.
+
+The ingest loops are off and the anti-alias filter passes the samples unchanged in the accuracy
+run, so its rows check only that both are exact there. The front-end run measures them.
+
+.. list-table:: Noise budget per unit, front-end run, ``make noise-budget``
+   :header-rows: 1
+   :widths: 22 14 14 10 20 20
+
+   * - Unit
+     - SNR at its output, 16-QAM
+     - SNR at its output, 64-QAM
+     - Share
+     - Loss (X / Y), 16-QAM
+     - Loss (X / Y), 64-QAM
+   * - ADC of the channel, 8 bits
+     - 21.1 dB (4.9 % clipped)
+     - 21.8 dB (4.3 % clipped)
+     - none
+     - none against the twin
+     - none against the twin
+   * - Ingest DC and gain
+     - 55.4 dB
+     - 56.3 dB
+     - 0.02 dB
+     - 0.008 / 0.010 dB
+     - 0.020 / 0.018 dB, X beyond its share
+   * - Anti-alias filter, set 4
+     - 70.5 dB
+     - 70.5 dB
+     - 0.02 dB
+     - 0.000 / 0.000 dB
+     - 0.000 / 0.000 dB
+   * - Resampler
+     - 70.3 dB
+     - 70.3 dB
+     - 0.03 dB
+     - -0.001 / 0.000 dB
+     - 0.000 / 0.000 dB
+   * - MIMO filter
+     - 78.3 dB
+     - 78.3 dB
+     - 0.02 dB
+     - 0.000 / 0.000 dB
+     - 0.000 / 0.000 dB
+   * - Butterfly
+     - 72.9 dB
+     - 76.7 dB
+     - 0.02 dB
+     - 0.000 / 0.000 dB
+     - -0.001 / 0.000 dB
+   * - Frequency removal
+     - 77.4 dB
+     - 77.4 dB
+     - 0.02 dB
+     - 0.000 / 0.000 dB
+     - 0.000 / 0.000 dB
+   * - Phase search
+     - 40.6 dB
+     - 43.9 dB
+     - 0.07 dB
+     - -0.001 / 0.002 dB
+     - 0.005 / 0.002 dB
+   * - Adaptation arithmetic
+     - 60.0 dB (decision error)
+     - 55.0 dB (decision error)
+     - 0.05 dB
+     - -0.001 / -0.002 dB
+     - 0.002 / -0.001 dB
+   * - Whole chain, the sum of the units
+     -
+     -
+     - 0.3 dB
+     - 0.005 / 0.010 dB
+     - 0.028 / 0.019 dB
+
+The twin reaches 17.11 / 17.12 dB on 16-QAM and 21.27 / 21.27 dB on 64-QAM in the front-end run.
+The ingest loops miss their share on 64-QAM by 0.0002 dB (0.0202 dB in X), so ``make
+noise-budget`` fails. The loss comes from the saturation of the gain stage at 12 bits, which
+clips the rail samples whenever the gain lies above one. A check of the same records outside the
+make target found 1.4 % to 1.7 % of the gain stage's unrounded outputs outside the 12-bit range,
+and an SNR of 65 to 66 dB over the outputs within the range. The anti-alias filter's 13-bit output
+keeps its overshoot between the clipped ADC samples (as far as 2,431 on these records, 1.4 % to
+1.5 % of its outputs beyond the 12-bit range), and no output of the resampler reaches its 13-bit
+limit. With the 12-bit saturated filter output of the earlier tree the filter lost 0.100 / 0.100
+dB on 16-QAM and 0.272 / 0.270 dB on 64-QAM (SNR 38.8 and 39.0 dB).
 
 The adaptation rows run decision-directed adaptation (forced mode, guard off, the MIMO step shift
 of the decision-directed stage) from the same taps, and measure the output SNR over the second
-half of the record. The engine's error, gradient and increment arithmetic costs at most 0.003 dB.
+half of the record.
 
 .. list-table::
    :header-rows: 1
@@ -3052,25 +3162,26 @@ half of the record. The engine's error, gradient and increment arithmetic costs 
      - Target
      - Measured
      - Make target
-   * - Loss of the block against the twin in the steady state, 16-QAM at 18 dB
-     - at most 0.3 dB
-     - 0.129 / 0.138 dB (X / Y)
+   * - Loss of the block against the twin in the steady state, accuracy run, 16-QAM at 18 dB
+     - at most 0.3 dB, and each unit within its share
+     - -0.002 / 0.004 dB (X / Y), every unit within its share
      - ``make noise-budget``
    * - The same, 64-QAM at 24 dB
-     - at most 0.3 dB
-     - 0.350 / 0.355 dB, target missed, and the make target fails. The resampler accounts for
-       all of it
+     - at most 0.3 dB, and each unit within its share
+     - 0.005 / 0.002 dB, every unit within its share
+     - ``make noise-budget``
+   * - The same in the front-end run (4 samples per symbol, ingest loops on), 16-QAM and 64-QAM
+     - at most 0.3 dB, and each unit within its share
+     - 0.005 / 0.010 dB and 0.028 / 0.019 dB. Not met, because the ingest loops lose 0.0202 dB in X
+       on 64-QAM against their 0.02 dB, from the gain stage's 12-bit saturation. The make target
+       fails
      - ``make noise-budget``
    * - Output SNR after decision-directed adaptation from the same taps, block arithmetic,
        engine unrounded (registers, gradients and increments) and unrounded decision errors too
      -
-     - 16.893 / 16.966, 16.895 / 16.966 and 16.895 / 16.965 dB on 16-QAM, 20.717 / 20.697,
-       20.717 / 20.697 and 20.720 / 20.698 dB on 64-QAM
+     - 17.014 / 17.085, 17.013 / 17.085 and 17.012 / 17.086 dB on 16-QAM, 21.023 / 21.009,
+       21.023 / 21.010 and 21.027 / 21.010 dB on 64-QAM
      - ``make noise-budget``
-
-With the resampler's output widened to 13 bits in a copy of the model outside the tree, the
-resampler's SNR rose to 69.9 dB, the MIMO filter's stayed at 78.5 dB, and the loss of the whole
-chain fell to 0.003 dB at most on both records. No make target runs that copy.
 
 Acquisition against the twin
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -3081,9 +3192,11 @@ ACQ_CASES=100 ACQ_TWIN_SETTINGS='{"cal": 1}'``): draws 1, 7, 19, 21, 29, 41, 43,
 acquisition ACQ_CASES=200``). The decision-directed stage of 64-QAM starts near symbol 91,500 in
 the twin and 93,700 in the block, so every 64-QAM lock of either comes within the last 9,000
 symbols of the record, and a small delay or a slightly worse eye turns it into a miss. The draws
-below were run in the model, which is bit-exact with the block, and in the twin. Each hypothesis
-was tested with one change in a copy of the model or the twin outside the tree, which no make
-target runs.
+below were run in the model, which is bit-exact with the block, and in the twin, on the earlier
+tree whose resampler output saturated at 12 bits. They have not been run again with the 13-bit
+output, and the rows that name a 13-bit resampler output used a copy of that tree's model. Each
+hypothesis was tested with one change in a copy of the model or the twin outside the tree, which
+no make target runs.
 
 .. list-table:: Hypotheses tested on the 64-QAM draws that the twin locks and the block misses
    :header-rows: 1
@@ -3145,8 +3258,8 @@ arithmetic.
 The distance limit of the phase search is what loses most of the 64-QAM draws. With the block's
 distances the fine frequency tracking settles below the channel's offset, and without the limit
 it follows the twin's. Why the limit biases the tracking was not analysed. The budget does not
-show it, because the limit costs nothing once the eye is open. The stage schedule and the
-resampler's saturation account for a few more draws each.
+show it, because the limit costs nothing once the eye is open. On that tree the stage schedule
+and the resampler's saturation accounted for a few more draws each.
 
 .. list-table:: 64-QAM draws 1 to 99 (50 draws) locked within 100,000 symbols
    :header-rows: 1

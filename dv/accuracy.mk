@@ -39,7 +39,9 @@ timing-twin:
 	$(PYTHON) dv/model/vn_twin_timing.py --cases $(ACQ_CASES) --first $(ACQ_FIRST) --jobs $(ACQ_JOBS)
 
 # the fixed-point noise budget of the chain in the steady state, each unit against its unrounded
-# twin on the same input, 16-QAM at 18 dB and 64-QAM at 24 dB
+# twin on the same input and against its share of the accuracy target, 16-QAM at 18 dB and 64-QAM
+# at 24 dB, on the accuracy channels and on the same channels at 4 samples per symbol with the
+# ingest loops on
 noise-budget:
 	mkdir -p $(TARGETS_OUT)
 	$(PYTHON) dv/model/noise_budget.py --symbols $(BUDGET_SYMBOLS) --json $(TARGETS_OUT)/noise_budget.json

@@ -188,7 +188,7 @@ values ``sat(rnd(a, 16), 16)`` of the capture described below):
 * ``r_0 = sat(rnd(F_X.re, 14), 16)``, ``r_1 = sat(rnd(F_X.im, 14), 16)``,
   ``r_2 = sat(rnd(F_Y.re, 14), 16)``, ``r_3 = sat(rnd(F_Y.im, 14), 16)``
 
-With ``x_i[m]`` the MIMO input of tributary i (12 bits, zero before the record), the gradient of
+With ``x_i[m]`` the MIMO input of tributary i (13 bits, zero before the record), the gradient of
 filter ``4 o + i`` and tap k (0 to 14) is
 
 ``G[4o + i][k] = sum of r_o x_i[n - k + 7]``
@@ -464,9 +464,13 @@ resampler section) and the sample power of every tributary over ``N_t = cal_tone
 ``L_t = 2**cal_tone_log2`` data vectors, block b holding vectors ``e + b L_t`` to
 ``e + (b + 1) L_t - 1``:
 
-* ``A_b,k = sum of T_k(n)``, each part exact in 41-bit two's complement,
-* ``P_b,k = sum over n and s = 0..7 of x_k(8n + s)**2`` with the MIMO input ``x_k``, exact in 38
-  bits.
+* ``A_b,k = sum of T_k(n)``, each part exact in 43-bit two's complement,
+* ``P_b,k = sum over n and s = 0..7 of x_k(8n + s)**2`` with the 13-bit MIMO input ``x_k``, exact
+  in 40 bits.
+
+The widths hold for the largest block (``L_t = 4096``), whose tone parts stay below
+``2**12 * 16 * 8191**2 < 2**42`` in magnitude and whose powers stay at or below
+``2**12 * 8 * 4096**2 = 2**39``.
 
 For polarization p, with I tributary ``2p`` and Q tributary ``2p + 1``, the six values
 ``A_b,2p.re``, ``A_b,2p.im``, ``A_b,2p+1.re``, ``A_b,2p+1.im``, ``P_b,2p`` and ``P_b,2p+1`` are

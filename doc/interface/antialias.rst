@@ -11,8 +11,9 @@ works in sample time on the variable-count groups of ingest and removes its own 
 the resampler receives exactly the N samples per tributary that ingest delivers, each one the
 filter output centered on the input sample of the same index.
 
-Every rounding and saturation in this section is stated exactly. ``sat12(v)`` clamps v to -2048
-to 2047, and ``floor`` is the arithmetic shift.
+Every rounding in this section is stated exactly, and ``floor`` is the arithmetic shift. The
+filter's input samples are 12-bit values and its output samples 13-bit values, and nothing is
+saturated.
 
 Ports
 ~~~~~
@@ -45,11 +46,13 @@ Ports
    * - ``grp_i``
      - in
      - ``vn_grp_t``
-     - Groups after gain normalization, at most one per clock.
+     - Groups after gain normalization, at most one per clock. The samples lie within -2048 to
+       2047.
    * - ``grp_o``
      - out
      - ``vn_grp_t``
-     - Filtered groups to the resampler, registered.
+     - Filtered groups to the resampler, registered. The samples are 13-bit two's complement
+       (``vn_rs_samp_t``).
 
 Coefficient sets
 ~~~~~~~~~~~~~~~~
@@ -224,13 +227,13 @@ with ``x[t] = 0`` for ``t < 0`` and ``t >= N``. The filter forms the causal sum
 
 exactly, and the output sample t (t = 0 to N - 1) is
 
-``w[t] = sat12(floor((z[t+7] + 8192) / 16384))``
+``w[t] = floor((z[t+7] + 8192) / 16384)``
 
 which is a rounding to nearest with ties toward plus infinity. ``w[t]`` is therefore centered on
 ``x[t]``. The set does not change within a record. The folded products reach 29 bits and their
-sum 32 bits, so nothing saturates before the output. The magnitudes of the taps of a low-pass set add up
-to 1.16 to 1.69, so an input that stays near full scale for several samples can saturate the
-output. Set 0 never saturates.
+sum 32 bits. The magnitudes of the taps of a low-pass set add up to 1.16 to 1.69, so the output
+can leave the input range. For any 12-bit input it lies within -3456 to 3455, both ends being
+reached with set 1, and fits 13 bits. Set 0 passes the input unchanged.
 
 Groups
 ~~~~~~

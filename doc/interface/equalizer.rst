@@ -143,7 +143,7 @@ singularity guard's mirror leaves unchanged.
 4x4 real MIMO
 ~~~~~~~~~~~~~
 
-Let ``x_i[m]`` be input tributary ``i`` (0 XI, 1 XQ, 2 YI, 3 YQ), 12 bits, and
+Let ``x_i[m]`` be input tributary ``i`` (0 XI, 1 XQ, 2 YI, 3 YQ), 13 bits, and
 ``c[f][k]`` the multiplier coefficient of filter ``f`` and tap ``k`` (0 to 14), where
 ``f = 4 * o + i`` connects input ``i`` to output ``o``. Output sample ``n`` of tributary ``o`` is
 
@@ -151,8 +151,9 @@ Let ``x_i[m]`` be input tributary ``i`` (0 XI, 1 XQ, 2 YI, 3 YQ), 12 bits, and
 
 ``y_o[n] = sat(rnd(S, 13), 14)``
 
-With a single center tap of 1.0 the output is twice the input, which places the 12-bit input in
-the upper part of the 14-bit output and leaves one bit of headroom for the equalizer gain.
+With a single center tap of 1.0 the output is twice the input, so every 13-bit input fits the
+14-bit output. While the anti-alias filter holds set 0 the resampler keeps its output within -2560
+to 2559, which lands within -5120 to 5118 and leaves a gain of 1.6 before the output saturates.
 
 The filter needs 7 samples ahead of the output sample, so the look-ahead is 1 vector. When input
 vector ``v`` arrives, output vector ``v - 1`` leaves, with the sideband of input vector ``v - 1``.
@@ -223,7 +224,7 @@ Timing
    * - ``vn_mimo``
      - 1
      - 8
-     - 1,920 (12 x 16 bits)
+     - 1,920 (13 x 16 bits)
    * - ``vn_butterfly``
      - 2
      - 10

@@ -58,7 +58,8 @@ Ingest ports
    * - ``grp_o``
      - out
      - ``vn_grp_t``
-     - Sample groups to the resampler, registered.
+     - Sample groups to the resampler, registered. The samples are the anti-alias filter's 13-bit
+       output.
    * - ``samp_credit_ret_i``
      - in
      - 5
@@ -210,7 +211,8 @@ the estimates show the presets until the first update.
 Output groups
 ~~~~~~~~~~~~~
 
-``grp_o.samp[k][i]`` is ``z[i]`` of tributary k for i < ``grp_o.count``, and 0 above. ``count``
+``grp_o.samp[k][i]`` is ``z[i]`` of tributary k for i < ``grp_o.count``, and 0 above, as a
+13-bit value. ``count``
 is the c of the beat, so 0 to 16 with 8-bit packing and 0 to 8 with 16-bit packing. ``first`` is
 set on the record's first group, ``last`` on the group of the beat with ``beat_i.last`` or
 ``beat_i.err`` set, and ``err`` on the group of a beat with ``beat_i.err`` set. An error beat

@@ -61,7 +61,8 @@ Ports
    * - ``grp_i``
      - in
      - ``vn_grp_t``
-     - Sample group from ingest, 0 to 16 samples per tributary with a count.
+     - Sample group from ingest, 0 to 16 samples per tributary with a count. The samples are
+       13-bit two's complement.
    * - ``samp_credit_ret_o``
      - out
      - 5
@@ -85,7 +86,7 @@ Ports
    * - ``vec_o``
      - out
      - ``vn_vec_rs_t``
-     - Output vector with sideband.
+     - Output vector with sideband. Its samples are 13-bit two's complement (``vn_rs_samp_t``).
    * - ``timing_step_o``
      - out
      - 32
@@ -101,7 +102,8 @@ Ports
    * - ``tones_o``
      - out
      - ``vn_rs_tones_t``
-     - Timing tones of every data vector, for the first-stage calibration (see Tones).
+     - Timing tones of every data vector, for the first-stage calibration (see Tones). Each of the
+       ten entries has two 31-bit two's complement parts.
 
 Input groups
 ~~~~~~~~~~~~
@@ -167,18 +169,22 @@ Every step below uses integer arithmetic with exact intermediate results. ``R(v,
    * ``h1 = 16 * D1 + R(h2 * m, 12)``
    * ``h0 = 16 * D0 + R(h1 * m, 12)``
 
-#. Output: ``y = sat12(R(h0, 5))``, where ``sat12`` saturates to -2048 to 2047.
+#. Output: ``y = sat13(R(h0, 5))``, where ``sat13`` saturates to -4096 to 4095.
 
-The intermediates fit 21-bit signed values for any 12-bit input, so nothing saturates before the
-output. At m = 0 the output equals ``x[i]`` exactly. The kernel gains up to 1.25, so inputs near
-full scale can saturate the output.
+For any 13-bit input the intermediates ``h2``, ``h1`` and ``h0`` fit 21-bit two's complement. At
+m = 0 the output equals ``x[i]`` exactly. The kernel gains up to 1.25, so the output can leave the
+input range. While the anti-alias filter holds set 0 the input is 12-bit, and the output lies
+within -2560 to 2559, both ends being reached with full-scale inputs, so it never saturates. With a
+low-pass set the input lies within -3456 to 3455 (see Anti-alias filter), and inputs near those
+ends can saturate the output.
 
 Vectors
 ~~~~~~~
 
 Data vector n of a record (the record vector index, 0 for the first) holds output samples 8n to
-8n + 7 in ``samp[k][0]`` to ``samp[k][7]``. The record's data vectors run from vector 0 up to the
-last vector with at least one valid sample. An empty record (N = 0) has exactly one data vector.
+8n + 7 in ``samp[k][0]`` to ``samp[k][7]``, 13 bits each, with the LSB of the input samples. The
+record's data vectors run from vector 0 up to the last vector with at least one valid sample. An
+empty record (N = 0) has exactly one data vector.
 
 .. list-table:: Sideband of the vectors of one record
    :header-rows: 1
@@ -431,9 +437,10 @@ with the pairs in this order:
      - 2
 
 Note that U_l enters without a conjugate, because the tone of a real tributary at minus half the
-symbol rate is the conjugate of U. Each part of ``T_e`` lies within plus or minus
-``16 * 4095**2``, which fits 29-bit two's complement. The weight ``w_e`` counts the elements of
-the matrix that entry e stands for. With ``timing_diagonal`` set, ``w_e`` is 0 for e = 4 to 9.
+symbol rate is the conjugate of U. With 13-bit samples ``|a_k(j)|`` is at most 8191, so each
+part of ``T_e`` lies within plus or minus ``16 * 8191**2`` and fits 31-bit two's complement. The
+weight ``w_e`` counts the elements of the matrix that entry e stands for. With
+``timing_diagonal`` set, ``w_e`` is 0 for e = 4 to 9.
 
 The tones are formed for every data vector, the last one included, and leave on ``tones_o`` 4
 clocks after the vector leaves on ``vec_o``, with the vector's ``sor``, ``eor`` and ``commit``
@@ -552,7 +559,7 @@ Tracking
 
 #. Smoothing. Each part of the ten entries is averaged in vector time:
    ``M_e(n) = M_e(n-1) - floor(M_e(n-1) / 2**k) + T_e(n)``, with ``M = 0`` before vector 0 of the
-   record. The smoother runs from vector 0 on and each part fits 45 bits. ``Mn(n)`` is
+   record. The smoother runs from vector 0 on and each part fits 46 bits. ``Mn(n)`` is
    ``norm16`` of the ten entries of ``M(n)``.
 #. Phase. For n >= h, ``V(n) = sum over e of w_e * Mn_e(n-1) * conj(R_e)`` and
    ``now(n) = atan(norm16(V(n).re, V(n).im))``. Note that vector n is measured on the smoothed

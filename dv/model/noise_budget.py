@@ -29,6 +29,33 @@ BFLY_TAPS, BFLY_CENTER = vn_twin.BFLY_TAPS, vn_twin.BFLY_CENTER
 MIMO_TAPS = vn_twin.MIMO_TAPS
 LAGS = range(-6, 7)
 CLOCK_PPM = -20.0
+# the front-end run: 4 samples per symbol, whose ratio just below 2 selects anti-alias set 4, and
+# both ingest loops on from zero DC and unit gain, with slow steps so that they hold the level
+FRONT_SPS = 4.0
+FRONT_LOOPS = {"dc_enable": 1, "dc_shift": 10, "gain_enable": 1, "gain_shift": 10, "gain_preset": [4096] * 4}
+RUNS = ("accuracy", "front end")
+
+# shares of the accuracy target in dB, interface specification, Fixed-point accuracy
+SHARES = {
+    "ingest DC and gain": 0.02,
+    "anti-alias filter": 0.02,
+    "resampler": 0.03,
+    "MIMO filter": 0.02,
+    "butterfly": 0.02,
+    "frequency removal": 0.02,
+    "phase search": 0.07,
+    "adaptation arithmetic": 0.05,
+}
+# the chain stage that adds each unit
+STAGE_UNITS = {
+    "through ingest": "ingest DC and gain",
+    "through the anti-alias filter": "anti-alias filter",
+    "through the resampler": "resampler",
+    "through the MIMO filter": "MIMO filter",
+    "through the butterfly": "butterfly",
+    "through frequency removal": "frequency removal",
+    "every unit (the model)": "phase search",
+}
 
 
 def power_db(signal, noise):
@@ -44,13 +71,15 @@ def unit_snr(fixed, exact):
     return power_db(np.mean(np.abs(exact) ** 2), np.mean(np.abs(fixed - exact) ** 2))
 
 
-def budget_channel(point, symbols, linewidth=True):
+def budget_channel(point, symbols, linewidth=True, run="accuracy"):
     # a channel of the accuracy records with the clock offset turned to -20 ppm, which the
     # resampler takes at its exact ratio with the timing loop open. A ratio word above one would
     # switch the anti-alias filter on, which the accuracy records leave off.
     case = vn_targets.accuracy_case()
     entry = vn_case.plan(case)[point]
     channel = dict(entry["channel"], symbols=symbols, ppm=CLOCK_PPM)
+    if run == "front end":
+        channel["sps"] = FRONT_SPS
     if not linewidth:
         channel["linewidth"] = 0.0
         channel["seed"] = int(channel["seed"]) + 500
@@ -72,9 +101,14 @@ def adc_input(channel):
     return generated, seen["values"]
 
 
-def record_of(entry, channel, generated, blk, host):
+def record_of(entry, channel, generated, blk, host, run="accuracy"):
     data = vn_channel.pack_record(generated["codes"], generated["adc_bits"], int(channel["pack"]))
-    rec_cfg = dict(entry["rec_cfg"], ratio=int(round((1 + channel["ppm"] * 1e-6) * vn_aaf.RATIO_ONE)))
+    ratio = float(channel.get("sps", 2.0)) / 2 * (1 + channel["ppm"] * 1e-6)
+    rec_cfg = dict(entry["rec_cfg"], ratio=int(round(ratio * vn_aaf.RATIO_ONE)))
+    if run == "front end":
+        # the gain target is the record's own mean magnitude, so the gain stays near one
+        samples, _ = vn_ingest.unpack(data, int(rec_cfg["pack"]), rec_cfg["adc_bits"])
+        rec_cfg.update(FRONT_LOOPS, gain_target=int(round(np.mean(np.abs(samples)))))
     blk_set = vn_config.blk_settings(None, blk)
     return vn_model.Record(data, rec_cfg, vn_config.COEF_INIT["host"], [blk_set], [host])
 
@@ -155,16 +189,16 @@ def fit_butterfly(u, sent, freq, unit):
     return best
 
 
-def converged_taps(point, modulation, symbols):
+def converged_taps(point, modulation, symbols, run="accuracy"):
     # first stage at the channel's exact inverse and the butterfly fitted on a record without
     # phase noise, both rounded to the host's 16 bits
-    channel, entry = budget_channel(point, symbols, linewidth=False)
+    channel, entry = budget_channel(point, symbols, linewidth=False, run=run)
     generated = vn_channel.generate(channel)
     blk = steady_block(channel, modulation)
     mimo = vn_twin_cal.first_stage(*vn_twin_cal.channel_inverse(channel))
     host = {"mimo": np.round(mimo * 2**14).astype(int).tolist(),
             "bfly": [[[0, 0]] * BFLY_TAPS for _ in range(4)]}
-    record = record_of(entry, channel, generated, blk, host)
+    record = record_of(entry, channel, generated, blk, host, run)
     x, _ = front_float(record)
     u_real = float_mimo(x, host_taps(host)[0])
     u = np.array([u_real[0] + 1j * u_real[1], u_real[2] + 1j * u_real[3]])
@@ -293,11 +327,11 @@ def error_rows(streams, mod):
             {"unit": "adaptation: CMA error", "snr_db": unit_snr(cma_fixed, cma_exact)}]
 
 
-def steady_state(point, modulation, symbols, host):
-    channel, entry = budget_channel(point, symbols)
+def steady_state(point, modulation, symbols, host, run="accuracy"):
+    channel, entry = budget_channel(point, symbols, run=run)
     generated, analog = adc_input(channel)
     blk = steady_block(channel, modulation)
-    record = record_of(entry, channel, generated, blk, host)
+    record = record_of(entry, channel, generated, blk, host, run)
     cfg = record.rec_cfg
     mod = int(cfg["modulation"])
     blk_set = record.blk_sets[0]
@@ -313,9 +347,11 @@ def steady_state(point, modulation, symbols, host):
 
     # ingest and anti-alias filter
     aligned, counts, loops, filtered = front_fixed(record)
+    loops_on = "on" if cfg["dc_enable"] or cfg["gain_enable"] else "off"
     rows.append({"unit": "ingest DC and gain", "snr_db": unit_snr(loops, vn_twin.loops(aligned, counts, cfg)),
-                 "note": "DC and gain loops off in the accuracy and acquisition records"})
-    rows.append({"unit": "anti-alias filter", "snr_db": unit_snr(filtered, vn_twin.antialias(loops, cfg["ratio"]))})
+                 "note": f"DC and gain loops {loops_on}"})
+    rows.append({"unit": "anti-alias filter", "snr_db": unit_snr(filtered, vn_twin.antialias(loops, cfg["ratio"])),
+                 "note": f"coefficient set {vn_aaf.coefficient_set(cfg['ratio'])}"})
 
     # the rest of the chain in the model, with the taps held
     result = vn_model.Model().run(record)
@@ -347,8 +383,10 @@ def steady_state(point, modulation, symbols, host):
     # output SNR with the chain in fixed point up to a unit and unrounded after it
     data_symbols = (outputs + 1) // 2
     taps = (mimo_coef, bfly_coef)
+    after_ingest, _ = vn_twin.resample(vn_twin.antialias(loops.astype(float), cfg["ratio"]), cfg["ratio"])
     stages = [
         ("none (the twin)", float_tail(blk_set, mod, taps, x=front_float(record)[0][:, :outputs])),
+        ("through ingest", float_tail(blk_set, mod, taps, x=after_ingest[:, :outputs])),
         ("through the anti-alias filter", float_tail(blk_set, mod, taps, x=exact_rs[:, :outputs])),
         ("through the resampler", float_tail(blk_set, mod, taps, x=rs[:, :outputs])),
         ("through the MIMO filter", float_tail(blk_set, mod, taps, y=mimo_fixed)),
@@ -361,39 +399,79 @@ def steady_state(point, modulation, symbols, host):
         chain.append({"fixed": name, "snr_db": measured_snr(out[:, :data_symbols], sent)})
 
     # decision-directed adaptation from the same taps, output SNR over the second half
-    adapting = record_of(entry, channel, generated, steady_block(channel, modulation, adapt=True), host)
+    adapting = record_of(entry, channel, generated, steady_block(channel, modulation, adapt=True), host, run)
     adapted = [{"engine": variant, "snr_db": adapted_snr(adapting, sent, variant)}
                for variant in ("block", "exact updates", "exact errors")]
-    loss = [twin - model for twin, model in zip(chain[0]["snr_db"], chain[-1]["snr_db"])]
-    return rows, chain, adapted, loss
+    return rows, chain, adapted
+
+
+def unit_losses(chain, adapted):
+    # each unit's loss per polarization, the drop from the stage before it, and for the
+    # adaptation the unrounded engine's SNR over the block's
+    losses = {}
+    for before, after in zip(chain, chain[1:]):
+        losses[STAGE_UNITS[after["fixed"]]] = [b - a for b, a in zip(before["snr_db"], after["snr_db"])]
+    engines = {row["engine"]: row["snr_db"] for row in adapted}
+    losses["adaptation arithmetic"] = [e - b for e, b in zip(engines["exact errors"], engines["block"])]
+    return losses
+
+
+def verdicts(losses, shares=None, target=vn_targets.SNR_MARGIN):
+    # a unit holds its share when neither polarization loses more, and the chain, the sum of the
+    # units, holds the target. A unit without a finite figure fails.
+    shares = SHARES if shares is None else shares
+    rows = []
+    for unit, share in shares.items():
+        loss = [float(value) for value in losses[unit]]
+        held = len(loss) == 2 and all(np.isfinite(loss)) and max(loss) <= share
+        rows.append({"unit": unit, "share_db": share, "loss_db": loss, "held": held})
+    chain = [sum(row["loss_db"][p] for row in rows) for p in range(2)]
+    held = all(np.isfinite(chain)) and max(chain) <= target
+    rows.append({"unit": "whole chain", "share_db": target, "loss_db": chain, "held": held})
+    return rows
+
+
+def budget_table(rows):
+    lines = [f"  {'unit':<24} {'share':>8} {'loss X':>9} {'loss Y':>9}  verdict"]
+    for row in rows:
+        verdict = "within" if row["held"] else "BEYOND"
+        lines.append(f"  {row['unit']:<24} {row['share_db']:6.3f} dB {row['loss_db'][0]:6.3f} dB "
+                     f"{row['loss_db'][1]:6.3f} dB  {verdict}")
+    return lines
 
 
 def main(argv=None):
     parser = argparse.ArgumentParser(prog="noise_budget.py")
     parser.add_argument("--symbols", type=int, default=40_000)
     parser.add_argument("--points", default="0,1", help="accuracy records: 0 for 16-QAM, 1 for 64-QAM")
+    parser.add_argument("--runs", default=",".join(RUNS), help="accuracy, front end or both")
     parser.add_argument("--json", help="file for the figures")
     args = parser.parse_args(argv)
+    runs = [item.strip() for item in args.runs.split(",")]
+    if not runs or any(run not in RUNS for run in runs):
+        parser.error(f"runs must be taken from {', '.join(RUNS)}")
     report = {}
     failed = False
     for point in [int(item) for item in args.points.split(",")]:
         modulation, snr = vn_targets.POINTS[point]
-        host, fit = converged_taps(point, modulation, FIT_SYMBOLS)
-        rows, chain, adapted, loss = steady_state(point, modulation, args.symbols, host)
-        print(f"{modulation} at {snr:g} dB, {args.symbols} symbols, fit lag {fit['fit_lag']}, "
-              f"fit error {fit['fit_error_db']:.2f} dB")
-        for row in rows:
-            print(f"  {row['unit']:<32} {row['snr_db']:8.2f} dB  {row.get('note', '')}")
-        for row in chain:
-            print(f"  fixed point {row['fixed']:<34} X {row['snr_db'][0]:.3f} dB  Y {row['snr_db'][1]:.3f} dB")
-        for row in adapted:
-            print(f"  decision-directed adaptation, {row['engine']:<22} X {row['snr_db'][0]:.3f} dB  "
-                  f"Y {row['snr_db'][1]:.3f} dB")
-        verdict = "within" if max(loss) <= vn_targets.SNR_MARGIN else "beyond"
-        print(f"  loss of the model against the twin X {loss[0]:.3f} dB  Y {loss[1]:.3f} dB, "
-              f"{verdict} {vn_targets.SNR_MARGIN} dB")
-        report[modulation] = {"fit": fit, "units": rows, "chain": chain, "adapted": adapted, "loss_db": loss}
-        failed = failed or verdict == "beyond"
+        for run in runs:
+            host, fit = converged_taps(point, modulation, FIT_SYMBOLS, run)
+            rows, chain, adapted = steady_state(point, modulation, args.symbols, host, run)
+            budget = verdicts(unit_losses(chain, adapted))
+            print(f"{modulation} at {snr:g} dB, {run} run, {args.symbols} symbols, fit lag {fit['fit_lag']}, "
+                  f"fit error {fit['fit_error_db']:.2f} dB")
+            for row in rows:
+                print(f"  {row['unit']:<32} {row['snr_db']:8.2f} dB  {row.get('note', '')}")
+            for row in chain:
+                print(f"  fixed point {row['fixed']:<34} X {row['snr_db'][0]:.3f} dB  Y {row['snr_db'][1]:.3f} dB")
+            for row in adapted:
+                print(f"  decision-directed adaptation, {row['engine']:<22} X {row['snr_db'][0]:.3f} dB  "
+                      f"Y {row['snr_db'][1]:.3f} dB")
+            for line in budget_table(budget):
+                print(line)
+            report[f"{modulation}, {run}"] = {"fit": fit, "units": rows, "chain": chain, "adapted": adapted,
+                                              "budget": budget}
+            failed = failed or not all(row["held"] for row in budget)
     if args.json:
         with open(args.json, "w") as handle:
             json.dump(report, handle, indent=1)

@@ -15,7 +15,7 @@ def scalar_filter(x, taps):
             spot = t + 7 - j
             if 0 <= spot < len(x):
                 total += int(taps[j]) * int(x[spot])
-        out.append(max(-2048, min(2047, (total + 8192) // 16384)))
+        out.append((total + 8192) // 16384)
     return out
 
 
@@ -48,15 +48,33 @@ class AntiAliasTest(unittest.TestCase):
     def test_against_scalar_filter(self):
         rng = np.random.default_rng(12)
         for number in (0, 1, 5, 12):
-            # runs near full scale reach the saturation of the output
+            # steps between the ends of the input range take a low-pass output past them
             x = rng.integers(-2048, 2048, (4, 120))
             x[1, 40:60] = 2047
+            x[1, 60:64] = -2048
             x[2, 70:90] = -2048
+            x[2, 90:94] = 2047
             ratio = 0x1000_0000 + (number << 26)
             out = vn_aaf.filter_samples(x, ratio)
             for k in range(4):
                 self.assertEqual(out[k].tolist(), scalar_filter(x[k], vn_aaf.TAPS[number]), (number, k))
+            if number:
+                self.assertGreater(out.max(), 2047)
+                self.assertLess(out.min(), -2048)
         self.assertTrue(np.array_equal(vn_aaf.filter_samples(x, 0x1000_0000), x))
+
+    def test_output_bound(self):
+        # each output is linear in 15 inputs, so the input of the tap signs gives its extremes
+        low = high = 0
+        for number, taps in enumerate(vn_aaf.TAPS):
+            ratio = 0x1000_0000 + (number << 26) if number else 0x1000_0000
+            for sign in (1, -1):
+                x = np.zeros(29, dtype=np.int64)
+                x[7:22] = np.where(sign * taps[::-1] > 0, 2047, -2048)
+                out = vn_aaf.filter_samples(np.tile(x, (4, 1)), ratio)
+                self.assertEqual(out[0].tolist(), scalar_filter(x, taps))
+                low, high = min(low, int(out.min())), max(high, int(out.max()))
+        self.assertEqual((low, high), (-3456, 3455))
 
     def test_ties_round_up(self):
         rng = np.random.default_rng(14)

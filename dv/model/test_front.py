@@ -1,3 +1,4 @@
+import itertools
 import unittest
 
 import numpy as np
@@ -93,6 +94,32 @@ class ResamplerTest(unittest.TestCase):
             for j in range(0, valid, 7):
                 position = j * ratio / 2**28
                 self.assertLess(abs(out[2, j] - catmull_rom(x[2], position)), 1.5)
+
+    def test_full_scale_overshoot(self):
+        # the output is linear in the four samples, so the corners of the 12-bit input range give
+        # its extremes, and every fraction is taken
+        m = np.arange(4096, dtype=np.int64)
+        positions = (1 << 28) + (m << 16)
+        low = high = 0
+        for corner in itertools.product((-2048, 2047), repeat=4):
+            x = np.array([corner], dtype=np.int64)
+            y = vn_resampler.interpolate(x, positions)[0]
+            exact = np.array([catmull_rom(x[0], 1 + k / 4096) for k in m])
+            self.assertLess(np.max(np.abs(y - exact)), 0.55)
+            low, high = min(low, int(y.min())), max(high, int(y.max()))
+        self.assertEqual((low, high), (-2560, 2559))
+
+    def test_thirteen_bit_input_saturates(self):
+        # filtered input past the 12-bit range can take the output past 13 bits, where it
+        # saturates
+        m = np.arange(0, 4096, 7, dtype=np.int64)
+        positions = (1 << 28) + (m << 16)
+        for low, high in ((-3456, 3455), (-4096, 4095)):
+            x = np.array([[low, high, high, low], [high, low, low, high]], dtype=np.int64)
+            y = vn_resampler.interpolate(x, positions)
+            exact = np.array([[catmull_rom(row, 1 + k / 4096) for k in m] for row in x])
+            self.assertLess(np.max(np.abs(y - np.clip(exact, -4096, 4095))), 0.55)
+            self.assertEqual((int(y.min()), int(y.max())), (-4096, 4095))
 
     def test_counts_and_credits(self):
         x = np.zeros((4, 1000), dtype=np.int64)
