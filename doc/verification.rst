@@ -139,11 +139,36 @@ Tests
        deskews, DC and gain settings, formats and polynomials, while the host keeps rewriting
        the record-class shadow and staging registers.
      - Design review 6
+   * - ``queue_full``
+     - both
+     - Nine records pushed while the input of the first is held, so that eight wait behind it
+       (STATUS shows RUNNING, QUEUE_COUNT 8 and QUEUE_FULL), then one more push. It must set
+       QUEUE_OVERFLOW alone in INT_STATUS, with ``irq_o`` following, and leave PUSH_STATUS and the
+       queue as they were. The nine records then run against the model and nothing else is
+       written.
+     - ``vn_tb_cover_seq.push_refused_full``
    * - ``taps_commit``
      - both
      - Tap counts changed in mid-record by a commit, once with a coefficient load, checked at the
        COMMIT_VIDX read back.
      - Tap count changed mid-record
+   * - ``commit_first``
+     - both
+     - Three records whose input is held from the push until a commit has been requested, so that
+       COMMIT_BUSY is set with no marker placed and the marker must land on vector 0 with blocks
+       of 64, 16 and 1 vectors. The commits change tap counts and test phases, load other host
+       coefficients over center taps, and restore the tap counts over kept coefficients, each
+       checked against the model from the first vector.
+     - ``vn_resampler.rs_cover_commit_sor``, ``vn_mimo.sor_commit_c``,
+       ``vn_butterfly.sor_commit_c``
+   * - ``commit_inc``
+     - both
+     - CMA and radius-directed adaptation at an interval of 139 vectors, whose third update takes
+       effect on vector 512, and an initializing commit with blocks of 512 vectors requested with
+       the input held after the first output. The commit must land on vector 512 and the model's
+       increments of both filters on that vector must be non-zero (``expect_acq``), so that the
+       host load and the increments meet, and the coefficient log is checked update by update.
+     - ``vn_mimo.inc_on_load_c``, ``vn_butterfly.inc_on_load_c``
    * - ``short_records``
      - both
      - Twelve back-to-back records of one to 257 symbols at 1.25, 2 and 8 samples per symbol,
@@ -159,6 +184,11 @@ Tests
      - memory
      - Three records under read latency of 20 to 260 clocks and 10 % stalls on every channel.
      - AXI4 master protocol
+   * - ``mem_slow_b``
+     - memory
+     - The records of ``mem_traffic`` with write responses 900 to 1,200 clocks late and a memory
+       that takes up to 32 writes. The write DMA must peak at exactly 16 outstanding bursts.
+     - ``vn_wdma.outstanding_full``
    * - ``mem_slverr``
      - memory
      - SLVERR on beat 37 of a record with bursts outstanding at 180 to 240 clocks of latency, and
@@ -193,11 +223,29 @@ Tests
      - An early TLAST and a late TLAST (five beats past the length), each followed by a good
        packet checked against its own descriptor, with LEN_ERR on the two framed records only.
      - Design review 3
+   * - ``stream_empty``
+     - stream
+     - Packets cut by TLAST after 4 bytes of 16-bit samples and 3 bytes of 8-bit samples, which
+       hold no whole time instant. Each empty record must give one TLAST beat with TKEEP all clear
+       and LEN_ERR, and the full record after it must be the model's.
+     - ``vn_sout.empty_last_beat``
    * - ``ratios``
      - memory
      - Records at 1.25, 2, 3.3 and 8 samples per symbol, ratios next to both ends of the range so
        the NCO wraps at both extremes, and short records, every unit output compared.
      - Resampler, anti-alias filter
+   * - ``rs_headroom``
+     - both
+     - Five records with the ADC driven into clipping (8 % to 28 % of the codes at full scale):
+       open loop at 1.6, 3.3 and 4 samples per symbol, the timing loop closed at 1.25 samples per
+       symbol and +120 ppm, and stage 0 at 1.8 samples per symbol with an I-Q skew. The cubic
+       interpolation overshoots the range of the ingest samples, and at 3.3 and 4 samples per
+       symbol the anti-alias filter does as well. Every unit trace, the loop registers and the
+       stage-0 readouts must be the model's. The case also fails unless the model's resampler
+       output holds at least 1,000, 1,000, 500, 700 and 600 samples outside -2048 to 2047 in the
+       five records, and its input at least 2,000 and 1,200 at 3.3 and 4 samples per symbol
+       (``expect_rs_headroom``).
+     - Resampler and anti-alias filter output range
    * - ``packing``
      - memory
      - 8- and 16-bit packing with 6 to 10 significant bits and partial last beats.
@@ -686,6 +734,10 @@ point is absent from the data of every test, and when a passing test left no ``c
      - A source stop arrives while reads are outstanding.
    * - ``vn_wdma.abort_with_writes``
      - A soft reset aborts the write DMA with writes outstanding.
+   * - ``vn_wdma.outstanding_full``
+     - The write DMA has 16 bursts outstanding.
+   * - ``vn_sout.empty_last_beat``
+     - The stream output sends the TLAST beat of an empty record, with TKEEP all clear.
    * - ``vn_tb_cover_seq.push_refused_srst``
      - A push is refused during a soft reset (REJ_SRST).
    * - ``vn_tb_cover_seq.push_refused_length``
@@ -702,6 +754,8 @@ point is absent from the data of every test, and when a passing test left no ``c
      - A push is refused for a deskew byte (REJ_DESKEW).
    * - ``vn_tb_cover_seq.push_refused_modulation``
      - A push is refused for MODULATION 3 (REJ_MODULATION).
+   * - ``vn_tb_cover_seq.push_refused_full``
+     - A push to the full queue is dropped (QUEUE_OVERFLOW).
    * - ``vn_tb_cover_seq.commit_refused_srst``
      - A commit is refused during a soft reset (REJ_SRST).
    * - ``vn_tb_cover_seq.commit_refused_busy``
@@ -732,6 +786,16 @@ point is absent from the data of every test, and when a passing test left no ``c
      - A record leaves the resampler in one vector.
    * - ``vn_resampler.rs_cover_err``
      - A vector with the error flag leaves the resampler.
+   * - ``vn_resampler.rs_cover_commit_sor``
+     - A commit marker is placed on a record's first vector.
+   * - ``vn_mimo.sor_commit_c``
+     - The first stage loads a vector that carries both the record start and a commit.
+   * - ``vn_butterfly.sor_commit_c``
+     - The butterfly loads a vector that carries both the record start and a commit.
+   * - ``vn_mimo.inc_on_load_c``
+     - The first stage takes increments on the vector of an initializing commit.
+   * - ``vn_butterfly.inc_on_load_c``
+     - The butterfly takes increments on the vector of an initializing commit.
    * - ``vn_tb_cover_ctl.cma_end_threshold``
      - The CMA stage ends on its threshold.
    * - ``vn_tb_cover_ctl.cma_end_limit``
@@ -790,6 +854,9 @@ point is absent from the data of every test, and when a passing test left no ``c
      - The timing pull-in applies a tracking step.
    * - ``vn_adapt_snap.snap_done_c``
      - A coefficient snapshot completes.
+
+``vn_win_port.read_timed_out`` is left out of the table, because every unit answers its window
+reads within the time that the register map gives, so no stimulus at the ports reaches it.
 
 Every test also prints its bus counts at its end (peak outstanding bursts, error responses,
 stalled beats and input gaps), and the records checked.

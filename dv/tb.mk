@@ -126,6 +126,17 @@ TB_TESTS_CI += \
   cal_pair:stream:cal_pair:all \
   acq_blind_short:mem:acq_blind_short:all \
   acq_blind_short:stream:acq_blind_short:all
+TB_TESTS_CI += \
+  rs_headroom:mem:rs_headroom:all \
+  rs_headroom:stream:rs_headroom:all \
+  queue_full:mem:tb_queue_full:all \
+  queue_full:stream:tb_queue_full:all \
+  commit_first:mem:tb_commit_first:all \
+  commit_first:stream:tb_commit_first:all \
+  commit_inc:mem:tb_commit_inc:all \
+  commit_inc:stream:tb_commit_inc:all \
+  mem_slow_b:mem:tb_mem_traffic:all \
+  stream_empty:stream:tb_stream_empty:all
 TB_TESTS_LONG = throughput:mem:tb_throughput:none loop_throughput:mem:loop_throughput:none \
   ratio_long:mem:ratio_long:none
 

@@ -125,6 +125,27 @@ class ExpectedStatusTest(unittest.TestCase):
         self.assertEqual(self.count({"ber_x_lock": [0]}), 2)
 
 
+class HeadroomTest(unittest.TestCase):
+    def test_clipped_record_passes_and_unclipped_fails(self):
+        # a least of 0 still asks for one sample beyond the input range
+        case = {"seed": 5, "defaults": {"channel": {"symbols": 300, "sps": 1.6, "pack": 16, "adc_bits": 10,
+                                                    "pulse": "rc", "rolloff": 0.2, "snr_db": 30}},
+                "records": [{"channel": {"adc_rms": 0.8}, "expect_rs_headroom": {"least": 50}},
+                            {"channel": {"adc_rms": 0.3}, "expect_rs_headroom": {"least": 0}},
+                            {"channel": {"adc_rms": 0.8}, "expect_rs_headroom": {"least": 100000}},
+                            {"channel": {"adc_rms": 0.9, "sps": 3.3}, "expect_rs_headroom": {"least": 1, "grp_least": 1}},
+                            {"channel": {"adc_rms": 0.8}, "expect_rs_headroom": {"least": 1, "grp_least": 1}}]}
+        counts = []
+        for entry in vn_case.plan(case):
+            data, _ = vn_case.record_bytes(entry)
+            result = vn_case.replay_one(entry, data, [], False)
+            report = vn_case.Report(0)
+            with contextlib.redirect_stdout(io.StringIO()):
+                vn_case.check_rs_headroom(report, entry["index"], entry, result)
+            counts.append(report.count)
+        self.assertEqual(counts, [0, 1, 1, 0, 1])
+
+
 class CaseTest(unittest.TestCase):
     @classmethod
     def setUpClass(cls):

@@ -21,7 +21,7 @@ DEC_BASE = 0x03_0000_0000
 REGION_STRIDE = 0x0100_0000
 CASE_KEYS = {"channel", "rec", "blk", "coef_init", "host_coef", "commits", "repeat",
              "irq_on_done", "lag_samples", "expect_acq", "expect_cal",
-             "expect_stage0"}
+             "expect_stage0", "expect_rs_headroom"}
 
 
 def merge(base, extra):
@@ -172,7 +172,8 @@ def plan(case):
                         "coef_init": coef_init, "host_coef": start_window, "write_host": write_host,
                         "commits": commits, "rejects": rejects, "irq_on_done": int(item.get("irq_on_done", 1)),
                         "expect_acq": item.get("expect_acq"), "expect_cal": item.get("expect_cal"),
-                        "expect_stage0": item.get("expect_stage0")})
+                        "expect_stage0": item.get("expect_stage0"),
+                        "expect_rs_headroom": item.get("expect_rs_headroom")})
     return records
 
 
@@ -686,11 +687,48 @@ def check_acq_points(report, record, entry, result, placed):
             report.mismatch(record, "expect_acq", "first-stage increments by stage", allowed["stages"], wrong[:4])
         if len(taken) < allowed.get("least", 0):
             report.mismatch(record, "expect_acq", "first-stage increments", f"at least {allowed['least']}", len(taken))
+    if wanted.get("commit_increments"):
+        # every initializing commit of the record lands on a vector that also takes non-zero
+        # increments in both filters, which apply on top of the host load
+        initializing = [vidx for vidx, commit in zip(placed, entry["commits"]) if commit["blk"]["coef_load"]]
+        if not initializing:
+            report.mismatch(record, "expect_acq", "initializing commits inside the record", "at least 1", 0)
+        for vidx in initializing:
+            for unit in ("mimo", "bfly"):
+                if not any(int(v) == vidx and kind == "inc" and np.any(value) for v, kind, value in result.events[unit]):
+                    report.mismatch(record, "expect_acq", f"{unit} increments on the initializing commit at vector {vidx}",
+                                    "non-zero", "none")
     if "aided_changes_min" in wanted:
         counts = [len(changes([0] + [int(flag) for _, flag in state["aided_history"][pol]])) - 1 for pol in range(2)]
         if any(count < least for count, least in zip(counts, wanted["aided_changes_min"])):
             report.mismatch(record, "expect_acq", "data-aided entries and exits", f"at least {wanted['aided_changes_min']}",
                             counts)
+
+
+# range of the resampler's input samples
+SAMP_MIN = -2048
+SAMP_MAX = 2047
+
+
+def check_rs_headroom(report, record, entry, result):
+    # resampler output samples beyond the range of the ingest samples, counted in the model's own
+    # output, which a record must reach for its test to exercise the extra bit, and optionally the
+    # same for the anti-alias filter output that enters the resampler
+    wanted = entry.get("expect_rs_headroom")
+    if not wanted:
+        return
+    rs = result.streams["rs"]
+    counted = [("resampler output", "least", rs.data["samp"][rs.data_mask()])]
+    if "grp_least" in wanted:
+        counted.append(("resampler input", "grp_least", np.asarray(result.ingest["samples"])))
+    for name, key, samples in counted:
+        least = max(1, int(wanted[key]))
+        beyond = int(np.sum((samples < SAMP_MIN) | (samples > SAMP_MAX)))
+        print(f"record {record}: {beyond} {name} samples outside {SAMP_MIN} to {SAMP_MAX}, "
+              f"from {int(samples.min())} to {int(samples.max())}")
+        if beyond < least:
+            report.mismatch(record, "expect_rs_headroom", f"{name} samples outside {SAMP_MIN} to {SAMP_MAX}",
+                            f"at least {least}", beyond)
 
 
 def cal_load_points(settings, e):
@@ -1146,6 +1184,7 @@ def check(case_path, sim_dir, build, limit, monitors):
         check_cal_points(report, index, entry, result, adapt, model.adapt.cal)
         check_acq_points(report, index, entry, result, placed)
         check_cal_readout(report, index, entry, adapt)
+        check_rs_headroom(report, index, entry, result)
         if "stage" in result.adapt:
             before = (result.adapt["stage_vidx"], acq_status(result.adapt) & 0x7700)
         if "adapt_snap_vidx" in adapt or index in case.get("coef_readout", []):

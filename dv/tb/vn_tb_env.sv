@@ -162,12 +162,20 @@ package vn_tb_env_pkg;
     int unsigned     stream_length;
   } expect_t;
 
+  // where a record's input is held until its first commit has been requested
+  typedef enum int {
+    HOLD_NONE,
+    HOLD_FROM_PUSH,
+    HOLD_FROM_RUNNING
+  } hold_e;
+
   typedef struct {
     bit          back_to_back;
     bit          skip_commits;
     bit          host_noise;
     int unsigned first;
     int unsigned last;
+    hold_e       hold;
   } run_opts_t;
 
   class vn_tb_env;
@@ -445,9 +453,33 @@ package vn_tb_env_pkg;
     endtask
 
     task automatic commit(bit in_record, int unsigned k);
+      host.wr(REG_CTRL, 32'h1);
+      commit_done(in_record, k);
+    endtask
+
+    // record input stopped or released
+    function automatic void hold_input(bit on);
+      if (mem != null) mem.r_pause = on;
+      if (src != null) src.hold = on;
+    endfunction
+
+    // held from the push, no vector can have been issued, so the marker must land on vector 0
+    task automatic commit_held(int unsigned k, bit from_push);
+      host.wr(REG_CTRL, 32'h1);
+      if (from_push)
+        expect_reg(REG_STATUS, 32'h1 << ST_COMMIT_BUSY,
+                   (32'h1 << ST_COMMIT_BUSY) | (32'h1 << ST_COMMIT_LAUNCHED),
+                   $sformatf("record %0d: commit waiting for its marker before the first vector", k));
+      hold_input(0);
+      commit_done(1, k);
+      if (from_push && expects[k].commit_vidx.size() > 0 && expects[k].commit_vidx[$] != 0)
+        fail($sformatf("record %0d: commit requested before the first vector placed on vector %0d", k,
+                       expects[k].commit_vidx[$]));
+    endtask
+
+    task automatic commit_done(bit in_record, int unsigned k);
       word_t status;
       word_t vidx;
-      host.wr(REG_CTRL, 32'h1);
       poll(REG_STATUS, 32'h1 << ST_COMMIT_BUSY, 0, "commit busy", 2_000_000, 4);
       rd(REG_INT_STATUS, status);
       if (status[IRQ_COMMIT_REJECT]) begin
@@ -507,6 +539,8 @@ package vn_tb_env_pkg;
     // the commands of one record up to its push and any commit inside it
     task automatic start_record(int unsigned k, string dir, run_opts_t opt);
       bit in_record = 0;
+      bit held = opt.hold == HOLD_FROM_PUSH;
+      if (held) hold_input(1);
       stage_record(k, dir);
       foreach (records[k].cmds[i]) begin
         cmd_t cmd = records[k].cmds[i];
@@ -527,8 +561,14 @@ package vn_tb_env_pkg;
           CMD_COMMIT: begin
             if (shadow.exists(REG_BLK_SHADOW) && shadow[REG_BLK_SHADOW][0])
               expects[k].timing_closed = 1;
-            if (!opt.skip_commits && !(opt.back_to_back && k != opt.first && !in_record))
-              commit(in_record, k);
+            if (!opt.skip_commits && !(opt.back_to_back && k != opt.first && !in_record)) begin
+              if (held && in_record) begin
+                commit_held(k, opt.hold == HOLD_FROM_PUSH);
+                held = 0;
+              end else begin
+                commit(in_record, k);
+              end
+            end
             if (opt.back_to_back && in_record)
               fail("case: a commit inside a record cannot run queued");
           end
@@ -539,12 +579,21 @@ package vn_tb_env_pkg;
               commit_reject(k, cmd.data);
           end
           CMD_WAIT_RUNNING: begin
-            wait_running(k);
+            if (opt.hold == HOLD_FROM_PUSH)
+              poll(REG_STATUS, 32'h1 << ST_RUNNING, 32'h1 << ST_RUNNING,
+                   $sformatf("record %0d start with its input held", k), 100_000, 4);
+            else
+              wait_running(k);
+            if (opt.hold == HOLD_FROM_RUNNING && !in_record) begin
+              hold_input(1);
+              held = 1;
+            end
             in_record = 1;
           end
           default: ;
         endcase
       end
+      if (held) hold_input(0);
     endtask
 
     // Queued records can complete faster than the host finishes the one before, so REC_COUNT is

@@ -638,6 +638,7 @@ package vn_tb_pkg;
     vn_rng rng;
     int unsigned gap_pct = 0;
     int unsigned max_gap = 4;
+    bit hold = 0;
     int unsigned packets_sent = 0;
     int unsigned beats_sent = 0;
     int unsigned gaps = 0;
@@ -731,7 +732,7 @@ package vn_tb_pkg;
         if (gap > 0) begin
           gap--;
           vif.tvalid <= 1'b0;
-        end else if (pending.size() > 0) begin
+        end else if (pending.size() > 0 && !hold) begin
           drive_beat();
         end else begin
           vif.tvalid <= 1'b0;

@@ -223,6 +223,11 @@ package vn_tb_tests_pkg;
         "soft_reset": reset_test(1);
         "commit_srst": commit_srst();
         "queue8": data_test(1, 1);
+        "queue_full": queue_full();
+        "commit_first": held_commits(HOLD_FROM_PUSH);
+        "commit_inc": held_commits(HOLD_FROM_RUNNING);
+        "mem_slow_b": slow_write_response();
+        "stream_empty": stream_empty();
         "taps_commit", "short_records", "mem_traffic", "stream_gaps": data_test(0, 0);
         "ratios", "ratio_long", "packing", "deskew", "equalizer", "phase_search", "prbs_sync",
           "prbs_zero", "cycle_slip":
@@ -251,7 +256,7 @@ package vn_tb_tests_pkg;
           "cal_commit", "cal_freeze", "cal_readout",
           "acq_blind_short":
           acq_test();
-        "cal_skew", "cal_restart", "cal_imbalance", "cal_pair": acq_test();
+        "cal_skew", "cal_restart", "cal_imbalance", "cal_pair", "rs_headroom": acq_test();
         "acq_hw_reset": reset_test(0, 1);
         "acq_srst": reset_test(1, 1);
         "cal_srst": reset_test(1, 1, 1);
@@ -276,6 +281,7 @@ package vn_tb_tests_pkg;
       opt.host_noise = 0;
       opt.first = 0;
       opt.last = '1;
+      opt.hold = HOLD_NONE;
       return opt;
     endfunction
 
@@ -741,6 +747,78 @@ package vn_tb_tests_pkg;
       env.finish();
     endtask
 
+    // eight records queued behind a held one, then a push to the full queue
+    task automatic queue_full();
+      run_opts_t opt = options(1);
+      word_t push_status;
+      load_case();
+      enable_interrupts();
+      monitors_on = 1;
+      if (env.records.size() != 9) begin
+        fail("queue_full: the case must hold nine records");
+        env.finish();
+      end
+      env.hold_input(1);
+      env.start_record(0, env.case_dir, opt);
+      env.poll(REG_STATUS, 32'h1 << ST_RUNNING, 32'h1 << ST_RUNNING, "record 0 start with its input held",
+               100_000, 4);
+      for (int unsigned k = 1; k < 9; k++) env.start_record(k, env.case_dir, opt);
+      env.expect_reg(REG_STATUS, 32'h0000_1801, 32'h0000_3F01, "eight records queued behind a running one");
+      env.rd(REG_PUSH_STATUS, push_status);
+
+      // nothing can complete while the input is held, so the clear leaves the push's bit alone
+      env.host.wr(REG_INT_STATUS, '1);
+      env.expect_reg(REG_INT_STATUS, 0, IRQ_ALL, "INT_STATUS cleared before the push to the full queue");
+      env.host.wr(REG_DESC_PUSH, 32'h1);
+      env.expect_reg(REG_INT_STATUS, 32'h1 << IRQ_QUEUE_OVERFLOW, IRQ_ALL,
+                     "INT_STATUS after a push to the full queue");
+      env.expect_reg(REG_PUSH_STATUS, push_status, '1, "PUSH_STATUS after a push to the full queue");
+      env.expect_reg(REG_STATUS, 32'h0000_1801, 32'h0000_3F01, "queue after the dropped push");
+      env.expect_irq(1, "QUEUE_OVERFLOW set and enabled");
+      env.host.wr(REG_INT_STATUS, 32'h1 << IRQ_QUEUE_OVERFLOW);
+      env.expect_irq(0, "QUEUE_OVERFLOW cleared");
+
+      // nine records and no tenth
+      env.hold_input(0);
+      env.queued = 1;
+      for (int unsigned k = 0; k < 9; k++) env.wait_done(k, k != 8);
+      env.queued = 0;
+      env.expect_reg(REG_STATUS, 32'h0000_2000, 32'h0000_3F01, "idle and empty queue after the nine records");
+      check_queue_totals();
+      env.finish();
+    endtask
+
+    // first commit of each record requested with the input held, from the push or the first output
+    task automatic held_commits(hold_e hold);
+      run_opts_t opt = options();
+      opt.hold = hold;
+      load_case();
+      enable_interrupts();
+      monitors_on = 1;
+      if (hold == HOLD_FROM_RUNNING) acq_records(opt);
+      else env.run_records(env.case_dir, opt);
+      env.finish();
+    endtask
+
+    // write responses slower than the output, and a memory that would take a seventeenth write
+    task automatic slow_write_response();
+      run_opts_t opt = options();
+      load_case();
+      enable_interrupts();
+      monitors_on = 1;
+      env.mem.wr_max_outstanding = 2 * MAX_OUTSTANDING;
+      env.mem.b_lat_min = 900;
+      env.mem.b_lat_max = 1200;
+      env.run_records(env.case_dir, opt);
+      if (env.mem.wr_outstanding_peak > MAX_OUTSTANDING)
+        fail($sformatf("write DMA had %0d bursts outstanding, more than its limit of %0d",
+                       env.mem.wr_outstanding_peak, MAX_OUTSTANDING));
+      else if (env.mem.wr_outstanding_peak < MAX_OUTSTANDING)
+        fail($sformatf("write DMA peaked at %0d outstanding bursts and never reached its limit of %0d",
+                       env.mem.wr_outstanding_peak, MAX_OUTSTANDING));
+      env.finish();
+    endtask
+
     // back-to-back records: every byte written belongs to one record's regions
     task automatic check_queue_totals();
       longint unsigned total = 0;
@@ -943,6 +1021,28 @@ package vn_tb_tests_pkg;
       env.stream_bytes[1] = (env.records[1].length / 2) / 64 * 64 + 24;
       env.stream_bytes[3] = env.records[3].length + 64 * 5 + 40;
       env.run_records(env.case_dir, opt);
+      env.finish();
+    endtask
+
+    // early TLAST before the first whole instant, so records 0 and 2 are empty; finish_record
+    // fails any beat without slots before TLAST, so each packet is one beat with TKEEP clear
+    task automatic stream_empty();
+      run_opts_t opt = options();
+      int unsigned empty[2] = '{0, 2};
+      load_case();
+      enable_interrupts();
+      monitors_on = 1;
+      if (env.records.size() != 4) begin
+        fail("stream_empty: the case must hold four records");
+        env.finish();
+      end
+      env.stream_bytes[0] = 4;
+      env.stream_bytes[2] = 3;
+      env.run_records(env.case_dir, opt);
+      foreach (empty[i])
+        if (env.expects[empty[i]].symbols != 0)
+          fail($sformatf("record %0d: %0d symbol times from an empty record", empty[i],
+                         env.expects[empty[i]].symbols));
       env.finish();
     endtask
 
