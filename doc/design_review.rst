@@ -331,3 +331,17 @@ specification, the model and the RTL. The tests are described in the verificatio
        still use every vector after the restart point.
      - acq_blind_short, both builds (its third record commits the short delay in stage 1 after
        blind stages at 96)
+   * - 34
+     - An initializing commit of a forced mode on the vector c at which a change or the end of
+       stage 0 takes effect made the RTL drop that change's restart point c - 1 after the sums had
+       already restarted there, while the model summed the vectors before c again. An automatic
+       commit followed by a forced one on the next vector lost its point in the model and the RTL,
+       and the specification's record-start wording set it to -1.
+     - Sums and monitor decisions that differ from the specification's after a commit on a
+       change vector
+     - A commit drops only the points after c - 1. The specification keeps the points up to
+       c - 1 and those of automatic commits, and states which of two commits on consecutive
+       vectors sets r.
+     - commit_points in ``make test-adapt`` (automatic commits on consecutive vectors and two
+       vectors apart, the shortest stage-0 runs entered at both, forced commits at the end of
+       stage 0 and at a stage change)

@@ -672,8 +672,10 @@ coefficients of another. For the update at m with delay D, the restart point ``r
 largest of
 
 * w - 1 over the changes (stage changes, ends of stage 0 and restarts) that the record decided at
-  earlier updates, did not void and that take effect at ``w <= m + D``,
-* c over the initializing commits ``c <= m`` with ``adapt_mode`` 4 (see Record start and reset),
+  earlier updates and that take effect at ``w <= m + D``, leaving out those that an initializing
+  commit before w voided,
+* c over the initializing commits ``c <= m`` with ``adapt_mode`` 4, whatever commits follow them
+  (see Record start and reset),
 
 and -1 without either. A change decided at an earlier update but taking effect after ``m + D``
 does not count, because the increments of the update land before it. The gradient sums and the
@@ -963,10 +965,13 @@ coefficients into the next record and adaptation continues from them.
 
 A commit vector c with ``blk_pend_i.coef_load`` = 1 is an initializing commit. It returns the
 controller and every unit to stage 1 with attempt 0 as a record start does, but keeps U, the
-interval count, SINGULAR, ADAPT_DET, ADAPT_MEASURE and the aided flags, and sets ADAPT_STAGE_VIDX to
-c. The decisions of the interval ends m from c - 96 to c - 1 take effect at or after c but were
-formed before it, so they are dropped. A dropped restart does not load the guard counter, in either
-mode. When ``blk_pend_i.adapt_mode`` is 4 the commit also
+interval count, SINGULAR, ADAPT_DET, ADAPT_MEASURE, the aided flags and the restart points up to
+c - 1, and sets ADAPT_STAGE_VIDX to c. The decisions of the interval ends m from c - 96 to c - 1
+take effect at or after c but were formed before it, so they are dropped, and so is an end of
+stage 0 at ``w_end >= c``, whose run the commit cuts short. A change dropped at ``w = c`` still
+keeps its restart point c - 1, so the vectors before the commit are left out of the following
+update as they would be without the commit. A dropped restart does not load the guard counter, in
+either mode. When ``blk_pend_i.adapt_mode`` is 4 the commit also
 
 * drops the increments and guard writes of the updates at ``m < c`` with ``m + D >= c``, which
   still count in U,
@@ -974,7 +979,10 @@ mode. When ``blk_pend_i.adapt_mode`` is 4 the commit also
 * loads the guard counter,
 * sets i and j to 0 and enters stage 0 when ``cal_enable`` is set in the pending set.
 
-In a forced mode an initializing commit leaves the sums, the increments and the guard alone.
+In a forced mode an initializing commit leaves the sums, the increments and the guard alone, and
+r becomes the latest point that remains. Of two initializing commits on the vectors c and c + 1,
+the later one sets r to c + 1 when both have ``adapt_mode`` 4, and r stays at c when only the first
+has it. The sums then restart after the later commit in the first case and after c in the second.
 
 ``rst_ni`` and ``clear_i`` drop every error, sum, update and decision in flight and a pending
 snapshot request, clear MODE, GUARD, SINGULAR, U, ADAPT_DET and the controller's fields, and return

@@ -312,13 +312,13 @@ class Engine:
             self.count = 0
             self.pending = []
             if 0 in self.cal_ends:
-                owner.enter_cal(0, self.cal_ends[0])
+                owner.enter_cal(0, self.cal_ends[0], self.run_end(0, settings, True))
         if self.commit[v] and settings["coef_load"]:
             owner.initializing_commit(v, settings)
             if int(settings["adapt_mode"]) == AUTO:
                 self.pending = []
             if v in self.cal_ends:
-                owner.enter_cal(v, self.cal_ends[v])
+                owner.enter_cal(v, self.cal_ends[v], self.run_end(v, settings, True))
         if v == owner.cal_end:
             owner.end_cal(v)
         owner.restart_guard(v)
@@ -399,8 +399,15 @@ class Engine:
             return owner.cal.image.copy()
         w = decision["w"]
         regs, end = self.cal.alias_restart(w, decision["flips"], self.cut(w))
-        owner.enter_alias(w, end)
+        owner.enter_alias(w, end, self.run_end(w, self.cal.settings, False))
         return regs
+
+    @staticmethod
+    def run_end(start, settings, entry):
+        # end of a stage-0 run from an entry or alias restart at start that no commit cuts short
+        if entry:
+            start += (int(settings["cal_tone_blocks"]) << int(settings["cal_tone_log2"])) + vn_cal.LOAD_GAP - 1
+        return start + int(settings["cal_iq_blocks"]) * ((1 << int(settings["cal_iq_log2"])) + vn_cal.LOAD_GAP - 1)
 
     def voided(self, m, w):
         # an initializing commit that overtakes the update's vector w
@@ -555,6 +562,7 @@ class Adapt:
         self.aided_history = [[(0, 0)], [(0, 0)]]
         self.cal.reset()
         self.cal_end = None
+        self.cal_edge = None
         self.cal_ran = False
         if hardware:
             self.snap_valid = 0
@@ -589,41 +597,50 @@ class Adapt:
         self.acq_fail_events = 0
         self.aided_history = [[(0, 0)], [(0, 0)]]
         self.cal_end = None
+        self.cal_edge = None
         self.cal_ran = False
         self.ends = []
 
     def initializing_commit(self, c, settings):
-        # stage 1, attempt 0 from the commit vector, and the decisions that it overtakes are void
-        kept = self.fixed_point if self.fixed_point < c - 1 else -1
+        # stage 1, attempt 0 from the commit vector, and the decisions that it overtakes are void.
+        # A change voided on the commit vector itself keeps its point c - 1, because the sums have
+        # restarted after it before the commit arrives.
+        kept = self.fixed_point
+        if self.cal_edge == c or any(w == c for w, _ in self.decisions):
+            kept = max(kept, c - 1)
         self.controller_reset()
         self.effect = [entry for entry in self.effect if entry[0] < c] + [(c, 1, 0)]
         self.overtaken += [(w, decision["stage"], decision["attempt"]) for w, decision in self.decisions if w >= c]
         self.decisions = [entry for entry in self.decisions if entry[0] < c]
         self.cal_end = None
+        self.cal_edge = None
         self.cal_ran = False
         if int(settings["adapt_mode"]) == AUTO:
             self.restart_point = c
             self.fixed_point = c
             self.guard = int(settings["adapt_guard_updates"])
         else:
-            # a commit of a forced mode keeps the earlier commit points of the automatic mode and
-            # ends of stage 0, which it does not void
+            # a commit of a forced mode keeps the points of earlier automatic commits, one on the
+            # vector before it included
             self.fixed_point = kept
             self.restart_point = max([w - 1 for w, _ in self.decisions] + [kept])
 
-    def enter_cal(self, e, end):
-        # stage 0 from vector e, stage 1 from end when the record reaches it
+    def enter_cal(self, e, end, edge=None):
+        # stage 0 from vector e, stage 1 from end when the record reaches it. A commit on edge, the
+        # end without the cut, still finds the sums restarted before it.
         self.stage = 0
         self.cal_ran = True
         self.effect[-1] = (e, 0, self.attempt)
         self.cal_end = end
+        self.cal_edge = edge
         if end is not None:
             self.effect.append((end, 1, self.attempt))
 
-    def enter_alias(self, w, end):
+    def enter_alias(self, w, end, edge=None):
         self.stage = 0
         self.effect[-1] = (w, 0, self.attempt)
         self.cal_end = end
+        self.cal_edge = edge
         if end is not None:
             self.effect.append((end, 1, self.attempt))
 
@@ -636,6 +653,7 @@ class Adapt:
         self.restart_point = max(self.restart_point, v - 1)
         self.fixed_point = max(self.fixed_point, v - 1)
         self.cal_end = None
+        self.cal_edge = None
 
     def point(self, limit):
         # restart point of an update whose increments land at limit: changes count from the

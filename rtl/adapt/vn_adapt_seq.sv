@@ -160,8 +160,9 @@ module vn_adapt_seq
   logic [POINTS-1:0]             points_valid;
   logic [POINTS-1:0][VIDX_W-1:0] points;
 
-  // An initializing commit at c voids the decisions of the interval ends from c - 96 on, whose
-  // points are c - 1 or later, so it drops them before it adds its own.
+  // An initializing commit at c voids the decisions of the interval ends from c - 96 on and the
+  // end of a stage-0 run it cuts short. It drops their points after c - 1 before it adds its own.
+  // A point c - 1 stays, whatever set it, because the sums have restarted after it already.
   always_comb begin
     points_valid = point_valid_q;
     points       = point_q;
@@ -169,7 +170,7 @@ module vn_adapt_seq
       points_valid = '0;
     end else if (init) begin
       for (int drop = 0; drop < POINTS - 1; drop++) begin
-        if (points_valid[0] && points[0] >= vec_idx_i - 1'b1) begin
+        if (points_valid[0] && points[0] >= vec_idx_i) begin
           points_valid = {1'b0, points_valid[POINTS-1:1]};
           points       = {VIDX_W'(0), points[POINTS-1:1]};
         end
@@ -494,6 +495,23 @@ module vn_adapt_seq
   assign stat_updates_o    = updates_q;
   assign stat_det_o        = det_q;
 
+  // An end of stage 0 must come after the sequencer has taken the entry or alias restart of its
+  // run, because the entry clears the queue. With the shortest run and vectors back to back the
+  // end of an entry comes only 6 clocks after the entry vector, so a longer path from the MIMO
+  // input to here would lose it.
+`ifndef SYNTHESIS
+  logic cal_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) cal_wait_q <= 1'b0;
+    else if (clear_i) cal_wait_q <= 1'b0;
+    else if (vec_valid_i && init) cal_wait_q <= stage == STAGE_CAL;
+    else if (ctl_valid_i && ctl_cal_i) cal_wait_q <= 1'b1;
+    else if (cal_end_valid_i) cal_wait_q <= 1'b0;
+  end
+
+  `VN_ASSERT(seq_cal_end_after_entry, cal_end_valid_i |-> cal_wait_q && !(vec_valid_i && init))
+`endif
   `VN_ASSERT_KNOWN(seq_valid_known, valid_o)
   `VN_ASSERT(seq_count_below_interval, count_q < 9'(256))
   `VN_ASSERT(seq_fire_unguarded, fire_o |-> dec_o.upd && !dec_o.guarded)

@@ -420,11 +420,47 @@ def forced_commit(outdir):
     w.write(outdir, "forced_commit")
 
 
+def commit_points(outdir):
+    # initializing commits of the automatic mode at 320 and 321, then at 320 and 322: the update at
+    # 351 sums only the vectors after the later commit. The third record enters stage 0 with its
+    # shortest run at the record start and at both commits, the first entry cut short by the
+    # second. Vectors come back to back, where the end of a stage-0 run follows its entry closest.
+    # The last two records commit a forced mode on the vector where stage 0 would end (95) and
+    # where a stage change would take effect (195). The sums restart after the vector before the
+    # commit, and the monitor does not judge the update at 99 or 199 in the same capture block, so
+    # the first firing and the guard writes it rearms come one update later.
+    w = Writer(np.random.default_rng(12))
+    blind = {"prbs_x": "prbs7", "prbs_y": "prbs7"}
+    staged = dict(CMA, adapt_mode=4, adapt_cma_updates=3, foe_mode=1, foe_block_log2=6, acq_foe_blocks=2,
+                  adapt_lock_updates=3, acq_attempts=3, acq_initial=[0, 1, 2], adapt_guard_updates=2,
+                  adapt_det_thresh=14500)
+    shortest = dict(staged, cal_enable=1, cal_alias_zero=0, cal_tone_log2=6, cal_tone_blocks=1, cal_iq_blocks=0)
+    judging = dict(adapt_interval=100, adapt_guard_updates=0, adapt_det_thresh=65535)
+    forced = dict(CMA, adapt_mu_cma_shift=4, **dict(judging, adapt_guard_updates=2, adapt_guard_rearm=1))
+    skewed = dict(QPSK, skew=[0.2, -0.2, 0.05, -0.05], iq_phase_deg=[8, -4], iq_gain_db=[1, -0.5])
+
+    def commits(blk, *vectors):
+        return [{"blk": blk, "coef_load": 1, "host_coef": {}, "vidx": vidx, "block_log2": 6} for vidx in vectors]
+
+    case = {"seed": 52, "records": [
+        {"channel": dict(QPSK, symbols=2400), "rec": blind, "blk": staged, "commits": commits(staged, 320, 321)},
+        {"channel": dict(QPSK, symbols=2400), "rec": blind, "blk": staged, "commits": commits(staged, 320, 322)},
+        {"channel": dict(skewed, symbols=2400), "rec": blind, "blk": shortest,
+         "commits": commits(shortest, 320, 321)},
+        {"channel": dict(skewed, symbols=2400), "rec": blind, "blk": dict(shortest, **judging),
+         "commits": commits(forced, 95)},
+        {"channel": dict(QPSK, symbols=2400), "rec": blind,
+         "blk": dict(staged, adapt_cma_updates=1, acq_attempts=1, **judging), "commits": commits(forced, 195)},
+    ]}
+    w.run(case, busy=1.0)
+    w.write(outdir, "commit_points")
+
+
 def main():
     outdir = pathlib.Path(sys.argv[1])
     outdir.mkdir(parents=True, exist_ok=True)
     for make in (modes, commit, guard, snapshot, resets, stages, calibration, blind_short, first_commit,
-                 clear_entry, forced_commit):
+                 clear_entry, forced_commit, commit_points):
         make(outdir)
 
 
