@@ -503,11 +503,17 @@ module vn_adapt_seq
   logic cal_wait_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) cal_wait_q <= 1'b0;
-    else if (clear_i) cal_wait_q <= 1'b0;
-    else if (vec_valid_i && init) cal_wait_q <= stage == STAGE_CAL;
-    else if (ctl_valid_i && ctl_cal_i) cal_wait_q <= 1'b1;
-    else if (cal_end_valid_i) cal_wait_q <= 1'b0;
+    if (!rst_ni) begin
+      cal_wait_q <= 1'b0;
+    end else if (clear_i) begin
+      cal_wait_q <= 1'b0;
+    end else if (vec_valid_i && init) begin
+      cal_wait_q <= stage == STAGE_CAL;
+    end else if (ctl_valid_i && ctl_cal_i) begin
+      cal_wait_q <= 1'b1;
+    end else if (cal_end_valid_i) begin
+      cal_wait_q <= 1'b0;
+    end
   end
 
   `VN_ASSERT(seq_cal_end_after_entry, cal_end_valid_i |-> cal_wait_q && !(vec_valid_i && init))
