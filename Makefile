@@ -17,6 +17,8 @@ help:
 	@echo "lint          Verilator -Wall and slang on each build"
 	@echo "elab          synthesis lint of each build (latches, loops, undriven and multiply driven nets)"
 	@echo "test          model self-tests, unit testbenches and top-level tests"
+	@echo "test-units    unit testbenches: test-sin, test-ingest, test-aaf, test-resampler, test-bps,"
+	@echo "              test-adapt, test-adapt-grad, test-add-tree, test-foe"
 	@echo "throughput    symbols per clock of the memory build, loops open and closed"
 	@echo "formal        bounded and unbounded proofs, and their wrappers in the simulator"
 	@echo "mutants       mutant table, each row on a copy of the tree"

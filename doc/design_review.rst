@@ -11,9 +11,11 @@ requirements. Their fixes were first built in the double-precision twin and are 
 specification, the model and the RTL. Rows 22 to 24 are faults found later in tests of the landed
 design. Rows 25 to 29 came from a reading of the first-stage calibration, the skew alias and the
 short blind loop in the plan. Their fixes were first built in the twin and are now in the
-specification, the model and the RTL. The tests are described in the verification plan. A top-level test runs under
-``make test-<name>-mem`` or ``make test-<name>-stream``, and the model measurements under
-``make test-model``.
+specification, the model and the RTL. Rows 30 to 33 came from a reading of the adaptation
+engine's RTL and row 34 from a review of its restart points. Rows 35 and 36 were found by the
+fixed-point noise budget and row 37 by a unit testbench. The tests are described in the
+verification plan. A top-level test runs under ``make test-<name>-mem`` or
+``make test-<name>-stream``, and the model measurements under ``make test-model``.
 
 .. list-table::
    :header-rows: 1
@@ -345,3 +347,31 @@ specification, the model and the RTL. The tests are described in the verificatio
      - commit_points in ``make test-adapt`` (automatic commits on consecutive vectors and two
        vectors apart, the shortest stage-0 runs entered at both, forced commits at the end of
        stage 0 and at a stage change)
+   * - 35
+     - The resampler saturated its output at 12 bits, but the cubic interpolator overshoots the
+       ingest range between samples at the rails of a clipping ADC. On 64-QAM the resampler lost
+       0.35 dB, more than the whole accuracy target of 0.3 dB.
+     - Accuracy target missed
+     - The resampler's output and the MIMO input are 13 bits, and the output saturates at 13
+       bits. A 12-bit input stays within -2560 to 2559 and is never saturated. The timing
+       detector, the tones (31 bits) and the adaptation engine's MIMO history and gradient
+       follow the new width.
+     - The resampler's row of ``make noise-budget``, rs_headroom, both builds,
+       ``make test-resampler``
+   * - 36
+     - The anti-alias filter saturated its output at 12 bits, which clipped its overshoot at 4
+       samples per symbol and cost 0.27 dB on 64-QAM in the noise budget's front-end run.
+     - Accuracy target missed
+     - The filter's output is 13 bits without saturation. For any 12-bit input it lies within
+       -3456 to 3455.
+     - The filter's row of the front-end run of ``make noise-budget``, ``make test-aaf``,
+       rs_headroom, both builds
+   * - 37
+     - With ``timing_pull_sub_log2`` 0, lag 1 and vectors on every clock, the timing detector's
+       lag pass read a sub-block from its store one clock before the sub-block was written, so
+       the pull-in rate came out as 0 where the model's was not.
+     - Wrong pull-in rate on a rare setting
+     - The pass operand is forwarded from the sub-block being written when the store has not
+       yet taken it.
+     - The detector testbench in ``make test-resampler`` (record with sub-blocks of one vector
+       and lag 1)

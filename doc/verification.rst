@@ -580,8 +580,8 @@ Unit testbenches
 ----------------
 
 Units whose ports are not reachable in full from the top level have their own testbenches, which
-run in ``make test-units``. The stream input and ingest testbenches run under the simulator, and
-the others under Verilator.
+run in ``make test-units``. The stream input, ingest and anti-alias filter testbenches run under
+the simulator, and the others under Verilator.
 
 .. list-table::
    :header-rows: 1
@@ -599,20 +599,44 @@ the others under Verilator.
        abort in mid-packet, followed by ``clear_i``, must drop the held beats, keep TREADY low
        and make the next record skip the rest of the aborted packet.
    * - ``test-resampler``
-     - ``vn_resampler`` with groups of 0 to 16 samples at random gaps, from random initial state.
-       Every output vector, its sideband and the clock it leaves, every output credit, the sample
-       credits, each commit marker, ``s_min_o`` and TIMING_STEP after every issue are compared
-       with the model's resampler. The records cover ratios at both ends of the range and beyond
-       it, full-scale inputs whose interpolation leaves the 12-bit range (the generator fails
-       when none does), empty and short records, 64 test phases, commit markers, a clear and a
-       hardware reset in mid-record and 24 random records. Five more close the timing loop
-       (``timing_kp_shift`` 10, ``timing_ki_shift`` 16) against a sample clock offset by plus and
-       minus 200 ppm with the largest clamp and by 50 ppm with a clamp of 16,384 at 2 samples per
-       symbol, and by plus and minus 100 ppm at 3.3 samples per symbol. The model must track each
-       offset to within half of it over the last 200 vectors. TIMING_INTEG must stay within the
-       clamp and equal the model's after every record. The per-tributary tones of every data
-       vector on ``tones_o``, with their marks and the clock they leave, are compared with the
-       model's tones.
+     - Two testbenches. The first drives ``vn_resampler`` with groups of 0 to 16 samples at random
+       gaps, from random initial state. Every output vector, its sideband and the clock it leaves,
+       every output credit, the sample credits, each commit marker, ``s_min_o`` and TIMING_STEP
+       after every issue are compared with the model's resampler. The records cover ratios at both
+       ends of the range and beyond it, 12-bit full-scale pairs whose interpolation leaves the
+       12-bit range, pairs of plus or minus 3,457 (one beyond the anti-alias filter's largest
+       output) that drive the output into its 13-bit saturation and random 13-bit inputs at both
+       ends of their range. The generator fails when the 12-bit pairs stay within 12 bits or the
+       peak pairs miss the saturation. Other records are empty or short, use 64 test phases or
+       commit markers, or are cut by a clear or a hardware reset, and 24 are random. Five more
+       close the timing loop (``timing_kp_shift`` 10, ``timing_ki_shift`` 16) against a sample
+       clock offset by plus and minus 200 ppm with the largest clamp and by 50 ppm with a clamp of
+       16,384 at 2 samples per symbol, and by plus and minus 100 ppm at 3.3 samples per symbol. The
+       model must track each offset to within half of it over the last 200 vectors. TIMING_INTEG
+       must stay within the clamp and equal the model's after every record. The per-tributary tones
+       of every data vector on ``tones_o``, with their marks and the clock they leave, are compared
+       with the model's tones.
+
+       The second (``tb_ted.sv``, ``gen_ted.py``) drives ``vn_ted`` and ``vn_ted_pull`` alone with
+       13-bit samples over the whole range of the type. Every tone with its clock, marks and use
+       flag, every loop event's mode, the phase of every vector from the handover on and the rate
+       are compared with the model. The records cover random, edge and paired samples, cross
+       tones exactly at 16 * 8191**2, a record of 24,000 vectors whose smoother passes 2**44, a
+       record of 65,700 vectors with sub-blocks of 2**15 vectors, ``timing_pull_sub_log2`` 0 with
+       lag 1 and vectors on every clock (design review 37) and six random pull-in records. The
+       generator fails when the tone or smoother bound is not reached.
+   * - ``test-aaf``
+     - ``vn_aaf`` alone, one stimulus line per clock. The expected groups come from
+       ``vn_aaf.py`` of the model, and their clocks from the filter's latency in the
+       specification. The clock, marks, error flag, count and all 64 lanes of every output group
+       are compared, and a missing or extra group fails. The ``sets`` run loads a ratio inside
+       the range of every coefficient set, a ratio below one and the largest ratio, and drives
+       random, clipped-tone, edge and worst-case-sign samples in groups of 16 and 8 samples, with
+       random gaps, error ends and garbage in idle clocks and in the lanes above the count. ``short`` runs records of 0 to 16, 20 and 23 samples,
+       and ``clear`` cuts records with a clear, alone or in the clock of a group (the last group
+       included), and then runs set 0 without a load. The generator fails when no expected output
+       leaves the 12-bit range. The expected outputs reach both ends of the filter's output range
+       (-3,456 and 3,455).
    * - ``test-bps``
      - ``vn_bps`` fed at random gaps with vectors from a phase-search reference written from the
        carrier recovery section of the interface specification, which evaluates its tables from
@@ -646,7 +670,11 @@ the others under Verilator.
        ``clear_entry`` issues a clear while the start vector of a stage-0 record is between the
        MIMO input and the phase-search output, and then runs a record with alias restarts.
        ``forced_commit`` ends stage 0 and then makes an initializing commit of forced CMA in the
-       same interval, whose update must leave out the stage-0 vectors.
+       same interval, whose update must leave out the stage-0 vectors. ``commit_points`` makes
+       automatic initializing commits on consecutive vectors and two vectors apart, enters the
+       shortest stage-0 run at a record start and at both commits with vectors back to back, and
+       commits a forced mode on the vector where stage 0 ends and on the vector where a stage
+       change takes effect (design review 34).
    * - ``test-adapt-grad``
      - ``vn_adapt`` alone, from random initial state. The testbench stands in for ``vn_mimo``,
        ``vn_butterfly``, ``vn_foe`` and ``vn_bps`` with their latencies and look-ahead and for the
@@ -662,7 +690,12 @@ the others under Verilator.
        square (``corner``). The generator fails when a run misses a case that it was written for.
        The runs ``random_moved``, ``extremes_moved`` and ``edges_moved`` repeat the same draws with
        the imaginary part of every input sample of -8192 - 8192j raised to -8191, which keeps the
-       rest of the arithmetic checked apart from that corner (design review 24). The target first runs two smaller testbenches. ``test-csel-add`` compares
+       rest of the arithmetic checked apart from that corner (design review 24). The ``wide`` run
+       drives the MIMO input past 12 bits, in three records within plus or minus 2,561 and two at
+       the full 13-bit range, with mappings and increments saturated both ways, and its generator
+       fails when the input misses 2,561, the 13-bit ends or a saturation.
+
+       The target first runs two smaller testbenches. ``test-csel-add`` compares
        ``vn_csel_add`` with the plain sum at WIDTH and LOW_W of 36 and 18, 38 and 13, 48 and 1, and
        67 and 66, over corner operands, carries across the split and 20,000 random sums each.
        ``test-grad-scale`` drives ``vn_adapt_grad_scale`` alone with 3,000 sets of 31 sums at every
@@ -997,14 +1030,15 @@ or leaves too few symbols to measure, fails the target.
        missed, stage 0 off)
      - ``make accuracy``
 
-These figures were measured with stage 0 off. With stage 0 enabled in both records, at the
-twin's defaults, both records were bit-exact with the model once its comparison accepted the
-reset state as the first sampled status (see Acquisition). The 16-QAM record then locked from
-symbol 98,396, too late to leave the 16,384 symbols that the measurement needs, so the target was
-not measured, and the 64-QAM record did not lock (second half -23.5 / -28.1 dB in the block,
--13.6 / -17.7 dB in the twin). Stage 0 loads zero skew for the ambiguous read of X (an I-Q skew of
-0.4 symbol) and moves the lock about 12,000 symbols later, as on the acquisition draws, which
-leaves this record too little time.
+These figures were measured with stage 0 off, before the outputs of the anti-alias filter and the
+resampler widened from 12 to 13 bits, and ``make accuracy`` has not been run since. With stage 0
+enabled in both records, at the twin's defaults, both records were bit-exact with the model once its
+comparison accepted the reset state as the first sampled status (see Acquisition). The 16-QAM record
+then locked from symbol 98,396, too late to leave the 16,384 symbols that the measurement needs, so
+the target was not measured, and the 64-QAM record did not lock (second half -23.5 / -28.1 dB in the
+block, -13.6 / -17.7 dB in the twin). Stage 0 loads zero skew for the ambiguous read of X (an I-Q
+skew of 0.4 symbol) and moves the lock about 12,000 symbols later, as on the acquisition draws,
+which leaves this record too little time.
 ``make accuracy`` on the tree with the short blind loop and the alias rule of the closed-eye
 trial, before the last change to the adaptation engine's timing (which the unit and top-level
 tests show bit-exact), gave the same result. Both records were bit-exact with the model, the
@@ -1150,6 +1184,11 @@ failed in many cases. The count missed the channel's ratio by 1 to 31 symbols (m
 while the timing loop was still acquiring, although every unit trace, both result regions and the
 PRBS counters were bit-exact with the model, so the model made the same count. The
 specification does not say what the count invariant allows while the loop acquires.
+
+Every figure of the block or the model in this section and its studies was measured before the
+outputs of the anti-alias filter and the resampler widened from 12 to 13 bits. Only the records of
+``TwinTest`` have been run again (Closed loops against the twin). The present tree in these
+sections is the tree of those runs.
 
 .. list-table::
    :header-rows: 1
@@ -2883,9 +2922,9 @@ Closed loops against the twin
 ``test_loops.TwinTest`` runs five records of 8,192 symbols with center taps through the model and
 the twin, with the timing loop tracking a clock offset or the frequency unit in its coarse mode
 from a start word at the offset, and requires the model to lie within 0.3 dB of the twin. It is an
-expected failure, and its figures reproduce unchanged. Note that ``vn_twin.output_snr`` leaves out
-``skip`` symbols at both ends of the record, so with a skip of 4,000 the test measures symbols
-4,000 to 4,191 only.
+expected failure. The figures of this section were measured before the resampler's output widened
+to 13 bits. Note that ``vn_twin.output_snr`` leaves out ``skip`` symbols at both ends of the
+record, so with a skip of 4,000 the test measures symbols 4,000 to 4,191 only.
 
 .. list-table:: Output SNR of ``TwinTest``, X / Y, in dB, symbols 4,000 to 4,191
    :header-rows: 1
@@ -2909,6 +2948,10 @@ expected failure, and its figures reproduce unchanged. Note that ``vn_twin.outpu
    * - 64-QAM, 24 dB, coarse frequency estimate
      - -23.98 / -12.95
      - -14.19 / -14.35
+
+With the 13-bit resampler output the model gives 9.58 / 9.44 dB on the QPSK record at +100 ppm and
+9.35 / 8.66 dB on the 16-QAM record at -100 ppm, and the same figures as above on the three
+coarse-mode records. The findings that ``test_twin_loops.py`` asserts still hold.
 
 The table comes from ``PYTHONPATH=dv/model python3 -m unittest -v test_loops.TwinTest``. The
 three failing records have three different causes, and none of them is a loss in the model's
@@ -3585,7 +3628,9 @@ its fastest killing test.
 Rows marked (CI) belong to the resampler and phase-search units, which ``make mutants`` already
 ran against their unit testbenches, and were not run again with the other rows. Every other row
 was run through ``run.py`` under the simulator, with the outcome listed. M17, M29 and M31 were run
-again after the phase search changed.
+again after the phase search changed. After the anti-alias filter and the resampler widened to 13
+bits, M16 and M26 (anti-alias filter) and M19, M25, M28 and M30 (resampler) were run again and
+killed. The other rows have not been run on the 13-bit tree.
 
 M20 (the static width check of the adder tree firing at exact width) left the table because its
 copy does not elaborate, and M31 was drawn in its place by ``draw.py`` with the same seed file.
@@ -3644,6 +3689,7 @@ test that cuts a record short fails instead.
        560 s). The ingest byte count is reported as not checked.
      - ``make gate-test-mem``, ``make gate-test-stream``
 
-The netlists of these runs were synthesized from the tree before the sequencer's commit assertion
-changed (an assertion is not synthesized) and, for the memory build, before the port delays moved
-to a virtual clock.
+The netlists of these runs were synthesized from the tree before the anti-alias filter, the
+resampler, the MIMO input and the adaptation engine's MIMO history widened to 13 bits, and before
+the sequencer's commit assertion changed (an assertion is not synthesized) and, for the memory
+build, before the port delays moved to a virtual clock.

@@ -512,9 +512,9 @@ and leaves the models out.
      - 8
      - both
    * - ``vn_adapt_hist`` MIMO
-     - 128 x 720
+     - 128 x 780
      - ``fakeregfile_128x64``
-     - 12
+     - 13
      - 1
      - both
    * - ``vn_adapt_hist`` butterfly
