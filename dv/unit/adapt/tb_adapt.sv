@@ -461,6 +461,8 @@ module tb_adapt;
       error($sformatf("status %0d: mode %0d guard %0d singular %0d snap %0d updates %0d det %0d vidx %0d, expected %s",
                       stats, stat.mode, stat.guard_active, stat.singular, stat.snap_valid, stat.updates,
                       stat.det, stat.snap_vidx, line));
+    if (pulses != pulses_expected)
+      error($sformatf("status %0d: %0d guard pulses, expected %0d", stats, pulses, pulses_expected));
 
     // stage-0 readouts in the register layout
     seen_status = '0;
