@@ -242,9 +242,13 @@ module vn_ted_pull
       );
 
       // smoother and sub-block stay below 2**45
+      // The sub-block sum runs on unread after the pull-in, where it is not bounded, so its range
+      // is checked only while the lag passes can read it.
       `VN_ASSERT(pull_smooth_range,
-                 event_used |-> smooth_d[e][part][SMOOTH_W-1] == smooth_d[e][part][SMOOTH_W-2] &&
-                                block_d[e][part][SMOOTH_W-1] == block_d[e][part][SMOOTH_W-2])
+                 event_used |-> smooth_d[e][part][SMOOTH_W-1] == smooth_d[e][part][SMOOTH_W-2])
+      `VN_ASSERT(pull_block_range,
+                 event_used && (tones_i.sor || count_q < pull_q) |->
+                     block_d[e][part][SMOOTH_W-1] == block_d[e][part][SMOOTH_W-2])
     end
   end
 
@@ -393,7 +397,8 @@ module vn_ted_pull
   end
 
   // Take the previous sub-block from the pass while it is still on its way into the store,
-  // because sub-blocks of one vector start their lag passes on consecutive clocks.
+  // because sub-blocks of one vector each, on back-to-back vectors, start their lag passes on
+  // consecutive clocks.
   assign lag_forward = stage_valid_q[0] && kind_q[0] == PASS_LAG &&
                        pass_block_q[0] == lag_block_q - cfg_q.lag;
 
