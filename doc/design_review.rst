@@ -1,21 +1,21 @@
 Design review
 =============
 
-The plan was reviewed before design work by working concrete cases through it. Each row gives
-the failing case, its severity, the fix taken into the design and the test or run that covers it.
-Rows 1 to 8 come from that review and rows 9 to 13 from a second reading of the plan against the
+The plan was reviewed before design work by working concrete cases through it. Each row gives the
+failing case, its severity, the fix taken into the design and the test or run that covers it. Rows
+1 to 8 come from that review and rows 9 to 13 from a second reading of the plan against the
 requirements. Rows 14 to 16 came from reading the landed design and the specifications of the
-closed loops and the phase search against the accuracy target, before their RTL was changed.
-Rows 17 to 21 came from a reading of the redesigned acquisition in the plan against the
-requirements. Their fixes were first built in the double-precision twin and are now in the
-specification, the model and the RTL. Rows 22 to 24 are faults found later in tests of the landed
-design. Rows 25 to 29 came from a reading of the first-stage calibration, the skew alias and the
-short blind loop in the plan. Their fixes were first built in the twin and are now in the
-specification, the model and the RTL. Rows 30 to 33 came from a reading of the adaptation
-engine's RTL and row 34 from a review of its restart points. Rows 35 and 36 were found by the
-fixed-point noise budget and row 37 by a unit testbench. The tests are described in the
-verification plan. A top-level test runs under ``make test-<name>-mem`` or
-``make test-<name>-stream``, and the model measurements under ``make test-model``.
+closed loops and the phase search against the accuracy target, before their RTL was changed. Rows
+17 to 21 came from a reading of the redesigned acquisition in the plan against the requirements.
+Their fixes were first built in the double-precision twin and are now in the specification, the
+model and the RTL. Rows 22 to 24 are faults found later in tests of the landed design. Rows 25 to
+29 came from a reading of the first-stage calibration, the skew alias and the short blind loop in
+the plan. Their fixes were first built in the twin and are now in the specification, the model and
+the RTL. Rows 30 to 33 came from a reading of the adaptation engine's RTL and row 34 from a review
+of its restart points. Rows 35 and 36 were found by the fixed-point noise budget, row 37 by a unit
+testbench and row 38 by a review of the widened RTL. The tests are described in the verification
+plan. A top-level test runs under ``make test-<name>-mem`` or ``make test-<name>-stream``, and the
+model measurements under ``make test-model``.
 
 .. list-table::
    :header-rows: 1
@@ -375,3 +375,12 @@ verification plan. A top-level test runs under ``make test-<name>-mem`` or
        yet taken it.
      - The detector testbench in ``make test-resampler`` (record with sub-blocks of one vector
        and lag 1)
+   * - 38
+     - The range check of the timing detector's sub-block sums fired on records longer than
+       2**20 vectors. The vector count stops there, the sub-block sums then run on unread after
+       the pull-in, and they pass 2**45.
+     - A false assertion failure in long simulations
+     - The sub-block range is checked only while the lag passes can read the sums, and the
+       smoother's range on every used vector as before.
+     - A run of the detector alone over 2**21 vectors of full-scale band-edge input, outside the
+       tree, which fired before the fix. No test in the tree runs a record that long.

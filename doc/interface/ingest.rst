@@ -211,15 +211,15 @@ the estimates show the presets until the first update.
 Output groups
 ~~~~~~~~~~~~~
 
-``grp_o.samp[k][i]`` is ``z[i]`` of tributary k for i < ``grp_o.count``, and 0 above, as a
-13-bit value. ``count``
-is the c of the beat, so 0 to 16 with 8-bit packing and 0 to 8 with 16-bit packing. ``first`` is
-set on the record's first group, ``last`` on the group of the beat with ``beat_i.last`` or
-``beat_i.err`` set, and ``err`` on the group of a beat with ``beat_i.err`` set. An error beat
-carries no samples, so its group has count 0. This describes the groups that enter the anti-alias
-filter, 5 clocks after their beat is popped. The filter splits them as its section states (the
-first group loses 7 samples and a flush group follows the last), so a group reaches ``grp_o`` 9
-clocks after its beat is popped, in pop order, and ``grp_o.valid`` is low in other clocks.
+The groups that enter the anti-alias filter hold ``z[i]`` of tributary k in ``samp[k][i]`` for
+i < ``count``, and 0 above, as 12-bit values. ``count`` is the c of the beat, so 0 to 16 with
+8-bit packing and 0 to 8 with 16-bit packing. ``first`` is set on the record's first group,
+``last`` on the group of the beat with ``beat_i.last`` or ``beat_i.err`` set, and ``err`` on the
+group of a beat with ``beat_i.err`` set. An error beat carries no samples, so its group has
+count 0. These groups enter the filter 5 clocks after their beat is popped. The filter splits
+them as its section states (the first group loses 7 samples and a flush group follows the last),
+so a group reaches ``grp_o``, with the filter's 13-bit output, 9 clocks after its beat is popped,
+in pop order, and ``grp_o.valid`` is low in other clocks.
 
 Credits
 ~~~~~~~
