@@ -1016,40 +1016,37 @@ or leaves too few symbols to measure, fails the target.
      - Make target
    * - Outputs of every unit, both records
      - bit-exact
-     - bit-exact on both records (every unit trace, both result regions, loop registers and
-       PRBS counters)
+     - bit-exact on both records in both runs (every unit trace, both result regions, loop
+       registers, stage-0 readouts and PRBS counters)
      - ``make accuracy``
-   * - Output SNR of 16-QAM at 18 dB, block against twin
+   * - Output SNR of 16-QAM at 18 dB, block against twin, the records' settings (stage 0 on)
      - at most 0.3 dB below
-     - 0.11 dB below at most (target met, stage 0 off): block 14.27 / 14.55 dB, twin 14.39 /
-       14.64 dB (X / Y), block locked from symbol 60,228, measured over symbols 61,252 to 99,932
+     - not measured: the block locks from symbol 97,884, which leaves too few symbols
      - ``make accuracy``
+   * - Output SNR of 16-QAM at 18 dB, block against twin, stage 0 off
+     - at most 0.3 dB below
+     - 0.02 dB below at most (target met): block 15.02 / 15.24 dB, twin 15.01 / 15.25 dB (X / Y),
+       block locked from symbol 80,476, measured over symbols 81,500 to 99,932
+     - ``make accuracy ACC_SETTINGS='{"cal_enable": 0}'``
    * - Output SNR of 64-QAM at 24 dB, block against twin
      - at most 0.3 dB below
-     - not measured, no PRBS lock held to the record's end in the block or the twin (target
-       missed, stage 0 off)
-     - ``make accuracy``
+     - not measured, no PRBS lock held to the record's end in the block or the twin, with stage 0
+       on (second half -34.55 / -28.29 dB in the block, -13.56 / -17.65 dB in the twin) or off
+       (-23.54 / -30.43 dB and -14.57 / -10.36 dB)
+     - both runs
 
-These figures were measured with stage 0 off, before the outputs of the anti-alias filter and the
-resampler widened from 12 to 13 bits, and ``make accuracy`` has not been run since. With stage 0
-enabled in both records, at the twin's defaults, both records were bit-exact with the model once its
-comparison accepted the reset state as the first sampled status (see Acquisition). The 16-QAM record
-then locked from symbol 98,396, too late to leave the 16,384 symbols that the measurement needs, so
-the target was not measured, and the 64-QAM record did not lock (second half -23.5 / -28.1 dB in the
-block, -13.6 / -17.7 dB in the twin). Stage 0 loads zero skew for the ambiguous read of X (an I-Q
-skew of 0.4 symbol) and moves the lock about 12,000 symbols later, as on the acquisition draws,
-which leaves this record too little time.
-``make accuracy`` on the tree with the short blind loop and the alias rule of the closed-eye
-trial, before the last change to the adaptation engine's timing (which the unit and top-level
-tests show bit-exact), gave the same result. Both records were bit-exact with the model, the
-16-QAM record locked from symbol 98,396 and was not measured, and the 64-QAM record did not lock
-(-23.45 / -28.08 dB in the block, -13.56 / -17.65 dB in the twin over the second half).
-
-The 16-QAM record locks at symbol 60,228 and holds the lock to the record's end, and the block
-stays within 0.11 dB of the twin over the 38,680 symbols measured. The 64-QAM record locks in
-neither the block nor the twin. Over the second half of the record the block's outputs measure
--38.4 / -30.6 dB against the transmitted symbols and the twin's -14.6 / -10.4 dB, so neither has
+These figures come from the present tree, with the 13-bit outputs of the anti-alias filter and the
+resampler. ``ACC_SETTINGS`` replaces block settings of both records, here ``cal_enable``, which is
+off at reset. With stage 0 on, stage 0 loads zero skew for the ambiguous read of X (an I-Q skew of
+0.4 symbol) and moves the lock about 17,000 symbols later, as on the acquisition draws, which
+leaves this record too little time. With stage 0 off the 16-QAM record locks at symbol 80,476 and
+holds the lock to the record's end, and the block stays within 0.02 dB of the twin over the 18,432
+symbols measured. The 64-QAM record locks in neither the block nor the twin, so neither has
 converged. The acquisition draws of 64-QAM fail the same way (see Acquisition).
+
+On the tree before stage 0 was built, the 16-QAM record locked at symbol 60,228 and stayed within
+0.11 dB of the twin (block 14.27 / 14.55 dB, twin 14.39 / 14.64 dB) over 38,680 symbols. On the
+tree before the widths changed, with stage 0 on, it locked from symbol 98,396.
 
 On the earlier tree, with the count-driven sequence, 9 and 7 butterfly taps and 64,000-symbol
 records, the 16-QAM record fell short of the twin by 0.32 dB on X over the 4,516 symbols after its
