@@ -65,9 +65,10 @@ Built and checked at the top level of both builds against the bit-exact referenc
   packet cut by a soft reset, and AXI4-Stream out with one vector per beat and flags in TUSER.
 - Ingest: 8- and 16-bit unpacking of 6 to 10 significant bits, per-tributary deskew of -64 to
   +64 samples, DC removal and gain normalization in sample time, and a linear-phase anti-alias
-  filter chosen by the oversampling ratio, issued against sample and output credits.
-- Resampler: 256-sample buffer per tributary, 32 cubic interpolators, 32-bit NCO for 1.25 to 8
-  samples per symbol, flush vectors and the valid-sample count on the last vector. The timing loop
+  filter chosen by the oversampling ratio, whose 13-bit output keeps its overshoot, issued against
+  sample and output credits.
+- Resampler: 256-sample buffer per tributary, 32 cubic interpolators with 13-bit outputs, 32-bit
+  NCO for 1.25 to 8 samples per symbol, flush vectors and the valid-sample count on the last vector. The timing loop
   forms a band-edge tone per real tributary and the ten entries of their 4x4 tone matrix, pulls in
   the clock offset at the record start from the angle of lag products of sub-block sums, loads its
   integrator and a target that walks to half a symbol, and then tracks with a second-order loop on
@@ -148,16 +149,16 @@ minutes to compile.
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on both builds. Waivers are in `rtl/lint/waivers.vlt` and beside the lines they cover, each with its reason. |
 | `make elab` | Synthesis lint of both builds: no latch, combinational loop, undriven or multiply driven net |
-| `make test` | Model self-tests, the unit testbenches (stream input, ingest, resampler, phase search, adaptation engine, its gradient engines with the carry-select adder, adder tree, frequency unit), and 105 top-level test runs (66 tests, 39 of them in both builds) under Verilator and again under the simulator (listed in `doc/verification.rst`) |
+| `make test` | Model self-tests, the unit testbenches (stream input, ingest, anti-alias filter, resampler, timing detector, phase search, adaptation engine, its gradient engines with the carry-select adder, adder tree, frequency unit), and 115 top-level test runs (72 tests, 43 of them in both builds) under Verilator and again under the simulator (listed in `doc/verification.rst`) |
 | `make throughput` | The throughput run (memory build, one million symbols), with the loops open and again with both loops closed, and the long record `ratio_long` (150,000 symbols at 5.377 samples per symbol with the timing loop closed) |
 | `make formal` | Formal proofs, then every proof's properties as concurrent assertions in a random simulation of the same wrapper (`make formal-sim`) |
 | `make mutants` | Every row of the mutant table, each fault on a copy of the tree (`dv/mutants/`), four rows at a time (`MUTANT_JOBS`) |
 | `make coverage` | Line and branch coverage of the RTL, merged from the data that each top-level test writes under Verilator in `make test` (the Verilator models count coverage), against 90%, with exclusions and their reasons in `dv/coverage_exclusions.txt` (none so far), and the hits of the plan's 63 cover points (verification plan, Cover points), each of which must be hit unless `dv/cover_exclusions.txt` gives its reason (none so far). A listed test that left no data fails it. |
 | `make synth` | Synthesis of every unit and of both builds at the ASAP7 slow corner |
-| `make accuracy` | The two accuracy records through the memory build, checked against the model, and their output SNR against the double-precision twin (outside CI) |
+| `make accuracy` | The two accuracy records through the memory build, checked against the model, and their output SNR against the double-precision twin, with `ACC_SETTINGS` for block settings in place of the records' own (outside CI) |
 | `make acquisition` | Seeded random acquisition cases through the memory build, each checked against the model, with the misses listed: 4 by default, `ACQ_CASES=200` for the full set (outside CI) |
 | `make acquisition-twin` | The staged acquisition of the double-precision twin over the same draws, `ACQ_CASES=200 ACQ_JOBS=2` for the full set, `ACQ_ORACLE=cal`, `freq` or `both` for the oracle runs and `ACQ_TWIN_SETTINGS` for settings of the twin's own (outside CI) |
-| `make noise-budget` | The fixed-point noise budget of the chain in the steady state, 16-QAM at 18 dB and 64-QAM at 24 dB, each unit against its unrounded form on the same input. It fails when the block falls more than 0.3 dB short of the twin (outside CI) |
+| `make noise-budget` | The fixed-point noise budget of the chain in the steady state, 16-QAM at 18 dB and 64-QAM at 24 dB, on the accuracy channels and on the same channels at 4 samples per symbol with the ingest loops on, each unit against its unrounded form on the same input and against its share of the accuracy target (interface specification, Fixed-point accuracy). It fails when a unit exceeds its share or the units together lose more than 0.3 dB (outside CI, about two minutes) |
 | `make timing-twin` | The timing pull-in of the twin over the front end of the same draws (outside CI) |
 | `make pnr` | Layout of every unit in `syn/layout/units.txt` and its summary, or of one unit with `make pnr-<unit>` (outside CI) |
 | `make pnr-equiv` | Equivalence of every routed netlist with its RTL from a hardware reset (from any power-up with `PNR_EQUIV_RESET` empty), or of one unit with `make pnr-equiv-<unit>` (outside CI) |
@@ -170,14 +171,15 @@ Build products go to `build/`. The tools and the commands for them are described
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Throughput, memory build, 1,000,000 symbols, 2 samples per symbol, 8-bit samples, 200-clock read latency, 10% of R and W beats stalled | at least 3.8 symbols per clock per polarization | 3.99 with the loops open and 3.99 with the timing loop and the coarse frequency estimate closed (1,000,000 symbols in 250,506 clocks each, results bit-exact with the model), on the present tree | `make throughput` |
-| Accuracy: output SNR against the double-precision twin, 16-QAM at 18 dB and 64-QAM at 24 dB with the full impairment set | within 0.3 dB | Not measured with the present block settings, which enable stage 0: both records are bit-exact with the model, but the 16-QAM record locks from symbol 98,396, which leaves too few symbols to measure, and the 64-QAM record locks in neither the block nor the twin. Without stage 0, on the tree before it, 16-QAM met the target (0.11 dB below the twin at most, locked from symbol 60,228, measured over 38,680 symbols) | `make accuracy` |
+| Accuracy: output SNR against the double-precision twin, 16-QAM at 18 dB and 64-QAM at 24 dB with the full impairment set | within 0.3 dB | 16-QAM met with stage 0 off (a block setting, its reset value): 0.02 dB below the twin at most, block 15.02 / 15.24 dB against 15.01 / 15.25 dB (X / Y), locked from symbol 80,476 and measured over symbols 81,500 to 99,932. Not measured with the records' settings, which enable stage 0: the 16-QAM record locks from symbol 97,884, which leaves too few symbols. 64-QAM not measured: the record locks in neither the block nor the twin, with stage 0 on or off. Both records are bit-exact with the model in both runs | `make accuracy`, and `make accuracy ACC_SETTINGS='{"cal_enable": 0}'` |
 | Acquisition: seeded random polarization states and impairment sets locked within 100,000 symbols from center taps | at least 196 of 200 | Not met: 92 of 200 (16-QAM 89 of 100, 64-QAM 3 of 100) with stage 0 enabled, every case bit-exact with the model and its symbol count within one of the channel's ratio. Locks from symbol 72,212 (median 86,068). Misses: 81 with a loaded skew more than a quarter symbol from the channel's (16-QAM 10, 64-QAM 71), 11 64-QAM with the frequency word off, 15 64-QAM with a closed eye and one 16-QAM with an open eye. The twin locks 122 of the same draws. Without stage 0, on the tree before it, 85 of 200 (82, 3) | `make acquisition ACQ_CASES=200`, run as cases 0 to 35, 36 to 99 and 100 to 199 (`ACQ_FIRST`) |
 | Acquisition of the same 200 draws by the staged sequence in the double-precision twin, at the settings of the acquisition records | at least 196 of 200 | Not met: 122 of 200 (16-QAM 93, 64-QAM 29) with stage 0, against 109 (88, 21) without it. On draws 200 to 399, which no setting was tuned on, 122 (87, 35) with stage 0 and 117 (89, 28) without. The earlier documented 113 and 134 on draws 0 to 199 are not reproduced with the front ends computed afresh, and the cause is not found. The twin with the specification's alias rule and short-loop timing gives the same 122 and 122, case by case. The short blind loop with the first stage held locked 7 of draws 0 to 39 against 24 for these settings | `make acquisition-twin ACQ_CASES=200 ACQ_JOBS=2` with `ACQ_TWIN_SETTINGS='{"cal": 1}'` or `'{"cal": 0}'`, and `ACQ_FIRST=200` |
 | The same draws with oracle settings of the twin, measured before the frequency delay changed from 24 to 48 vectors except the last | at least 196 of 200 | first stage at the channel's exact inverse 165 of 200 (96, 69), frequency word at the channel's offset 138 of 200 (82, 56), both 171 of 200 (99, 72) | `make acquisition-twin ACQ_CASES=200 ACQ_JOBS=2 ACQ_ORACLE=cal`, `freq`, `both` |
 | Symbol count within one of samples divided by the ratio, over the front end of the 200 acquisition draws, with the timing pull-in of the twin | 200 of 200 | 200 of 200, worst 0.544 symbol, no slip, measured before the twin read its settings in register units (its self-tests give the same behaviour since) | `make timing-twin ACQ_CASES=200 ACQ_JOBS=2` |
-| Setup slack at the ASAP7 slow corner, 2,500 ps clock, layout estimate of the synthesis tool | 0 ps or more | Met by both builds on the present RTL. Memory build by 120.3 ps (4.11 million cells, 0.806 mm2), stream build by 9.6 ps (3.99 million cells, 0.777 mm2). The stream build met by 17.5 ps on the tree before the adaptation controller's last fixes, and the memory build by 100.7 ps on the tree before the guard mirror became one module. The adaptation engine alone met by 9.6 ps, the MIMO filter by 7.7 ps and the butterfly by 2.5 ps on earlier RTL, and the other units by 1 to 10 ps on the tree before stage 0 | `make synth` (units one by one, `build/syn/<unit>/synth.log`) |
+| Setup slack at the ASAP7 slow corner, 2,500 ps clock, layout estimate of the synthesis tool | 0 ps or more | Met by both builds on the present RTL, with the 13-bit samples. Memory build by 65.5 ps (4.21 million cells, 0.819 mm2, latest path in the statistics unit's histogram), stream build by 64.5 ps (4.13 million cells, 0.797 mm2, latest path in the acquisition controller). Before the widths changed the memory build met by 120.3 ps (4.11 million cells) and the stream build by 9.6 ps (3.99 million cells). The adaptation engine alone met by 9.6 ps, the MIMO filter by 7.7 ps and the butterfly by 2.5 ps on earlier RTL, and the other units by 1 to 10 ps on the tree before stage 0 | `make synth` (units one by one, `build/syn/<unit>/synth.log`) |
 | In-band SNR at 8 samples per symbol, 64-QAM, 24 dB channel SNR with white receiver noise | within 1 dB of 24 dB | 24.04 dB (X) and 24.09 dB (Y), and 18.03 dB with the anti-alias filter bypassed | `make test-model` |
-| Fixed-point loss of the chain against the twin in the steady state, converged taps, 16-QAM at 18 dB and 64-QAM at 24 dB (X / Y) | at most 0.3 dB, the accuracy target | Not met on 64-QAM: 0.35 / 0.36 dB, and 0.13 / 0.14 dB on 16-QAM. All of it is the resampler's output saturating at 12 bits, every other unit costs less than 0.005 dB and the adaptation arithmetic at most 0.003 dB | `make noise-budget` |
+| Fixed-point loss of the chain against the twin in the steady state, converged taps, 16-QAM at 18 dB and 64-QAM at 24 dB (X / Y) | at most 0.3 dB, the accuracy target | Met: -0.002 / 0.004 dB (16-QAM) and 0.005 / 0.002 dB (64-QAM) on the accuracy channels, 0.005 / 0.010 dB and 0.028 / 0.019 dB at 4 samples per symbol with the ingest loops on. With the 12-bit saturated outputs of the earlier tree the resampler lost 0.35 dB and the anti-alias filter 0.27 dB on 64-QAM | `make noise-budget` |
+| Fixed-point loss of each unit against its share of the specification's budget (interface specification, Fixed-point accuracy) | every unit within its share | Not met by a small margin: at 4 samples per symbol with the ingest loops on, the ingest gain stage loses 0.0202 dB in X on 64-QAM against its share of 0.02 dB, from its 12-bit saturation. Every other unit lies within its share in both runs, the resampler at most 0.001 dB against 0.03 dB | `make noise-budget` |
 | Loss of the phase-search distance quantization against the unquantized twin, QPSK, 16-QAM at 18 dB, 64-QAM at 24 dB | at most 0.1 dB (asserted) | at most 0.04 dB | `make test-model` |
 | Loss of the closed timing and frequency loops of the model against the twin | at most 0.3 dB (asserted) | Not met, a known failure of the model tests: QPSK at 14 dB and 100 ppm 9.52 / 9.40 dB against the twin's 10.21 / 10.02 dB, and 16-QAM at -100 ppm and 64-QAM from a start at the offset further off | `make test-model` |
 | Output SNR of the model and its twin with CMA adaptation from center taps (X / Y) | within 0.3 dB | 16.57 / 16.42 dB against 16.56 / 16.42 dB | `make test-model` |
@@ -209,7 +211,10 @@ of hold uncertainty). The vn_add_tree row comes from the tree after the carry-se
 rows of vn_rs_loop, vn_ted, vn_adapt_seq, vn_adapt_sched, vn_adapt_err, vn_foe, vn_decide and the
 filters are of their RTL before the staged acquisition and the timing pull-in, and the new
 modules (vn_adapt_ctl, vn_foe_track, vn_ted_pull, vn_ted_pass, vn_ted_target, vn_rs_sum,
-vn_rs_mult) are not yet in `syn/layout/units.txt`.
+vn_rs_mult) are not yet in `syn/layout/units.txt`. Every row of the ingest, resampler, MIMO filter
+and adaptation engine was measured before the anti-alias filter, the resampler and the MIMO input
+widened to 13 bits, after which the MIMO history of vn_adapt_grad_mimo takes 13 register files
+instead of the 12 listed.
 
 | Unit or submodule | Cells | Area | Setup WC | Hold WC | Setup BC | Hold BC | Result |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | --- |
@@ -284,17 +289,16 @@ Each line is a target not met, a check not run or a weakness found so far.
   specification's read limit of 0.18 symbol. It is X of case 186, 0.221 symbol off at a DGD of
   0.44 symbol and -85 ppm, while the limit was measured with no clock offset. The rms over all
   400 is 0.036.
-- The resampler's output saturates at 12 bits where the cubic interpolator overshoots between
-  the ADC's clipped samples (about 4% of the samples of the accuracy channels clip), which costs
-  0.35 dB on 64-QAM at 24 dB in the steady state, beyond the 0.3 dB of the accuracy target
-  (`make noise-budget`). A 13-bit output removed the loss in a copy of the model. The
-  specification's widths have not yet followed the budget, and the specification holds no
-  budget per unit.
-- `make accuracy` does not measure the target with the present block settings. Stage 0 loads
-  zero skew for the ambiguous read of the 16-QAM record's X polarization (an I-Q skew of 0.4
-  symbol), which moves its lock to symbol 98,396, too late for the 16,384 symbols of the
-  measurement, and the 64-QAM record locks in neither the block nor the twin. Without stage 0 the
-  16-QAM record met the target (0.11 dB below the twin at most).
+- The gain stage of ingest saturates at 12 bits, which clips the rail samples of a clipping ADC
+  whenever its gain lies above one. At 4 samples per symbol with the ingest loops on this costs
+  0.0202 dB on 64-QAM, just beyond its share of 0.02 dB in the specification's fixed-point budget,
+  so `make noise-budget` fails (verification plan, Fixed-point noise budget). A wider gain output
+  would widen the anti-alias filter and the resampler input again, and is not made.
+- `make accuracy` does not measure the target with the records' settings. Stage 0 loads zero
+  skew for the ambiguous read of the 16-QAM record's X polarization (an I-Q skew of 0.4 symbol),
+  which moves its lock to symbol 97,884, too late for the 16,384 symbols of the measurement, and
+  the 64-QAM record locks in neither the block nor the twin. With stage 0 off the 16-QAM record
+  meets the target (0.02 dB below the twin at most), and the 64-QAM record still does not lock.
 - The short blind loop is built but gains nothing at the present settings, so the acquisition
   and accuracy records keep the blind stages at an interval of 88 and a delay of 96. It needs the
   first stage held or frozen, and on draws 0 to 39 of the twin a held first stage locks 5 and the
@@ -337,6 +341,9 @@ Each line is a target not met, a check not run or a weakness found so far.
   symbol, the model's phase search slipped where the twin's held (one record per offset, not in
   the tree). `test_bps_quant` runs with no residual frequency, so it cannot show this. The same
   runs found that the channel generator's default scale clips 64-QAM corner points at the ADC.
+- The timing detector's sub-block sums (20 adders of 47 bits) keep adding every vector after the
+  pull-in, where nothing reads them, which costs power for the whole record. Holding them outside
+  the pull-in would save it.
 - The weakest tone for which the pull-in is guaranteed rests on a sweep of 20 records per point.
   The per-tributary tone port is checked against the model only in the resampler's unit
   testbench, because no unit of the block reads it yet.
@@ -344,13 +351,15 @@ Each line is a target not met, a check not run or a weakness found so far.
   its top-level tests, because no short 64-QAM record locks.
 - The frequency unit's testbench takes its expected values from a reference of the
   specification written apart from the model by the unit's designer.
-- Two automatic initializing commits on consecutive vectors leave the specification, the model and
-  the RTL with three different restart points (the specification keeps the first commit's vector,
-  the RTL an older point, the model none). No test reaches this.
-- With the shortest stage-0 settings the end of stage 0 reaches the sequencer only about 6 clocks
-  after the entry vector leaves its queue, estimated from the specification's delay table. A probe
-  at those settings passes, and `seq_points_increasing` would fire if the order broke, but no
-  assertion states the margin itself.
+- An automatic initializing commit followed by a forced one on the next vector needs two pending
+  sets one vector apart, which neither the block (one commit in flight) nor the adaptation unit
+  testbench (one pending set per record) can produce, so no test reaches it. A probe of the
+  sequencer alone, outside the test suite, follows the specification's rule.
+- With the shortest stage-0 run and vectors back to back, the end of stage 0 reaches the sequencer
+  6 clocks after the entry vector, so the path from the MIMO input to the sequencer can grow by 5
+  clocks. `seq_cal_end_after_entry` fires beyond that (checked with a copy of the stage-0 unit that
+  sends the end early). It does not see an end that overtakes a record start after a record that
+  ended inside stage 0.
 - The host sees CAL_STATUS.STATE cleared when a record start or commit leaves the phase search,
   about 50 clocks after it reaches the MIMO input, and the other CAL_STATUS fields one clock later
   than the specification's clock rule. At an alias restart ALIAS and FLIP change one clock after
@@ -390,12 +399,13 @@ Each line is a target not met, a check not run or a weakness found so far.
 - A statistics clear takes 4,096 clocks, and symbols that arrive meanwhile are not counted. At most
   one snapshot capture starts per record, and one that runs past the record end continues into the
   next record. The power accumulators round once per vector, in units of 16 LSB squared.
-- The stream build meets the clock by only 9.6 ps on the present RTL (a product stage of the
-  anti-alias filter), and the adaptation engine alone met it by 9.6 ps, the butterfly by 2.5 ps
-  and the MIMO filter by 7.7 ps on earlier RTL. At those margins synthesis trades the spare time
-  of the product stages for area, so more RTL pipelining there does not buy margin. The units
-  have not been synthesized one by one on the present RTL. Netlists timed with ideal clocks and
-  no buffering show about -3,400 ps in both builds on the read address of the short loop's
+- Both builds meet the clock by about 65 ps on the present RTL, and the adaptation engine alone
+  met it by 9.6 ps, the butterfly by 2.5 ps and the MIMO filter by 7.7 ps on earlier RTL. At those
+  margins synthesis trades the spare time of the product stages for area, so more RTL pipelining
+  there does not buy margin. The units have not been synthesized one by one on the present RTL,
+  so the 13-bit MIMO products and adder tree, the 47-bit smoother of the timing detector and the
+  wider Farrow stages have no figure of their own. Netlists timed with ideal clocks and no
+  buffering show about -3,450 ps in both builds on the read address of the short loop's
   butterfly history RAM, where the head of the short loop's error queue passes an adder into one
   unbuffered net to the address pins of 28 macros. Synthesis reports 28 nets in each build that
   drive many register pins, among them 603 pins in the stage-0 arctangent of the stream build,
