@@ -30,7 +30,7 @@ module vn_rs_buffer_formal
   logic                                ended;
   logic                                error;
   // verilator lint_on UNUSEDSIGNAL
-  vn_samp_t [NUM_TRIB-1:0][WINDOW-1:0] window;
+  vn_rs_samp_t [NUM_TRIB-1:0][WINDOW-1:0] window;
 
   vn_rs_buffer #(
       .DEPTH (DEPTH),
@@ -83,7 +83,7 @@ module vn_rs_buffer_formal
   // one watched sample index, taken modulo the tally
   logic     [ TALLY_W-1:0] arrive_offset;
   logic     [ TALLY_W-1:0] watch_ahead;
-  vn_samp_t [NUM_TRIB-1:0] watch_value_q;
+  vn_rs_samp_t [NUM_TRIB-1:0] watch_value_q;
   logic                    watch_stored;
 
   assign arrive_offset = watch_i - arrived_q;

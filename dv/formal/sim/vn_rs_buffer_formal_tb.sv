@@ -81,7 +81,7 @@ module vn_rs_buffer_formal_tb;
         grp.err   = grp.last && $urandom_range(1);
         for (int k = 0; k < NUM_TRIB; k++) begin
           for (int s = 0; s < GRP_SAMPLES; s++) begin
-            grp.samp[k][s] = vn_samp_t'($urandom);
+            grp.samp[k][s] = vn_rs_samp_t'($urandom);
           end
         end
         seen  = 1'b1;
