@@ -1183,9 +1183,9 @@ PRBS counters were bit-exact with the model, so the model made the same count. T
 specification does not say what the count invariant allows while the loop acquires.
 
 Every figure of the block or the model in this section and its studies was measured before the
-outputs of the anti-alias filter and the resampler widened from 12 to 13 bits. Only the records of
-``TwinTest`` have been run again (Closed loops against the twin). The present tree in these
-sections is the tree of those runs.
+outputs of the anti-alias filter and the resampler widened from 12 to 13 bits, except the first
+row below. Only that run and the records of ``TwinTest`` (Closed loops against the twin) have been
+repeated since. Elsewhere the present tree in these sections is the tree of those runs.
 
 .. list-table::
    :header-rows: 1
@@ -1195,8 +1195,18 @@ sections is the tree of those runs.
      - Target
      - Measured
      - Make target
+   * - Cases 0 to 99 on the present tree, with the 13-bit samples, staged acquisition with stage
+       0 at the settings of the table above
+     - at least 98 of 100 (the rate of the 200-case target)
+     - 42 of 100 (16-QAM 41 of 50, 64-QAM 1 of 50), target missed. Every case was bit-exact with
+       the model, the symbol count within one of the channel's ratio included. The 16-QAM misses
+       are cases 8, 10, 22, 36, 48, 64, 72, 74 and 78, and only 64-QAM case 7 locked. The same
+       cases locked 44 on the 12-bit tree (row below: 16-QAM 43, 64-QAM 1). The 58 misses by
+       the twin's rule: a loaded skew more than a quarter symbol off in 43 (16-QAM 8, 64-QAM 35),
+       the frequency word off in 5 (16-QAM 1, 64-QAM 4) and a closed eye in 10 (64-QAM)
+     - ``make acquisition ACQ_CASES=100 ACQ_JOBS=2``
    * - Cases locked within 100,000 symbols, staged acquisition with stage 0 at the settings of
-       the table above
+       the table above, 12-bit tree
      - at least 196 of 200
      - 92 of 200 (16-QAM 89 of 100, 64-QAM 3 of 100), target missed. Locks from symbol 72,212
        (median 86,068). Every case was bit-exact with the model, the symbol count within one of

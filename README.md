@@ -153,7 +153,7 @@ minutes to compile.
 | `make throughput` | The throughput run (memory build, one million symbols), with the loops open and again with both loops closed, and the long record `ratio_long` (150,000 symbols at 5.377 samples per symbol with the timing loop closed) |
 | `make formal` | Formal proofs, then every proof's properties as concurrent assertions in a random simulation of the same wrapper (`make formal-sim`) |
 | `make mutants` | Every row of the mutant table, each fault on a copy of the tree (`dv/mutants/`), four rows at a time (`MUTANT_JOBS`) |
-| `make coverage` | Line and branch coverage of the RTL, merged from the data that each top-level test writes under Verilator in `make test` (the Verilator models count coverage), against 90%, with exclusions and their reasons in `dv/coverage_exclusions.txt` (none so far), and the hits of the plan's 63 cover points (verification plan, Cover points), each of which must be hit unless `dv/cover_exclusions.txt` gives its reason (none so far). A listed test that left no data fails it. |
+| `make coverage` | Line and branch coverage of the RTL, merged from the data that each top-level test writes under Verilator in `make test` (the Verilator models count coverage), against 90%, with exclusions and their reasons in `dv/coverage_exclusions.txt` (none so far), and the hits of the plan's 71 cover points (verification plan, Cover points), each of which must be hit unless `dv/cover_exclusions.txt` gives its reason (none so far). A listed test that left no data fails it. |
 | `make synth` | Synthesis of every unit and of both builds at the ASAP7 slow corner |
 | `make accuracy` | The two accuracy records through the memory build, checked against the model, and their output SNR against the double-precision twin, with `ACC_SETTINGS` for block settings in place of the records' own (outside CI) |
 | `make acquisition` | Seeded random acquisition cases through the memory build, each checked against the model, with the misses listed: 4 by default, `ACQ_CASES=200` for the full set (outside CI) |
@@ -172,7 +172,7 @@ Build products go to `build/`. The tools and the commands for them are described
 | --- | --- | --- | --- |
 | Throughput, memory build, 1,000,000 symbols, 2 samples per symbol, 8-bit samples, 200-clock read latency, 10% of R and W beats stalled | at least 3.8 symbols per clock per polarization | 3.99 with the loops open and 3.99 with the timing loop and the coarse frequency estimate closed (1,000,000 symbols in 250,506 clocks each, results bit-exact with the model), on the present tree | `make throughput` |
 | Accuracy: output SNR against the double-precision twin, 16-QAM at 18 dB and 64-QAM at 24 dB with the full impairment set | within 0.3 dB | 16-QAM met with stage 0 off (a block setting, its reset value): 0.02 dB below the twin at most, block 15.02 / 15.24 dB against 15.01 / 15.25 dB (X / Y), locked from symbol 80,476 and measured over symbols 81,500 to 99,932. Not measured with the records' settings, which enable stage 0: the 16-QAM record locks from symbol 97,884, which leaves too few symbols. 64-QAM not measured: the record locks in neither the block nor the twin, with stage 0 on or off. Both records are bit-exact with the model in both runs | `make accuracy`, and `make accuracy ACC_SETTINGS='{"cal_enable": 0}'` |
-| Acquisition: seeded random polarization states and impairment sets locked within 100,000 symbols from center taps | at least 196 of 200 | Not met: 92 of 200 (16-QAM 89 of 100, 64-QAM 3 of 100) with stage 0 enabled, every case bit-exact with the model and its symbol count within one of the channel's ratio. Locks from symbol 72,212 (median 86,068). Misses: 81 with a loaded skew more than a quarter symbol from the channel's (16-QAM 10, 64-QAM 71), 11 64-QAM with the frequency word off, 15 64-QAM with a closed eye and one 16-QAM with an open eye. The twin locks 122 of the same draws. Without stage 0, on the tree before it, 85 of 200 (82, 3) | `make acquisition ACQ_CASES=200`, run as cases 0 to 35, 36 to 99 and 100 to 199 (`ACQ_FIRST`) |
+| Acquisition: seeded random polarization states and impairment sets locked within 100,000 symbols from center taps | at least 196 of 200 | Not met. On the present tree cases 0 to 99 lock 42 (16-QAM 41 of 50, 64-QAM 1 of 50), every case bit-exact with the model, against 44 of the same cases on the tree before the 13-bit samples; cases 100 to 199 were not run again. On that tree: 92 of 200 (16-QAM 89 of 100, 64-QAM 3 of 100) with stage 0 enabled, every case bit-exact with the model and its symbol count within one of the channel's ratio. Locks from symbol 72,212 (median 86,068). Misses: 81 with a loaded skew more than a quarter symbol from the channel's (16-QAM 10, 64-QAM 71), 11 64-QAM with the frequency word off, 15 64-QAM with a closed eye and one 16-QAM with an open eye. The twin locks 122 of the same draws. Without stage 0, on the tree before it, 85 of 200 (82, 3) | `make acquisition ACQ_CASES=100` on the present tree, and `make acquisition ACQ_CASES=200`, run as cases 0 to 35, 36 to 99 and 100 to 199 (`ACQ_FIRST`), before |
 | Acquisition of the same 200 draws by the staged sequence in the double-precision twin, at the settings of the acquisition records | at least 196 of 200 | Not met: 122 of 200 (16-QAM 93, 64-QAM 29) with stage 0, against 109 (88, 21) without it. On draws 200 to 399, which no setting was tuned on, 122 (87, 35) with stage 0 and 117 (89, 28) without. The earlier documented 113 and 134 on draws 0 to 199 are not reproduced with the front ends computed afresh, and the cause is not found. The twin with the specification's alias rule and short-loop timing gives the same 122 and 122, case by case. The short blind loop with the first stage held locked 7 of draws 0 to 39 against 24 for these settings | `make acquisition-twin ACQ_CASES=200 ACQ_JOBS=2` with `ACQ_TWIN_SETTINGS='{"cal": 1}'` or `'{"cal": 0}'`, and `ACQ_FIRST=200` |
 | The same draws with oracle settings of the twin, measured before the frequency delay changed from 24 to 48 vectors except the last | at least 196 of 200 | first stage at the channel's exact inverse 165 of 200 (96, 69), frequency word at the channel's offset 138 of 200 (82, 56), both 171 of 200 (99, 72) | `make acquisition-twin ACQ_CASES=200 ACQ_JOBS=2 ACQ_ORACLE=cal`, `freq`, `both` |
 | Symbol count within one of samples divided by the ratio, over the front end of the 200 acquisition draws, with the timing pull-in of the twin | 200 of 200 | 200 of 200, worst 0.544 symbol, no slip, measured before the twin read its settings in register units (its self-tests give the same behaviour since) | `make timing-twin ACQ_CASES=200 ACQ_JOBS=2` |
@@ -181,13 +181,13 @@ Build products go to `build/`. The tools and the commands for them are described
 | Fixed-point loss of the chain against the twin in the steady state, converged taps, 16-QAM at 18 dB and 64-QAM at 24 dB (X / Y) | at most 0.3 dB, the accuracy target | Met: -0.002 / 0.004 dB (16-QAM) and 0.005 / 0.002 dB (64-QAM) on the accuracy channels, 0.005 / 0.010 dB and 0.028 / 0.019 dB at 4 samples per symbol with the ingest loops on. With the 12-bit saturated outputs of the earlier tree the resampler lost 0.35 dB and the anti-alias filter 0.27 dB on 64-QAM | `make noise-budget` |
 | Fixed-point loss of each unit against its share of the specification's budget (interface specification, Fixed-point accuracy) | every unit within its share | Not met by a small margin: at 4 samples per symbol with the ingest loops on, the ingest gain stage loses 0.0202 dB in X on 64-QAM against its share of 0.02 dB, from its 12-bit saturation. Every other unit lies within its share in both runs, the resampler at most 0.001 dB against 0.03 dB | `make noise-budget` |
 | Loss of the phase-search distance quantization against the unquantized twin, QPSK, 16-QAM at 18 dB, 64-QAM at 24 dB | at most 0.1 dB (asserted) | at most 0.04 dB | `make test-model` |
-| Loss of the closed timing and frequency loops of the model against the twin | at most 0.3 dB (asserted) | Not met, a known failure of the model tests: QPSK at 14 dB and 100 ppm 9.52 / 9.40 dB against the twin's 10.21 / 10.02 dB, and 16-QAM at -100 ppm and 64-QAM from a start at the offset further off | `make test-model` |
+| Loss of the closed timing and frequency loops of the model against the twin | at most 0.3 dB (asserted) | Not met, a known failure of the model tests: QPSK at 14 dB and 100 ppm 9.58 / 9.44 dB against the twin's 10.21 / 10.02 dB, and 16-QAM at -100 ppm and 64-QAM from a start at the offset further off | `make test-model` |
 | Output SNR of the model and its twin with CMA adaptation from center taps (X / Y) | within 0.3 dB | 16.57 / 16.42 dB against 16.56 / 16.42 dB | `make test-model` |
 | Formal proofs (read DMA, resampler buffer, FIFO, commit, descriptor queue, AXI4-Lite slave, output-queue credits, write DMA) | all pass | 19 of 19 tasks pass. The same properties pass as concurrent assertions in 8 random simulations of the proof wrappers, with every cover point reached | `make formal` |
 | Routed netlist proved equal to its RTL, from reset, on the earlier tree | every laid-out unit | 25 of the 27 units and submodules of the first table under Layout proved. vn_adapt_err and vn_foe gave no answer within 1,500 s, and the modules of the second table were not run | `make pnr-equiv-<unit>` |
 | Synthesized netlist of each build (full size), top-level test `short_records` without the bound monitors, earlier tree | pass | pass on both builds, 12 records each bit-exact with the model | `make gate-test-mem`, `make gate-test-stream` |
 | Synthesized netlist of each build started from X: every ready, valid, response and interrupt output known after reset, earlier tree | pass | pass on both builds, 72 clocks through 4 writes and 7 reads | `make gate-xstart-mem`, `make gate-xstart-stream` |
-| Line and branch coverage of the RTL over the 105 top-level test runs, both builds, and the plan's cover points | 90% of lines and of branches, every cover point hit or excluded with its reason | 98.0% of 6,815 lines, 97.5% of 7,557 branches, 63 of 63 cover points hit over the 101 passing runs (the 4 known failures not counted) | `make coverage` |
+| Line and branch coverage of the RTL over the 115 top-level test runs, both builds, and the plan's cover points | 90% of lines and of branches, every cover point hit or excluded with its reason | 97.9% of 6,837 lines, 97.5% of 7,579 branches, 71 of 71 cover points hit over the 111 passing runs (the 4 known failures not counted) | `make coverage` |
 | Mutant table, 30 one-line faults, each on a copy of the tree | every row killed or proved equivalent, at most two waived | 27 killed, 2 proved equivalent (M06, M08), 1 waived (M27) | `make mutants` |
 
 ## Layout
@@ -269,22 +269,24 @@ minutes and 16.6 GB.
 
 Each line is a target not met, a check not run or a weakness found so far.
 
-- The acquisition target is not met. The staged acquisition with stage 0 and the alias schedule
-  is specified, modelled and built in both builds, with its settings as registers at the twin's
-  values. Its double-precision twin locks 122 of the 200 draws against 196 required (the same with the
-  specification's alias rule and short-loop timing in the twin), and even
-  with the first stage at the channel's exact inverse and the frequency word at the channel's
-  offset it locked 171 on an earlier tree, because decision-directed adaptation does not converge
-  from the marginal eye that blind adaptation reaches on many 64-QAM draws. `make acquisition ACQ_CASES=200` on the RTL locks
+- The acquisition target is not met. The staged acquisition with stage 0 and the alias schedule is
+  specified, modelled and built in both builds, with its settings as registers at the twin's
+  values. Its double-precision twin locks 122 of the 200 draws against 196 required (the same with
+  the specification's alias rule and short-loop timing in the twin), and even with the first stage
+  at the channel's exact inverse and the frequency word at the channel's offset it locked 171 on an
+  earlier tree, because decision-directed adaptation does not converge from the marginal eye that
+  blind adaptation reaches on many 64-QAM draws. `make acquisition ACQ_CASES=200` on the RTL locks
   92, against 122 for the twin, almost all of the loss on 64-QAM (3 of 100 against 29), with every
   case bit-exact with the model. Most of that loss comes from the phase search's limit of 31 on
   each error part of its distances. With the block's distances the twin locks 2 of the 14 64-QAM
-  draws among 1 to 99 that it locks with its own, and without the limit the model locks 13 of
-  those 50 draws. The block's stage 0 also ends 279 vectors later than the twin's, which costs the
-  twin 4 of the 14, and the resampler's 12-bit output costs a few more (verification plan,
-  Fixed-point noise budget). Every 64-QAM lock of either chain comes after symbol 92,000. In 80 of the 81 misses with a wrongly loaded skew the skew left
-  wrong was an ambiguous read that the defaults load as zero (`cal_alias_zero` 1), and the alias
-  schedule needs more attempts than fit in the record at an interval of 88 and a delay of 96.
+  draws among 1 to 99 that it locks with its own, and without the limit the model locks 13 of those
+  50 draws. The block's stage 0 also ends 279 vectors later than the twin's, which costs the twin 4
+  of the 14, and on that tree the resampler's 12-bit output cost a few more (verification plan,
+  Acquisition against the twin). These figures were measured before the 13-bit samples. On the
+  present tree cases 0 to 99 lock 42 against 44 before. Every 64-QAM lock of either chain comes
+  after symbol 92,000. In 80 of the 81 misses with a wrongly loaded skew the skew left wrong was an
+  ambiguous read that the defaults load as zero (`cal_alias_zero` 1), and the alias schedule needs
+  more attempts than fit in the record at an interval of 88 and a delay of 96.
 - One read skew of the 400 polarizations of `make acquisition ACQ_CASES=200` lies outside the
   specification's read limit of 0.18 symbol. It is X of case 186, 0.221 symbol off at a DGD of
   0.44 symbol and -85 ppm, while the limit was measured with no clock offset. The rms over all
@@ -433,17 +435,14 @@ Each line is a target not met, a check not run or a weakness found so far.
   states. The block store's indices and the table index are bounded by assertions.
 - The RAM tiling follows least macro area, which gives 38 small macros for each write-DMA buffer
   and 192 register files for the phase-search window, and layout may prefer fewer, larger tiles.
-- Coverage counts lines and branches as Verilator defines them. Thirteen cover properties outside
-  the plan's table had no hit in the CI run and are reported without failing the job:
-  `vn_adapt.adapt_short_and_long_c`, `vn_butterfly.inc_on_load_c`, `vn_butterfly.sor_commit_c`,
-  `vn_foe.foe_cover_events`, `vn_foe_track.foe_track_cover_depth`, `vn_mimo.inc_on_load_c`,
-  `vn_mimo.sor_commit_c`, `vn_prbs_check.zero_seed_c`, `vn_resampler.rs_cover_commit_sor`,
-  `vn_sout.empty_last_beat`, `vn_tb_cover_seq.push_refused_full`, `vn_wdma.outstanding_full` and
-  `vn_win_port.read_timed_out`. Among them, no CI test pushes a ninth descriptor, the write DMA
-  peaks at 5 outstanding bursts, the too-few-ones check refuses an all-zero PRBS stream before
-  the zero-seed check, and no top-level test places a commit on a record's first vector (the
-  unit run `first_commit` of `make test-adapt` does). The per-file figures (`build/cov/report.txt`) show the lowest coverage in
-  the arctangent (83% of lines) and the stream input (87%).
+- Coverage counts lines and branches as Verilator defines them. Five cover properties outside the
+  plan's table had no hit in the CI run and are reported without failing the job:
+  `vn_adapt.adapt_short_and_long_c`, `vn_foe.foe_cover_events`,
+  `vn_foe_track.foe_track_cover_depth`, `vn_prbs_check.zero_seed_c` and
+  `vn_win_port.read_timed_out`. The too-few-ones check refuses an all-zero PRBS stream before the
+  zero-seed check, and every window read is answered in time, so the window port's time-out cannot
+  be reached from the ports. The per-file figures (`build/cov/report.txt`) show the lowest coverage
+  in the arctangent (83% of lines) and the stream input (87%).
 - With the same PRBS polynomial on X and Y the hypotheses with and without polarization swap
   both verify, and the checker reports the lower one.
 - Mutant M12 (stream input stop) is killed only by the stream-input unit testbench. The
