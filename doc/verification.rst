@@ -1195,16 +1195,18 @@ repeated since. Elsewhere the present tree in these sections is the tree of thos
      - Target
      - Measured
      - Make target
-   * - Cases 0 to 99 on the present tree, with the 13-bit samples, staged acquisition with stage
-       0 at the settings of the table above
-     - at least 98 of 100 (the rate of the 200-case target)
-     - 42 of 100 (16-QAM 41 of 50, 64-QAM 1 of 50), target missed. Every case was bit-exact with
-       the model, the symbol count within one of the channel's ratio included. The 16-QAM misses
-       are cases 8, 10, 22, 36, 48, 64, 72, 74 and 78, and only 64-QAM case 7 locked. The same
-       cases locked 44 on the 12-bit tree (row below: 16-QAM 43, 64-QAM 1). The 58 misses by
-       the twin's rule: a loaded skew more than a quarter symbol off in 43 (16-QAM 8, 64-QAM 35),
-       the frequency word off in 5 (16-QAM 1, 64-QAM 4) and a closed eye in 10 (64-QAM)
-     - ``make acquisition ACQ_CASES=100 ACQ_JOBS=2``
+   * - Cases locked within 100,000 symbols on the present tree, with the 13-bit samples, staged
+       acquisition with stage 0 at the settings of the table above
+     - at least 196 of 200
+     - 88 of 200 (16-QAM 85 of 100, 64-QAM 3 of 100), target missed. Every case was bit-exact
+       with the model, the symbol count within one of the channel's ratio included. The 16-QAM
+       misses are cases 8, 10, 22, 36, 48, 64, 72, 74, 78, 156, 178, 184, 188, 196 and 198, and
+       the 64-QAM locks cases 7, 129 and 171. The 112 misses by the twin's rule: a loaded skew
+       more than a quarter symbol off in 85 (16-QAM 14, 64-QAM 71), the frequency word off in 12
+       (16-QAM 1, 64-QAM 11) and a closed eye in 15 (64-QAM). The read skew lay within 0.226
+       symbol of the channel's (rms 0.036), beyond the specification's 0.18 only for X of case
+       186 as on the 12-bit tree
+     - ``make acquisition ACQ_CASES=100 ACQ_JOBS=2``, with ``ACQ_FIRST=0`` and ``ACQ_FIRST=100``
    * - Cases locked within 100,000 symbols, staged acquisition with stage 0 at the settings of
        the table above, 12-bit tree
      - at least 196 of 200

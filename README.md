@@ -172,7 +172,7 @@ Build products go to `build/`. The tools and the commands for them are described
 | --- | --- | --- | --- |
 | Throughput, memory build, 1,000,000 symbols, 2 samples per symbol, 8-bit samples, 200-clock read latency, 10% of R and W beats stalled | at least 3.8 symbols per clock per polarization | 3.99 with the loops open and 3.99 with the timing loop and the coarse frequency estimate closed (1,000,000 symbols in 250,506 clocks each, results bit-exact with the model), on the present tree | `make throughput` |
 | Accuracy: output SNR against the double-precision twin, 16-QAM at 18 dB and 64-QAM at 24 dB with the full impairment set | within 0.3 dB | 16-QAM met with stage 0 off (a block setting, its reset value): 0.02 dB below the twin at most, block 15.02 / 15.24 dB against 15.01 / 15.25 dB (X / Y), locked from symbol 80,476 and measured over symbols 81,500 to 99,932. Not measured with the records' settings, which enable stage 0: the 16-QAM record locks from symbol 97,884, which leaves too few symbols. 64-QAM not measured: the record locks in neither the block nor the twin, with stage 0 on or off. Both records are bit-exact with the model in both runs | `make accuracy`, and `make accuracy ACC_SETTINGS='{"cal_enable": 0}'` |
-| Acquisition: seeded random polarization states and impairment sets locked within 100,000 symbols from center taps | at least 196 of 200 | Not met. On the present tree cases 0 to 99 lock 42 (16-QAM 41 of 50, 64-QAM 1 of 50), every case bit-exact with the model, against 44 of the same cases on the tree before the 13-bit samples; cases 100 to 199 were not run again. On that tree: 92 of 200 (16-QAM 89 of 100, 64-QAM 3 of 100) with stage 0 enabled, every case bit-exact with the model and its symbol count within one of the channel's ratio. Locks from symbol 72,212 (median 86,068). Misses: 81 with a loaded skew more than a quarter symbol from the channel's (16-QAM 10, 64-QAM 71), 11 64-QAM with the frequency word off, 15 64-QAM with a closed eye and one 16-QAM with an open eye. The twin locks 122 of the same draws. Without stage 0, on the tree before it, 85 of 200 (82, 3) | `make acquisition ACQ_CASES=100` on the present tree, and `make acquisition ACQ_CASES=200`, run as cases 0 to 35, 36 to 99 and 100 to 199 (`ACQ_FIRST`), before |
+| Acquisition: seeded random polarization states and impairment sets locked within 100,000 symbols from center taps | at least 196 of 200 | Not met: 88 of 200 on the present tree (16-QAM 85 of 100, 64-QAM 3 of 100), every case bit-exact with the model and its symbol count within one of the channel's ratio. Misses: 85 with a loaded skew more than a quarter symbol from the channel's (16-QAM 14, 64-QAM 71), 12 with the frequency word off (16-QAM 1, 64-QAM 11) and 15 64-QAM with a closed eye. On the tree before the 13-bit samples: 92 of 200 (16-QAM 89 of 100, 64-QAM 3 of 100) with stage 0 enabled, every case bit-exact with the model and its symbol count within one of the channel's ratio. Locks from symbol 72,212 (median 86,068). Misses: 81 with a loaded skew more than a quarter symbol from the channel's (16-QAM 10, 64-QAM 71), 11 64-QAM with the frequency word off, 15 64-QAM with a closed eye and one 16-QAM with an open eye. The twin locks 122 of the same draws. Without stage 0, on the tree before it, 85 of 200 (82, 3) | `make acquisition ACQ_CASES=100 ACQ_JOBS=2`, with `ACQ_FIRST=0` and `ACQ_FIRST=100` |
 | Acquisition of the same 200 draws by the staged sequence in the double-precision twin, at the settings of the acquisition records | at least 196 of 200 | Not met: 122 of 200 (16-QAM 93, 64-QAM 29) with stage 0, against 109 (88, 21) without it. On draws 200 to 399, which no setting was tuned on, 122 (87, 35) with stage 0 and 117 (89, 28) without. The earlier documented 113 and 134 on draws 0 to 199 are not reproduced with the front ends computed afresh, and the cause is not found. The twin with the specification's alias rule and short-loop timing gives the same 122 and 122, case by case. The short blind loop with the first stage held locked 7 of draws 0 to 39 against 24 for these settings | `make acquisition-twin ACQ_CASES=200 ACQ_JOBS=2` with `ACQ_TWIN_SETTINGS='{"cal": 1}'` or `'{"cal": 0}'`, and `ACQ_FIRST=200` |
 | The same draws with oracle settings of the twin, measured before the frequency delay changed from 24 to 48 vectors except the last | at least 196 of 200 | first stage at the channel's exact inverse 165 of 200 (96, 69), frequency word at the channel's offset 138 of 200 (82, 56), both 171 of 200 (99, 72) | `make acquisition-twin ACQ_CASES=200 ACQ_JOBS=2 ACQ_ORACLE=cal`, `freq`, `both` |
 | Symbol count within one of samples divided by the ratio, over the front end of the 200 acquisition draws, with the timing pull-in of the twin | 200 of 200 | 200 of 200, worst 0.544 symbol, no slip, measured before the twin read its settings in register units (its self-tests give the same behaviour since) | `make timing-twin ACQ_CASES=200 ACQ_JOBS=2` |
@@ -275,7 +275,7 @@ Each line is a target not met, a check not run or a weakness found so far.
   the specification's alias rule and short-loop timing in the twin), and even with the first stage
   at the channel's exact inverse and the frequency word at the channel's offset it locked 171 on an
   earlier tree, because decision-directed adaptation does not converge from the marginal eye that
-  blind adaptation reaches on many 64-QAM draws. `make acquisition ACQ_CASES=200` on the RTL locks
+  blind adaptation reaches on many 64-QAM draws. `make acquisition ACQ_CASES=200` on the RTL locked
   92, against 122 for the twin, almost all of the loss on 64-QAM (3 of 100 against 29), with every
   case bit-exact with the model. Most of that loss comes from the phase search's limit of 31 on
   each error part of its distances. With the block's distances the twin locks 2 of the 14 64-QAM
@@ -283,14 +283,14 @@ Each line is a target not met, a check not run or a weakness found so far.
   50 draws. The block's stage 0 also ends 279 vectors later than the twin's, which costs the twin 4
   of the 14, and on that tree the resampler's 12-bit output cost a few more (verification plan,
   Acquisition against the twin). These figures were measured before the 13-bit samples. On the
-  present tree cases 0 to 99 lock 42 against 44 before. Every 64-QAM lock of either chain comes
-  after symbol 92,000. In 80 of the 81 misses with a wrongly loaded skew the skew left wrong was an
-  ambiguous read that the defaults load as zero (`cal_alias_zero` 1), and the alias schedule needs
-  more attempts than fit in the record at an interval of 88 and a delay of 96.
+  present tree the RTL locks 88 of the 200 (16-QAM 85, 64-QAM 3). Every 64-QAM lock of either chain
+  comes after symbol 92,000. In 80 of the 81 misses with a wrongly loaded skew the skew left wrong
+  was an ambiguous read that the defaults load as zero (`cal_alias_zero` 1), and the alias schedule
+  needs more attempts than fit in the record at an interval of 88 and a delay of 96.
 - One read skew of the 400 polarizations of `make acquisition ACQ_CASES=200` lies outside the
-  specification's read limit of 0.18 symbol. It is X of case 186, 0.221 symbol off at a DGD of
-  0.44 symbol and -85 ppm, while the limit was measured with no clock offset. The rms over all
-  400 is 0.036.
+  specification's read limit of 0.18 symbol. It is X of case 186, 0.226 symbol off at a DGD of
+  0.44 symbol and -85 ppm (0.221 before the 13-bit samples), while the limit was measured with no
+  clock offset. The rms over all 400 is 0.036.
 - The gain stage of ingest saturates at 12 bits, which clips the rail samples of a clipping ADC
   whenever its gain lies above one. At 4 samples per symbol with the ingest loops on this costs
   0.0202 dB on 64-QAM, just beyond its share of 0.02 dB in the specification's fixed-point budget,
