@@ -140,8 +140,9 @@ The test command, run by CI on a clean clone, is:
 make -j6 lint elab && make -j6 throughput test formal mutants coverage
 ```
 
-A run of `.ci/run` on a clean clone of the present RTL with an empty HOME took 30 minutes
-(1,817 s) on this 8-core machine when idle. The top-level models are compiled file by file at
+A run of `.ci/run` on a clean clone with an empty HOME took 30 minutes (1,817 s) on this 8-core
+machine when idle, on the tree before the 13-bit samples and the ten top-level test runs added
+with them. The present tree has not had a timed run on an idle machine. The top-level models are compiled file by file at
 -O1, because at Verilator's default of one grouped file per job and -Os each took about 25
 minutes to compile.
 
