@@ -405,9 +405,7 @@ class Engine:
     @staticmethod
     def run_end(start, settings, entry):
         # end of a stage-0 run from an entry or alias restart at start that no commit cuts short
-        if entry:
-            start += (int(settings["cal_tone_blocks"]) << int(settings["cal_tone_log2"])) + vn_cal.LOAD_GAP - 1
-        return start + int(settings["cal_iq_blocks"]) * ((1 << int(settings["cal_iq_log2"])) + vn_cal.LOAD_GAP - 1)
+        return vn_cal.run_end(vn_cal.skew_load(start, settings) if entry else start, settings)
 
     def voided(self, m, w):
         # an initializing commit that overtakes the update's vector w

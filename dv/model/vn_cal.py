@@ -60,6 +60,16 @@ def vector_tones(samples):
     return entries[:, 0:4], entries[:, 10:14], power
 
 
+def skew_load(start, settings):
+    # vector of the skew load of a run entered at start
+    return start + (int(settings["cal_tone_blocks"]) << int(settings["cal_tone_log2"])) - 1 + LOAD_GAP
+
+
+def run_end(w, settings):
+    # vector at which stage 1 follows the imbalance blocks of a load at w
+    return w + int(settings["cal_iq_blocks"]) * ((1 << int(settings["cal_iq_log2"])) + LOAD_GAP - 1)
+
+
 def read_skew(tones_re, tones_im, power, start, settings):
     # tone blocks from vector start; None when the record ends first
     size = 1 << int(settings["cal_tone_log2"])
@@ -237,7 +247,7 @@ class Run:
         size = 1 << int(self.settings["cal_iq_log2"])
         count = int(self.settings["cal_iq_blocks"])
         self.run = {"block": 0, "count": count, "size": size, "w": w} if count else None
-        end = w + count * (size + LOAD_GAP - 1)
+        end = run_end(w, self.settings)
         return end if end < min(self.cut, self.data_vectors) else None
 
     def alias_restart(self, w, old, cut):
