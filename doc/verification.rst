@@ -3654,6 +3654,354 @@ of the stream input, because the sequencer raises ``src_stop_o`` only after a wr
 stream output reports none. ``mem_stop`` drives the same stop in the memory build, where it
 reaches the read DMA instead.
 
+Layout
+------
+
+``make pnr`` synthesizes each unit of ``syn/layout/units.txt`` for layout and places and routes it
+with the OpenROAD flow scripts on ASAP7, from one configuration (``syn/layout/config.mk``) and one
+SDC (``syn/vn_eq.sdc``), and reads the reports into ``build/pnr/summary.txt``. The builds are laid out
+unit by unit, because each is over 3 million cells. The control and bus units, the frequency unit,
+the decision unit and the statistics unit are laid out whole. The ingest, resampler, MIMO filter,
+butterfly, adaptation engine and phase search are laid out by their submodules, each at its
+default parameters, because they have no size parameters. A submodule past 40,000 cells that
+cannot be split further is laid out whole, as are the product arrays of the MIMO filter and the
+butterfly. A unit passes with every net routed, no router DRC violation, and no negative setup or
+hold slack at the slow (WC) and fast (BC) corner at 2,500 ps. Cells include the buffers that
+layout adds. Slack is in picoseconds, area in um2.
+
+Every row was measured with ``make pnr-<unit>`` and read with ``make pnr-summary``, on the tree
+before the adder tree's carry-select levels and the butterfly gradient fix, with the present
+configuration and constraints (each corner timed in a mode of its own, 50 ps of setup and 20 ps
+of hold uncertainty). The vn_add_tree row comes from the tree after the carry-select levels. The
+rows of vn_rs_loop, vn_ted, vn_adapt_seq, vn_adapt_sched, vn_adapt_err, vn_foe, vn_decide and the
+filters are of their RTL before the staged acquisition and the timing pull-in, and the new
+modules (vn_adapt_ctl, vn_foe_track, vn_ted_pull, vn_ted_pass, vn_ted_target, vn_rs_sum,
+vn_rs_mult) are not yet in ``syn/layout/units.txt``. Every row of the ingest, resampler, MIMO filter
+and adaptation engine was measured before the anti-alias filter, the resampler and the MIMO input
+widened to 13 bits, after which the MIMO history of vn_adapt_grad_mimo takes 13 register files
+instead of the 12 listed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit or submodule
+     - Cells
+     - Area
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - Result
+   * - vn_outq
+     - 18,092
+     - 6,374
+     - 679.7
+     - 80.2
+     - 1,065.8
+     - 20.7
+     - pass
+   * - vn_sout
+     - 2,335
+     - 246
+     - 368.9
+     - 88.0
+     - 408.1
+     - 30.8
+     - pass
+   * - vn_sin
+     - 7,958
+     - 1,007
+     - 307.6
+     - 85.9
+     - 377.0
+     - 29.6
+     - pass
+   * - vn_rdma
+     - 32,808
+     - 10,331
+     - 340.8
+     - 63.4
+     - 901.2
+     - 23.9
+     - pass
+   * - vn_wdma
+     - 63,436
+     - 15,047
+     - 659.0
+     - 80.8
+     - 1,055.6
+     - 25.3
+     - pass
+   * - vn_ctrl
+     - 67,812
+     - 9,463
+     - 376.8
+     - 78.6
+     - 946.1
+     - 29.4
+     - pass
+   * - vn_decide
+     - 36,024
+     - 4,849
+     - 416.2
+     - 60.6
+     - 947.5
+     - 29.0
+     - pass
+   * - vn_foe
+     - 85,027
+     - 11,563
+     - 422.3
+     - 58.0
+     - 1,188.7
+     - 22.8
+     - pass
+   * - vn_deskew (ingest)
+     - 37,613
+     - 5,134
+     - 753.5
+     - 82.8
+     - 1,107.0
+     - 28.3
+     - pass
+   * - vn_dcgain (ingest)
+     - 54,721
+     - 7,440
+     - 104.4
+     - 82.6
+     - 308.8
+     - 28.6
+     - pass
+   * - vn_aaf (ingest)
+     - 233,337
+     - 32,862
+     - 173.2
+     - 74.2
+     - 798.8
+     - 23.3
+     - pass
+   * - vn_bps_argmin (phase search, 8 instances)
+     - 5,254
+     - 556
+     - 297.4
+     - 71.2
+     - 892.6
+     - 28.6
+     - pass
+   * - vn_bps_unwrap (phase search)
+     - 311
+     - 36
+     - 589.8
+     - 90.1
+     - 1,039.5
+     - 31.2
+     - pass
+   * - vn_carrier_rot (8 instances)
+     - 2,768
+     - 378
+     - 534.6
+     - 72.7
+     - 1,174.3
+     - 29.8
+     - pass
+   * - vn_add_tree (MIMO, butterfly)
+     - 533
+     - 65
+     - 585.8
+     - 91.7
+     - 1,032.7
+     - 32.1
+     - pass
+   * - vn_side_delay (MIMO, butterfly)
+     - 81
+     - 9
+     - 282.6
+     - 89.7
+     - 370.2
+     - 31.2
+     - pass
+   * - vn_farrow (resampler, 32 instances)
+     - 3,263
+     - 442
+     - 341.8
+     - 82.0
+     - 1,074.8
+     - 28.4
+     - pass
+   * - vn_rs_nco (resampler)
+     - 10,938
+     - 1,435
+     - 509.1
+     - 86.1
+     - 996.6
+     - 28.4
+     - pass
+   * - vn_rs_loop (resampler)
+     - 2,565
+     - 317
+     - 2.8
+     - 87.1
+     - 229.8
+     - 29.6
+     - pass
+   * - vn_adapt_seq
+     - 1,528
+     - 191
+     - 356.0
+     - 84.4
+     - 928.6
+     - 29.5
+     - pass
+   * - vn_adapt_ctap
+     - 6,992
+     - 911
+     - 342.3
+     - 83.5
+     - 1,038.3
+     - 27.4
+     - pass
+   * - vn_adapt_sched
+     - 33,783
+     - 3,409
+     - 130.8
+     - 85.3
+     - 289.4
+     - 28.4
+     - pass
+   * - vn_adapt_snap
+     - 46,978
+     - 5,677
+     - 261.1
+     - 82.0
+     - 901.6
+     - 27.9
+     - pass
+   * - vn_adapt_err
+     - 28,515
+     - 3,749
+     - 288.1
+     - 65.9
+     - 369.2
+     - 27.9
+     - pass
+   * - vn_adapt_grad_scale (2 instances)
+     - 17,587
+     - 2,140
+     - 158.4
+     - 79.9
+     - 813.4
+     - 29.0
+     - pass
+   * - vn_adapt_hist (2 instances)
+     - 8,761
+     - 4,392
+     - 905.5
+     - 60.1
+     - 1,148.1
+     - 15.0
+     - pass
+   * - vn_stats
+     - 27,661
+     - 123,107
+     - 305.3
+     - 58.6
+     - 364.7
+     - 14.4
+     - pass
+
+
+The modules past 40,000 cells at their only size, laid out whole:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Cells
+     - Area
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - Result
+   * - vn_rs_buffer (resampler)
+     - 87,285
+     - 11,536
+     - 793.7
+     - 81.5
+     - 1,119.9
+     - 29.0
+     - pass
+   * - vn_ted (resampler)
+     - 76,911
+     - 10,826
+     - 351.0
+     - 81.9
+     - 910.6
+     - 29.4
+     - pass
+   * - vn_bps_window (phase search, 192 macros)
+     - 81,389
+     - 29,519
+     - 395.9
+     - 44.0
+     - 919.2
+     - 19.0
+     - pass
+   * - vn_bps_dist (phase search)
+     - 104,861
+     - 14,963
+     - 818.7
+     - 74.6
+     - 1,253.0
+     - 24.5
+     - pass
+   * - vn_adapt_grad_drain
+     - 99,446
+     - 13,433
+     - 844.9
+     - 69.2
+     - 1,151.4
+     - 24.7
+     - pass
+   * - vn_adapt_grad_mimo (12 macros)
+     - 256,156
+     - 39,288
+     - 182.8
+     - 50.2
+     - 831.6
+     - 24.2
+     - pass
+   * - vn_adapt_grad_bfly (28 macros)
+     - 371,179
+     - 58,441
+     - 222.2
+     - 49.7
+     - 859.8
+     - 24.3
+     - pass
+   * - vn_mimo (products and adder trees)
+     - 995,039
+     - 141,188
+     - 158.3
+     - 35.1
+     - 781.0
+     - 20.1
+     - pass
+   * - vn_butterfly (products and adder trees)
+     - 841,570 after synthesis
+     -
+     -
+     -
+     -
+     -
+     - not finished
+
+
+The butterfly was stopped after 25 minutes in the first pass of detailed routing. Its clock tree
+and global routing had completed, with no routing edge short of tracks and a setup slack of
+130.7 ps at the slow corner by the global router's estimate. vn_mimo, of similar size, took 37
+minutes and 16.6 GB.
+
 Netlist checks
 --------------
 
@@ -3679,8 +4027,8 @@ test that cuts a record short fails instead.
    * - Check
      - Result
      - Make target
-   * - Routed netlist equal to its RTL from reset, the units and submodules of the README's first
-       layout table other than vn_adapt_err and vn_foe (25 of 27)
+   * - Routed netlist equal to its RTL from reset, the units and submodules of the first
+       layout table (Layout) other than vn_adapt_err and vn_foe (25 of 27)
      - equivalent, 3 s to 435 s each for the control, bus, decision and ingest units
      - ``make pnr-equiv-<unit>``
    * - Routed netlist equal to its RTL from reset, vn_adapt_err and vn_foe
