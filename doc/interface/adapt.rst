@@ -454,9 +454,9 @@ and c at an initializing commit c, see Record start and reset) resets the stored
 skew, no weak polarization, alias index 0, initial-state index 0, ``c = 0`` and ``g = 2**14`` for
 both polarizations, and the first-stage image to center taps. A restart load taken with MIMO
 input vector e (restart vector e - 1) still reads the image from before. Stage 0 is entered at e
-when the engine's settings copy taken at e has ``adapt_mode`` 4 and ``cal_enable`` set. A later
-record start or initializing commit cuts a running stage 0 short, and its pending loads are
-dropped. The fields ``cal_*`` are read from the copy taken at the entry for the whole run and its
+when the engine's settings copy taken at e has ``adapt_mode`` 4 and either ``cal_enable`` is set or
+e lies before the handover vector h (see Blind start). A later record start or initializing commit
+cuts a running stage 0 short, and its pending loads are dropped. The fields ``cal_*`` are read from the copy taken at the entry for the whole run and its
 alias restarts, and ``cal_alias_eye`` and ``cal_hold`` from the copy at each update.
 
 **Tone blocks.** Stage 0 sums the diagonal tone entries ``T_k`` (k = 0 to 3, see Tones in the
@@ -520,10 +520,11 @@ nearer half a symbol, and o the other. The alias index j points into the list.
 **Loaded skew.** For the flip set of index j, polarization p loads
 
 * ``lam = phi - 65536`` for ``phi > 0`` and ``phi + 65536`` for ``phi < 0`` when p is in the set,
-* ``lam = 0`` when p is not in the set, is a candidate and ``cal_alias_zero`` is set,
 * ``lam = phi`` otherwise,
 
-and its table index is ``d = rnd(lam, 10)``, from -64 to 64. The I filter delays I by d/64 sample
+so the first entry of the list (j = 0) loads the read skew itself, the nearer of the two
+candidates, for every polarization. A weak polarization reads and loads zero skew. The table index
+of the loaded skew is ``d = rnd(lam, 10)``, from -64 to 64. The I filter delays I by d/64 sample
 and the Q filter delays Q by -d/64 sample, which at 2 samples per symbol removes ``lam / 2**16``
 symbols of skew. The table ``FD[d][k]`` (``vn_adapt_cal_tab_pkg``) holds for d from -64 to 64
 and k from 0 to 14 the 16-bit taps of a delay of d/64 sample, 1.0 being 2**14, such that
@@ -566,15 +567,47 @@ there. The nudge is one step of ``c += mean(y_i y_q) / mean(y_i**2)`` and
 ``g -= (mean(y_q**2) - mean(y_i**2)) / (2 mean(y_i**2))`` scaled by ``2**-cal_iq_shift``, with the
 divide replaced by the rounded power of two.
 
-**End.** Stage 1 takes effect at ``w_end = w_(N_q)`` (``w_0`` when ``N_q`` is 0). Between the entry
-and ``w_end`` stage 0 is in effect. A record that ends first leaves the run unfinished, and the next
-record enters afresh.
+**End.** The last load of the run is at ``w_end = w_(N_q)`` (``w_0`` when ``N_q`` is 0). Stage 1
+takes effect at the blind start ``b = max(w_end, h)``, and stage 0 is in effect between the entry
+and b. A record that ends first leaves the run unfinished, and the next record enters afresh.
+
+**Blind start.** The blind stage must not adapt from vectors that the timing pull-in has not yet
+settled, so stage 1 of an entry never takes effect before the handover vector h of the record. h
+is the handover vector of the resampler section (Handover), formed from the pull-in fields of the
+engine's copy taken at vector 0 of the record. A commit within the record does not change it.
+For an entry at vector e in the automatic mode:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 44
+
+   * - Entry
+     - Stage 0
+     - Stage 1 takes effect at
+   * - ``cal_enable`` set
+     - from e
+     - ``b = max(w_end, h)``
+   * - ``cal_enable`` clear, ``e < h``
+     - from e, no load
+     - ``b = h``
+   * - ``cal_enable`` clear, ``e >= h``
+     - not entered
+     - e
+
+An entry without calibration runs no tone or imbalance block and makes no load. It leaves the
+stored results and DONE at their entry values, and the MIMO filter keeps the registers that the
+record start or commit gave it. An initializing commit at ``c >= h`` therefore starts the blind
+stage at c without a wait when ``cal_enable`` is clear, and at its own ``w_end`` when it is set.
+The change to stage 1 at b is the end of stage 0 of the Acquisition controller, and the first
+blind update uses the vectors from b on, none of them before h. An alias restart always follows
+an update in stage 1 or later, so its vector w lies after h, and its stage 0 ends at its own
+``w_end``.
 
 **Alias restart.** At a restart that advances the alias index (see Acquisition controller) from j
 to j', the cross factor of every polarization that is in exactly one of the two flip sets is set to
 0, and the image is formed with the loaded skews of j'. The restart load at w (equalizer section)
 loads that image, and the imbalance blocks run again with ``w_0 = w``, so stage 0 is in effect from
-w to the new ``w_end``. The gain factors and the read skews are kept. Every other restart loads the
+w to the new ``w_end``, where stage 1 takes effect. The gain factors and the read skews are kept. Every other restart loads the
 image as it stands.
 
 **Timing.** The tones of vector n leave the resampler 4 clocks after the vector. The image of the
@@ -619,9 +652,7 @@ with ``|s| > 0.5`` reads as ``s - 1`` or ``s + 1`` plus the read error e, and it
 candidate only if that read lies beyond ``cal_alias_skew``, that is when
 ``|s| + |e| < 1 - cal_alias_skew / 2**8``. With the read limit of 0.18 symbol and the reset value
 of ``cal_alias_skew`` (51, 0.199 symbol) the guaranteed range is 0.62 symbol in magnitude per
-polarization. The range holds with ``cal_alias_zero`` 0. With it set, a candidate that is not
-flipped loads zero skew, so an ambiguous skew within half a symbol is never loaded by stage 0
-and the first stage must learn it while it adapts. A skew of up to 1 symbol can be loaded. The weakest tone strength in acquisition
+polarization. A skew of up to 1 symbol can be loaded. The weakest tone strength in acquisition
 draws 0 to 199 was 0.0098, at a DGD of 0.48 symbol.
 
 Acquisition controller
@@ -636,8 +667,9 @@ In the automatic mode the controller leads each record through the stages of ``v
    * - Stage
      - Operation
    * - 0
-     - First-stage calibration (see First-stage calibration). The butterfly holds the initial
-       state that the entry or restart loaded, and the other units are in stage 1.
+     - First-stage calibration and the wait for the blind start (see First-stage calibration).
+       The butterfly holds the initial state that the entry or restart loaded, and the other units
+       are in stage 1.
    * - 1
      - Blind CMA. The butterfly runs on its acquisition tap count, and the frequency unit holds its
        start word (when it follows the stage).
@@ -651,7 +683,7 @@ In the automatic mode the controller leads each record through the stages of ``v
        butterfly runs on its programmed tap count, and the frequency unit tracks.
 
 Every attempt starts in stage 1 from an initial butterfly state (see the equalizer section) and the
-first-stage image, which is center taps unless stage 0 has run (see First-stage calibration). An
+first-stage image, which is center taps unless a calibration has run (see First-stage calibration). An
 attempt whose restart advances the alias index starts in stage 0 instead. The controller acts only
 at updates. The decision made at the update of the interval that ends at vector m takes effect from
 vector ``w = m + 96`` on, and every unit applies it when its own vector w passes. An update with
@@ -661,11 +693,12 @@ the latest decision whose w the vector has reached, or those set by the latest r
 initializing commit.
 
 **Stage 0.** Stage 0 is in effect at vector v when the latest entry of stage 0 or alias restart
-at or before v has its ``w_end`` above v, a run that a later entry cuts short ending at that entry.
+at or before v has its blind start above v (b of the entry, ``w_end`` of the alias restart), a run
+that a later entry cuts short ending at that entry.
 An interval end m at which stage 0 is in effect makes no update. It forms no increments, no guard
 write, no decision and no measure entry, and U, n, B and the guard counter keep their values. The
-end of stage 0 is a change to stage 1 at ``w_end``, which sets n to 0, clears the measure history
-and sets r to ``w_end - 1``. It sends no decision to the filters, whose stage is already 1.
+end of stage 0 is a change to stage 1 at its blind start, which sets n to 0, clears the measure
+history and sets r to one less than that vector. It sends no decision to the filters, whose stage is already 1.
 
 **Vectors used.** An update never applies increments formed in one stage or attempt to the
 coefficients of another. For the update at m with delay D, the restart point ``r(m)`` is the
@@ -761,8 +794,8 @@ vector w the engine loads the guard counter with ``adapt_guard_updates``, so the
 one whose interval ends at w on are guarded.
 
 A restart chooses between the two schedules of the next attempt. With J the length of the alias
-list of the latest stage 0 (1 when stage 0 has not run since the record start or initializing
-commit), a restart for the lock timeout advances the alias index, ``j = (j + 1) mod J``, when J is
+list of the latest tone read (1 when no skew load has been made since the record start or
+initializing commit), a restart for the lock timeout advances the alias index, ``j = (j + 1) mod J``, when J is
 above 1 and either the smoothed measure exists and is below ``cal_alias_eye``, or the attempt that
 timed out began with an alias restart and ``j + 1 < J``. The first is an eye that opened without a
 lock, which a wrong I-Q pairing produces. The second rejects the pairing on trial even with a
@@ -774,7 +807,7 @@ restart enters stage 0 at w and reruns its imbalance blocks with the new flip se
 First-stage calibration), and stage 1 follows at its ``w_end``.
 
 At vector w the butterfly loads the initial state ``acq_initial[i]`` of the new attempt and the
-MIMO the first-stage image. Without stage 0, i equals a and the image is center taps. The loads
+MIMO the first-stage image. Without a calibration, i equals a and the image is center taps. The loads
 replace the increments and the guard write of a restarting update with D = 96. A short restarting
 update has already sent them at ``m + D``. Settings are those of the
 engine's copy at m throughout.
@@ -783,6 +816,57 @@ The decision leaves the engine on ``acq_o`` (``vn_acq_event_t``) with w, the new
 whether it is a restart and why (lock timeout or monitor), and the initial state code. The filters
 receive it with the increments of the update (see Ports). An update that neither changes the stage
 nor restarts sends nothing.
+
+**Time budget.** The alias schedule needs up to four attempts, so stage 0 and four attempts
+must fit in a record of 100,000 symbols, which has 25,000 data vectors at 2 samples per symbol.
+At the settings of the accuracy and acquisition records (verification section) stage 0 and the
+pull-in end by vector 3,072 (``b <= 3,072``), and one attempt takes at most 5,400 vectors, so the
+fourth attempt ends by vector 3,072 + 4 * 5,400 = 24,672. The attempt is counted from its restart
+vector w to the vector w of the next restart, with the imbalance rerun of an alias restart, the
+blind and frequency stages and the decision-directed stage up to the lock timeout. With K the
+interval of every stage, N the frequency block length in vectors, ``adapt_rde_updates`` 0 and no
+measure threshold set, it is at most
+
+``T = N_q (L_q + 31) + (adapt_cma_updates + adapt_lock_updates + 1) K + N (acq_foe_blocks + 1) + 188``
+
+The last term holds the decision delays of 96 vectors of the changes to stages 3 and 4, less 4
+vectors of alignment that the other terms count twice. The first term is zero for an attempt that
+does not begin with an alias restart.
+
+.. list-table:: Settings of the budget
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - Field
+     - Value
+     - Vectors
+   * - ``cal_tone_log2``, ``cal_tone_blocks``
+     - 10, 2
+     - skew load at ``w_0`` = 2,079
+   * - ``cal_iq_log2``, ``cal_iq_blocks``
+     - 7, 6
+     - 954 of imbalance blocks, ``w_end`` = 3,033
+   * - ``adapt_interval``, ``acq_blind_interval``, ``acq_blind_delay``
+     - 88, 88, 96
+     - K = 88
+   * - ``adapt_cma_updates``, ``adapt_rde_updates``
+     - 14, 0
+     - 1,232 of blind updates
+   * - ``foe_block_log2``, ``acq_foe_blocks``
+     - 8, 4
+     - 1,280 with the block alignment
+   * - ``adapt_lock_updates``
+     - 18
+     - 1,584 of decision-directed updates
+   * - All of an attempt
+     -
+     - T = 5,326
+
+The pull-in fields of the records must give ``h <= 3,072``. The guarantee covers the schedule of
+the alias list alone. Combinations that need a fifth attempt lie outside it, among them a
+frequency estimate read from the other edge of the range together with a skew flip (the
+frequency alias restart takes an attempt of its own) and a closed-eye restart on top of a double
+flip. A monitor firing restarts early and therefore shortens an attempt.
 
 Singularity guard and determinant monitor
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -934,8 +1018,7 @@ Host view
      - Factors c and g of the polarization (1.0 is 2**14).
 
 The host estimates the mean per symbol of the last smoothed measure as ``SUM * 2**15 / COUNT``.
-The loaded skew of a polarization follows from CAL_SKEW, its flip and candidate bits and
-``cal_alias_zero``. WEAK, CAND, CAL_SKEW, CAL_X and CAL_Y show the stored results as the latest
+The loaded skew of a polarization follows from CAL_SKEW and its flip bit. WEAK, CAND, CAL_SKEW, CAL_X and CAL_Y show the stored results as the latest
 load that the MIMO filter has taken used them (a skew load, an imbalance load or a restart load),
 from the clock after that load. A read or a nudge whose load is not taken is therefore never shown,
 and the record start or initializing commit that prevented the load resets the results anyway.
@@ -977,7 +1060,8 @@ either mode. When ``blk_pend_i.adapt_mode`` is 4 the commit also
   still count in U,
 * sets r to c, so that the sums restart after the commit vector,
 * loads the guard counter,
-* sets i and j to 0 and enters stage 0 when ``cal_enable`` is set in the pending set.
+* sets i and j to 0 and enters stage 0 when ``cal_enable`` is set in the pending set or c lies
+  before the handover vector h of the record (see Blind start in First-stage calibration).
 
 In a forced mode an initializing commit leaves the sums, the increments and the guard alone, and
 r becomes the latest point that remains. Of two initializing commits on the vectors c and c + 1,
@@ -1022,7 +1106,8 @@ Ports
      - in
      - ``vn_blk_cfg_t``
      - Active and pending block-class sets. The ``adapt_*``, ``acq_*`` and ``cal_*`` fields,
-       ``foe_block_log2`` and ``coef_load`` are used.
+       ``foe_block_log2``, ``coef_load`` and the pull-in fields that set the handover vector are
+       used.
    * - ``rs_vec_i``
      - in
      - ``vn_vec_rs_t``

@@ -426,9 +426,9 @@ the 64-QAM values).
      - Bits 15:0 TARGET, bits 20:16 RAMP_SHIFT of the timing loop (see Resampler and timing).
    * - 0x58
      - BLK_CAL
-     - 0x081872A4
+     - 0x081872A0
      - First-stage calibration (see Adaptation): bit 0 ENABLE, bit 1 HOLD (first stage held in
-       the blind and frequency stages), bit 2 ALIAS_ZERO, bits 7:4 TONE_LOG2 (tone block of
+       the blind and frequency stages), bits 7:4 TONE_LOG2 (tone block of
        2**TONE_LOG2 vectors), bits 11:8 TONE_BLOCKS, bits 15:12 IQ_LOG2 (imbalance block of
        2**IQ_LOG2 vectors), bits 19:16 IQ_BLOCKS, bits 22:20 IQ_SHIFT, bits 31:24 TONE_MIN
        (weak-tone strength in units of 2**-12).
