@@ -87,6 +87,11 @@ rtl/adapt/vn_adapt_short.sv
 rtl/adapt/vn_adapt_snap.sv
 rtl/adapt/vn_adapt_cal_iq.sv
 rtl/adapt/vn_adapt_cal_image.sv
+rtl/adapt/vn_adapt_cal_tone.sv
+rtl/adapt/vn_adapt_cal_skew.sv
+rtl/adapt/vn_adapt_cal_sched.sv
+rtl/adapt/vn_adapt_cal_store.sv
+rtl/adapt/vn_adapt_cal_view.sv
 rtl/adapt/vn_adapt_cal.sv
 rtl/adapt/vn_adapt.sv
 rtl/top/vn_eq_core.sv

@@ -152,5 +152,5 @@ bind vn_adapt_cal vn_tb_cover_cal u_tb_cover (
     .clk_i (clk_i),
     .rst_ni(rst_ni),
     .read_i(read),
-    .weak_i(weak7_q)
+    .weak_i(read_weak)
 );

@@ -407,6 +407,7 @@ module vn_adapt
   logic [NUM_POL-1:0]             cal_weak;
   logic [NUM_POL-1:0]             cal_cand;
   logic [NUM_POL-1:0]             cal_flip;
+  logic [        2:0]             cal_state;
   logic [NUM_POL-1:0][      15:0] cal_skew;
   logic [NUM_POL-1:0][COEF_W-1:0] cal_cross;
   logic [NUM_POL-1:0][COEF_W-1:0] cal_gain;
@@ -428,6 +429,8 @@ module vn_adapt
       .alias_gen_i  (ctl_alias_gen),
       .alias_vidx_i (ctl_event.vidx),
       .restart_load_i(mimo_acq_valid_o && acq_o.restart),
+      .restart_valid_i(ctl_valid && ctl_event.restart),
+      .state_i      (ctl_state),
       .load_valid_o (cal_load_valid_o),
       .image_o      (cal_coef_o),
       .end_valid_o  (cal_end_valid),
@@ -439,6 +442,7 @@ module vn_adapt
       .cand_o       (cal_cand),
       .flip_o       (cal_flip),
       .alias_o      (cal_alias),
+      .state_o      (cal_state),
       .skew_o       (cal_skew),
       .cross_o      (cal_cross),
       .gain_o       (cal_gain)
@@ -488,7 +492,7 @@ module vn_adapt
     stat_o.cal_cand     = cal_cand;
     stat_o.cal_flip     = cal_flip;
     stat_o.cal_alias    = cal_alias;
-    stat_o.cal_state    = ctl_state;
+    stat_o.cal_state    = cal_state;
     stat_o.cal_skew     = cal_skew;
     stat_o.cal_cross    = cal_cross;
     stat_o.cal_gain     = cal_gain;

@@ -38,6 +38,10 @@ module vn_adapt_cal
     // restart load of the mimo, which takes the image as a first-stage load does
     input logic restart_load_i,
 
+    // restart decided by the controller and its initial-state index, from the clock after
+    input logic       restart_valid_i,
+    input logic [2:0] state_i,
+
     // first-stage loads, with mimo input vector w + 1
     output logic         load_valid_o,
     output vn_mimo_acc_t image_o,
@@ -56,30 +60,15 @@ module vn_adapt_cal
     output logic [NUM_POL-1:0]             cand_o,
     output logic [NUM_POL-1:0]             flip_o,
     output logic [        1:0]             alias_o,
+    output logic [        2:0]             state_o,
     output logic [NUM_POL-1:0][      15:0] skew_o,
     output logic [NUM_POL-1:0][COEF_W-1:0] cross_o,
     output logic [NUM_POL-1:0][COEF_W-1:0] gain_o
 );
 
-  localparam int unsigned TONE_LAG = 4;
-  localparam int unsigned LOAD_GAP = 32;
-  localparam int unsigned RUN_COUNT_W = 13;
-  localparam int unsigned SQ_W = 2 * RS_SAMP_W;
-  localparam int unsigned POW_VEC_W = SQ_W + 3;
-  // longest tone block, cal_tone_log2 at its maximum
-  localparam int unsigned TONE_LOG2_MAX = 12;
-  localparam int unsigned BLOCK_SUM_W = TONE_W + TONE_LOG2_MAX;
-  localparam int unsigned POS_W = $clog2(BLOCK_SUM_W);
-  localparam int unsigned NORM_W = 16;
-  localparam int unsigned PROD_W = 2 * NORM_W;
   localparam int unsigned S_W = 37;
   localparam int unsigned Q_W = 35;
   localparam int unsigned STEP_W = 18;
-  localparam logic signed [COEF_W-1:0] GAIN_ONE = COEF_W'(1 << COEF_FRAC);
-  localparam logic signed [COEF_W-1:0] GAIN_MAX = {1'b0, {(COEF_W - 1) {1'b1}}};
-
-  typedef logic signed [BLOCK_SUM_W-1:0] vn_block_sum_t;
-  typedef logic signed [NORM_W-1:0] vn_norm_t;
 
   typedef struct packed {
     logic [3:0] tone_log2;
@@ -91,14 +80,6 @@ module vn_adapt_cal
     logic [7:0] alias_skew;
     logic       alias_zero;
   } vn_run_cfg_t;
-
-  typedef struct packed {
-    logic valid;
-    logic first;
-    logic last;
-    logic first_block;
-    logic final_block;
-  } vn_tone_tag_t;
 
   // verilator lint_off UNUSEDSIGNAL
   function automatic vn_run_cfg_t run_cfg(vn_blk_cfg_t blk);
@@ -117,6 +98,7 @@ module vn_adapt_cal
 
   // record start and initializing commit, which enter stage 0 when their settings enable it
   logic        rs_data;
+  logic        bf_data;
   logic        init;
   logic        enter;
   vn_blk_cfg_t entry_blk;
@@ -124,10 +106,17 @@ module vn_adapt_cal
   vn_run_cfg_t cfg;
 
   assign rs_data   = rs_valid_i && !rs_vec_i.side.flush;
+  assign bf_data   = bf_valid_i && !mimo_vec_i.side.flush;
   assign init      = rs_valid_i && (rs_vec_i.side.sor || (rs_vec_i.side.commit && blk_pend_i.coef_load));
   assign entry_blk = rs_vec_i.side.commit ? blk_pend_i : blk_act_i;
   assign enter     = init && entry_blk.adapt_mode == ADAPT_AUTO && entry_blk.cal_enable;
   assign cfg       = enter ? run_cfg(entry_blk) : cfg_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) cfg_q <= '0;
+    else if (clear_i) cfg_q <= '0;
+    else if (init) cfg_q <= cfg;
+  end
 
   // Record starts and initializing commits are counted as the sequencer counts them, but earlier.
   // A restart decided for an update of an older count belongs to a run that this unit has
@@ -135,7 +124,9 @@ module vn_adapt_cal
   // count to 0 in both, because it can drop an initializing vector that this unit has counted
   // before the sequencer sees it.
   logic [GEN_W-1:0] gen_q;
+  logic             live;
   logic             alias_live;
+  logic             restart_live;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) gen_q <= '0;
@@ -143,317 +134,9 @@ module vn_adapt_cal
     else if (init) gen_q <= gen_q + 1'b1;
   end
 
-  assign alias_live = alias_valid_i && alias_gen_i == gen_q && !init;
-
-  // tone blocks from the entry vector
-  logic                           tone_run_q;
-  logic         [RUN_COUNT_W-1:0] tone_count_q;
-  logic         [            3:0] tone_block_q;
-  logic                           tone_run;
-  logic         [RUN_COUNT_W-1:0] tone_count;
-  logic         [            3:0] tone_block;
-  logic         [RUN_COUNT_W-1:0] tone_last;
-  vn_tone_tag_t                   tone_tag;
-
-  assign tone_run   = enter || (tone_run_q && !init);
-  assign tone_count = enter ? '0 : tone_count_q;
-  assign tone_block = enter ? '0 : tone_block_q;
-  assign tone_last  = (RUN_COUNT_W'(1) << cfg.tone_log2) - 1'b1;
-
-  always_comb begin
-    tone_tag.valid       = rs_data && tone_run;
-    tone_tag.first       = tone_count == '0;
-    tone_tag.last        = tone_count == tone_last;
-    tone_tag.first_block = tone_block == '0;
-    tone_tag.final_block = tone_tag.last && tone_block == cfg.tone_blocks - 1'b1;
-  end
-
-  // load and imbalance schedule
-  logic                   load_pend_q;
-  logic [     VIDX_W-1:0] load_vidx_q;
-  logic                   load_skew_q;
-  logic                   iq_wait_q;
-  logic                   iq_active_q;
-  logic [     VIDX_W-1:0] iq_start_q;
-  logic [RUN_COUNT_W-1:0] iq_count_q;
-  logic [            3:0] iq_block_q;
-  logic                   iq_result_q;
-  logic                   bf_data;
-  logic                   iq_begin;
-  logic                   iq_in;
-  logic [RUN_COUNT_W-1:0] iq_count;
-  logic                   iq_first;
-  logic                   iq_last;
-  logic                   iq_final;
-
-  assign bf_data  = bf_valid_i && !mimo_vec_i.side.flush;
-  assign iq_begin = bf_data && iq_wait_q && bf_idx_i == iq_start_q;
-  assign iq_in    = bf_data && (iq_active_q || iq_begin) && !init;
-  assign iq_count = iq_begin ? '0 : iq_count_q;
-  assign iq_first = iq_count == '0;
-  assign iq_last  = iq_count == (RUN_COUNT_W'(1) << cfg_q.iq_log2) - 1'b1;
-  assign iq_final = iq_last && iq_block_q == cfg_q.iq_blocks - 1'b1;
-
-  assign load_valid_o = rs_valid_i && load_pend_q && rs_idx_i == load_vidx_q && !init;
-
-  // sample power per vector, aligned with the tones
-  logic         [NUM_TRIB-1:0][VEC_SAMPLES-1:0][SQ_W-1:0] square1_q;
-  logic         [NUM_TRIB-1:0][1:0][POW_VEC_W-1:0]        power2_q;
-  logic         [NUM_TRIB-1:0][POW_VEC_W-1:0]             power3_q;
-  logic         [NUM_TRIB-1:0][POW_VEC_W-1:0]             power4_q;
-  vn_tone_tag_t [TONE_LAG-1:0]                            tag_q;
-  vn_tone_tag_t                                           tag4;
-
-  always_ff @(posedge clk_i) begin
-    for (int k = 0; k < NUM_TRIB; k++) begin
-      for (int s = 0; s < VEC_SAMPLES; s++) begin
-        square1_q[k][s] <= SQ_W'($signed(rs_vec_i.samp[k][s]) * $signed(rs_vec_i.samp[k][s]));
-      end
-      for (int h = 0; h < 2; h++) begin
-        power2_q[k][h] <= POW_VEC_W'(square1_q[k][4*h]) + POW_VEC_W'(square1_q[k][4*h+1]) +
-            POW_VEC_W'(square1_q[k][4*h+2]) + POW_VEC_W'(square1_q[k][4*h+3]);
-      end
-      power3_q[k] <= power2_q[k][0] + power2_q[k][1];
-      power4_q[k] <= power3_q[k];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) tag_q <= '0;
-    else if (clear_i) tag_q <= '0;
-    else if (init) tag_q <= {{(TONE_LAG - 1) {vn_tone_tag_t'(0)}}, tone_tag};
-    else tag_q <= {tag_q[TONE_LAG-2:0], tone_tag};
-  end
-
-  assign tag4 = tag_q[TONE_LAG-1];
-
-  // block sums of the diagonal tones and of the powers
-  vn_block_sum_t [NUM_TRIB-1:0][1:0] tone_sum_q;
-  vn_block_sum_t [NUM_TRIB-1:0][1:0] tone_sum;
-  vn_block_sum_t [NUM_TRIB-1:0]      power_sum_q;
-  vn_block_sum_t [NUM_TRIB-1:0]      power_sum;
-  logic                              block_done_q;
-  logic                              block_first_q;
-  logic                              block_final_q;
-
-  for (genvar k = 0; k < NUM_TRIB; k++) begin : g_block_sum
-    for (genvar part = 0; part < 2; part++) begin : g_tone
-      vn_csel_add #(
-          .WIDTH(BLOCK_SUM_W)
-      ) u_add (
-          .a_i    (tag4.first ? '0 : tone_sum_q[k][part]),
-          .b_i    (BLOCK_SUM_W'(tones_i.entry[k][part])),
-          .carry_i(1'b0),
-          .sum_o  (tone_sum[k][part])
-      );
-    end
-
-    vn_csel_add #(
-        .WIDTH(BLOCK_SUM_W)
-    ) u_power_add (
-        .a_i    (tag4.first ? '0 : power_sum_q[k]),
-        .b_i    (BLOCK_SUM_W'(power4_q[k])),
-        .carry_i(1'b0),
-        .sum_o  (power_sum[k])
-    );
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (tag4.valid) begin
-      tone_sum_q  <= tone_sum;
-      power_sum_q <= power_sum;
-    end
-    block_first_q <= tag4.first_block;
-    block_final_q <= tag4.final_block;
-  end
-
-  // norm16 of the six sums of each polarization: capture and leading one, then the shift
-  logic                                   block_done1_q;
-  logic                                   first1_q;
-  logic                                   final1_q;
-  vn_block_sum_t [NUM_POL-1:0][5:0]       set1_q;
-  logic          [NUM_POL-1:0]            zero1_q;
-  logic          [NUM_POL-1:0][POS_W-1:0] top1_q;
-
-  always_ff @(posedge clk_i) begin
-    for (int p = 0; p < NUM_POL; p++) begin
-      vn_block_sum_t magnitude;
-      logic [POS_W-1:0] top;
-      vn_block_sum_t [5:0] set;
-      set = {power_sum_q[2*p+1], power_sum_q[2*p], tone_sum_q[2*p+1][1], tone_sum_q[2*p+1][0],
-             tone_sum_q[2*p][1], tone_sum_q[2*p][0]};
-      magnitude = '0;
-      for (int v = 0; v < 6; v++) magnitude = magnitude | (set[v] ^ {BLOCK_SUM_W{set[v][BLOCK_SUM_W-1]}});
-      top = '0;
-      for (int b = 0; b < BLOCK_SUM_W; b++) begin
-        if (magnitude[b]) top = POS_W'(b);
-      end
-      set1_q[p]  <= set;
-      zero1_q[p] <= magnitude == '0;
-      top1_q[p]  <= top;
-    end
-    first1_q <= block_first_q;
-    final1_q <= block_final_q;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      block_done_q  <= 1'b0;
-      block_done1_q <= 1'b0;
-    end else if (clear_i || init) begin
-      block_done_q  <= 1'b0;
-      block_done1_q <= 1'b0;
-    end else begin
-      block_done_q  <= tag4.valid && tag4.last;
-      block_done1_q <= block_done_q;
-    end
-  end
-
-  logic                        block_done2_q;
-  logic                        first2_q;
-  logic                        final2_q;
-  vn_norm_t [NUM_POL-1:0][5:0] norm2_q;
-
-  always_ff @(posedge clk_i) begin
-    for (int p = 0; p < NUM_POL; p++) begin
-      for (int v = 0; v < 6; v++) begin
-        if (zero1_q[p]) begin
-          norm2_q[p][v] <= NORM_W'($signed(set1_q[p][v]) <<< (NORM_W - 1));
-        end else if (top1_q[p] >= POS_W'(NORM_W - 2)) begin
-          norm2_q[p][v] <= NORM_W'($signed(set1_q[p][v]) >>> (top1_q[p] - POS_W'(NORM_W - 2)));
-        end else begin
-          norm2_q[p][v] <= NORM_W'($signed(set1_q[p][v]) <<< (POS_W'(NORM_W - 2) - top1_q[p]));
-        end
-      end
-    end
-    first2_q <= first1_q;
-    final2_q <= final1_q;
-  end
-
-  // products a conj(q) and pi pq
-  logic                                         block_done3_q;
-  logic                                         first3_q;
-  logic                                         final3_q;
-  logic        [NUM_POL-1:0][3:0][PROD_W-1:0]   prod3_q;
-  logic        [NUM_POL-1:0][PROD_W-1:0]        power3_prod_q;
-
-  always_ff @(posedge clk_i) begin
-    for (int p = 0; p < NUM_POL; p++) begin
-      prod3_q[p][0] <= PROD_W'($signed(norm2_q[p][0]) * $signed(norm2_q[p][2]));
-      prod3_q[p][1] <= PROD_W'($signed(norm2_q[p][1]) * $signed(norm2_q[p][3]));
-      prod3_q[p][2] <= PROD_W'($signed(norm2_q[p][1]) * $signed(norm2_q[p][2]));
-      prod3_q[p][3] <= PROD_W'($signed(norm2_q[p][0]) * $signed(norm2_q[p][3]));
-      power3_prod_q[p] <= PROD_W'($signed(norm2_q[p][4]) * $signed(norm2_q[p][5]));
-    end
-    first3_q <= first2_q;
-    final3_q <= final2_q;
-  end
-
-  // sums over the blocks
-  logic        [NUM_POL-1:0][1:0][S_W-1:0] s_q;
-  logic        [NUM_POL-1:0][Q_W-1:0]      q_q;
-  logic                                    read_go_q;
-
-  always_ff @(posedge clk_i) begin
-    if (block_done3_q) begin
-      for (int p = 0; p < NUM_POL; p++) begin
-        s_q[p][0] <= (first3_q ? '0 : s_q[p][0]) + S_W'($signed(prod3_q[p][0])) +
-            S_W'($signed(prod3_q[p][1]));
-        s_q[p][1] <= (first3_q ? '0 : s_q[p][1]) + S_W'($signed(prod3_q[p][2])) -
-            S_W'($signed(prod3_q[p][3]));
-        q_q[p] <= (first3_q ? '0 : q_q[p]) + Q_W'(power3_prod_q[p]);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      block_done2_q <= 1'b0;
-      block_done3_q <= 1'b0;
-      read_go_q     <= 1'b0;
-    end else if (clear_i || init) begin
-      block_done2_q <= 1'b0;
-      block_done3_q <= 1'b0;
-      read_go_q     <= 1'b0;
-    end else begin
-      block_done2_q <= block_done1_q;
-      block_done3_q <= block_done2_q;
-      read_go_q     <= block_done3_q && final3_q;
-    end
-  end
-
-  // skew: the angle of each sum, and the weak-tone test beside it
-  logic        [NUM_POL-1:0]            atan_valid;
-  logic signed [NUM_POL-1:0][     15:0] phase;
-  logic        [NUM_POL-1:0][  S_W-1:0] abs_re5_q;
-  logic        [NUM_POL-1:0][  S_W-1:0] abs_im5_q;
-  logic        [NUM_POL-1:0][  S_W-1:0] mag6_q;
-  logic        [NUM_POL-1:0][Q_W+8-1:0] limit6_q;
-  logic        [NUM_POL-1:0]            weak7_q;
-
-  for (genvar p = 0; p < NUM_POL; p++) begin : g_atan
-    vn_atan #(
-        .IN_W(S_W)
-    ) u_atan (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .clear_i(clear_i || init),
-        .valid_i(read_go_q),
-        .x_i    ($signed(s_q[p][0])),
-        .y_i    ($signed(s_q[p][1])),
-        .valid_o(atan_valid[p]),
-        .phase_o(phase[p])
-    );
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int p = 0; p < NUM_POL; p++) begin
-      logic [S_W-1:0] larger;
-      logic [S_W-1:0] smaller;
-      abs_re5_q[p] <= s_q[p][0][S_W-1] ? S_W'(-s_q[p][0]) : S_W'(s_q[p][0]);
-      abs_im5_q[p] <= s_q[p][1][S_W-1] ? S_W'(-s_q[p][1]) : S_W'(s_q[p][1]);
-      larger = abs_re5_q[p] > abs_im5_q[p] ? abs_re5_q[p] : abs_im5_q[p];
-      smaller = abs_re5_q[p] > abs_im5_q[p] ? abs_im5_q[p] : abs_re5_q[p];
-      mag6_q[p] <= larger + (smaller >> 1);
-      limit6_q[p] <= (Q_W + 8)'(cfg_q.tone_min) * (Q_W + 8)'(q_q[p]);
-      weak7_q[p] <= {mag6_q[p], 12'b0} <= (S_W + 12)'(limit6_q[p]);
-    end
-  end
-
-  // stored results
-  logic signed [NUM_POL-1:0][15:0]       phi_q;
-  logic        [NUM_POL-1:0]             weak_q;
-  logic        [NUM_POL-1:0]             cand_q;
-  logic        [        2:0]             count_q;
-  logic                                  order_q;
-  logic        [        1:0]             alias_q;
-  logic signed [NUM_POL-1:0][COEF_W-1:0] cross_q;
-  logic signed [NUM_POL-1:0][COEF_W-1:0] gain_q;
-  logic                                  done_q;
-  logic                                  reading_q;
-
-  // flip set of alias index j: none, the polarization nearer half a symbol, the other, both
-  function automatic logic [NUM_POL-1:0] flips(logic [1:0] j, logic [NUM_POL-1:0] cand,
-                                               logic [2:0] count, logic order);
-    logic [NUM_POL-1:0] first;
-    logic [NUM_POL-1:0] second;
-    first  = order ? 2'b10 : 2'b01;
-    second = order ? 2'b01 : 2'b10;
-    if (count == 3'd2) return j == 2'd1 ? cand : '0;
-    if (count == 3'd4) begin
-      unique case (j)
-        2'd1:    return first;
-        2'd2:    return second;
-        2'd3:    return 2'b11;
-        default: return '0;
-      endcase
-    end
-    return '0;
-  endfunction
-
-  logic [NUM_POL-1:0] flip;
-
-  assign flip = flips(alias_q, cand_q, count_q, order_q);
+  assign live         = alias_gen_i == gen_q && !init;
+  assign alias_live   = alias_valid_i && live;
+  assign restart_live = restart_valid_i && live;
 
   // a new entry clears the stored results one clock late, so that a restart load taken with the
   // entry vector still reads the image of the run it belongs to
@@ -464,31 +147,97 @@ module vn_adapt_cal
     else reset_q <= init && !clear_i;
   end
 
-  // image of the first stage from the stored results
-  logic rows_go;
-  logic image_go;
-  logic image_busy;
+  // tone run and its sums
+  logic                                    run_end;
+  logic                                    sums_valid;
+  logic signed [NUM_POL-1:0][1:0][S_W-1:0] tone_sums;
+  logic        [NUM_POL-1:0][Q_W-1:0]      power_sums;
 
-  vn_adapt_cal_image u_image (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .clear_i   (clear_i),
-      .reset_i   (reset_q),
-      .stop_i    (init),
-      .rows_i    (rows_go),
-      .nudge_i   (image_go),
-      .phi_i     (phi_q),
-      .flip_i    (flip),
-      .cand_i    (cand_q),
-      .zero_i    (cfg_q.alias_zero),
-      .cross_i   (cross_q),
-      .gain_i    (gain_q),
-      .busy_o    (image_busy),
-      .image_o   (image_o)
+  vn_adapt_cal_tone #(
+      .S_W(S_W),
+      .Q_W(Q_W)
+  ) u_tone (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (clear_i),
+      .enter_i      (enter),
+      .init_i       (init),
+      .tone_log2_i  (cfg.tone_log2),
+      .tone_blocks_i(cfg.tone_blocks),
+      .data_i       (rs_data),
+      .vec_i        (rs_vec_i),
+      .tones_i      (tones_i),
+      .run_end_o    (run_end),
+      .done_o       (sums_valid),
+      .s_o          (tone_sums),
+      .q_o          (power_sums)
+  );
+
+  // skew read
+  logic                           read;
+  logic signed [NUM_POL-1:0][15:0] read_phi;
+  logic        [NUM_POL-1:0]       read_weak;
+  logic        [NUM_POL-1:0]       read_cand;
+  logic        [NUM_POL-1:0][16:0] read_mag;
+
+  vn_adapt_cal_skew #(
+      .S_W(S_W),
+      .Q_W(Q_W)
+  ) u_skew (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (clear_i),
+      .init_i      (init),
+      .valid_i     (sums_valid),
+      .s_i         (tone_sums),
+      .q_i         (power_sums),
+      .tone_min_i  (cfg_q.tone_min),
+      .alias_skew_i(cfg_q.alias_skew),
+      .valid_o     (read),
+      .phi_o       (read_phi),
+      .weak_o      (read_weak),
+      .cand_o      (read_cand),
+      .phi_mag_o   (read_mag)
+  );
+
+  // load and imbalance schedule
+  logic iq_valid;
+  logic iq_first;
+  logic iq_last;
+  logic iq_result;
+  logic reading;
+  logic load_skew;
+  logic nudge_valid;
+
+  vn_adapt_cal_sched u_sched (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (clear_i),
+      .init_i       (init),
+      .skip_iq_i    (cfg.iq_blocks == '0),
+      .iq_log2_i    (cfg_q.iq_log2),
+      .iq_blocks_i  (cfg_q.iq_blocks),
+      .rs_valid_i   (rs_valid_i),
+      .rs_idx_i     (rs_idx_i),
+      .run_end_i    (run_end),
+      .bf_data_i    (bf_data),
+      .bf_idx_i     (bf_idx_i),
+      .alias_i      (alias_live),
+      .alias_vidx_i (alias_vidx_i),
+      .read_i       (read),
+      .nudge_valid_i(nudge_valid),
+      .load_valid_o (load_valid_o),
+      .load_skew_o  (load_skew),
+      .iq_valid_o   (iq_valid),
+      .iq_first_o   (iq_first),
+      .iq_last_o    (iq_last),
+      .iq_result_o  (iq_result),
+      .reading_o    (reading),
+      .end_valid_o  (end_valid_o),
+      .end_vidx_o   (end_vidx_o)
   );
 
   // imbalance moments of the first stage's output
-  logic                                  nudge_valid;
   logic        [NUM_POL-1:0]             nudge_ok;
   logic signed [NUM_POL-1:0][STEP_W-1:0] nudge_cross;
   logic signed [NUM_POL-1:0][STEP_W-1:0] nudge_gain;
@@ -499,9 +248,9 @@ module vn_adapt_cal
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .clear_i(clear_i),
-      .valid_i(iq_in),
-      .first_i(iq_in && iq_first),
-      .last_i (iq_in && iq_last),
+      .valid_i(iq_valid),
+      .first_i(iq_first),
+      .last_i (iq_last),
       .vec_i  (mimo_vec_i),
       .shift_i(cfg_q.iq_shift),
       .valid_o(nudge_valid),
@@ -510,248 +259,107 @@ module vn_adapt_cal
       .gain_o (nudge_gain)
   );
 
-  function automatic logic signed [COEF_W-1:0] nudge_c(logic signed [COEF_W-1:0] value,
-                                                       logic signed [STEP_W-1:0] step);
-    logic signed [STEP_W:0] sum;
-    sum = (STEP_W + 1)'(value) + (STEP_W + 1)'(step);
-    if (sum > (STEP_W + 1)'(GAIN_MAX)) return GAIN_MAX;
-    if (sum < -(STEP_W + 1)'(1 <<< (COEF_W - 1))) return {1'b1, {(COEF_W - 1) {1'b0}}};
-    return COEF_W'(sum);
-  endfunction
+  // stored results and the alias index
+  logic signed [NUM_POL-1:0][      15:0] stored_phi;
+  logic        [NUM_POL-1:0]             stored_weak;
+  logic        [NUM_POL-1:0]             stored_cand;
+  logic        [        1:0]             alias_index;
+  logic        [        1:0]             alias_next;
+  logic        [NUM_POL-1:0]             stored_flip;
+  logic        [NUM_POL-1:0]             flip_next;
+  logic signed [NUM_POL-1:0][COEF_W-1:0] stored_cross;
+  logic signed [NUM_POL-1:0][COEF_W-1:0] stored_gain;
 
-  function automatic logic signed [COEF_W-1:0] nudge_g(logic signed [COEF_W-1:0] value,
-                                                       logic signed [STEP_W-1:0] step);
-    logic signed [STEP_W:0] sum;
-    sum = (STEP_W + 1)'(value) - (STEP_W + 1)'(step);
-    if (sum > (STEP_W + 1)'(GAIN_MAX)) return GAIN_MAX;
-    if (sum < 0) return '0;
-    return COEF_W'(sum);
-  endfunction
+  vn_adapt_cal_store #(
+      .STEP_W(STEP_W)
+  ) u_store (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (clear_i),
+      .reset_i      (reset_q),
+      .read_i       (read),
+      .phi_i        (read_phi),
+      .weak_i       (read_weak),
+      .cand_i       (read_cand),
+      .phi_mag_i    (read_mag),
+      .alias_i      (alias_live),
+      .nudge_i      (nudge_valid && iq_result),
+      .nudge_ok_i   (nudge_ok),
+      .nudge_cross_i(nudge_cross),
+      .nudge_gain_i (nudge_gain),
+      .phi_o        (stored_phi),
+      .weak_o       (stored_weak),
+      .cand_o       (stored_cand),
+      .count_o      (alias_count_o),
+      .alias_o      (alias_index),
+      .alias_next_o (alias_next),
+      .flip_o       (stored_flip),
+      .flip_next_o  (flip_next),
+      .cross_o      (stored_cross),
+      .gain_o       (stored_gain)
+  );
 
-  // controller of stage 0
-  logic                     read;
-  logic signed [NUM_POL-1:0][15:0] phi;
-  logic [NUM_POL-1:0]       cand;
-  logic [NUM_POL-1:0][16:0] phi_mag;
-  logic [1:0]               alias_next;
-  logic [NUM_POL-1:0]       flip_next;
+  assign rerun_o = cfg_q.iq_blocks != '0;
 
-  assign read = &atan_valid;
+  // image of the first stage from the stored results
+  logic image_busy;
 
-  always_comb begin
-    for (int p = 0; p < NUM_POL; p++) begin
-      phi[p]     = weak7_q[p] ? '0 : phase[p];
-      phi_mag[p] = phi[p][15] ? 17'(-17'($signed(phi[p]))) : 17'(phi[p]);
-      cand[p]    = !weak7_q[p] && phi_mag[p] > {1'b0, cfg_q.alias_skew, 8'b0};
-    end
-    alias_next = count_q == 3'd4 ? alias_q + 1'b1 : (count_q == 3'd2 ? alias_q ^ 2'd1 : '0);
-    flip_next  = flips(alias_next, cand_q, count_q, order_q);
-  end
+  vn_adapt_cal_image u_image (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(clear_i),
+      .reset_i(reset_q),
+      .stop_i (init),
+      .rows_i (read || alias_live),
+      .nudge_i(nudge_valid),
+      .phi_i  (stored_phi),
+      .flip_i (stored_flip),
+      .cand_i (stored_cand),
+      .zero_i (cfg_q.alias_zero),
+      .cross_i(stored_cross),
+      .gain_i (stored_gain),
+      .busy_o (image_busy),
+      .image_o(image_o)
+  );
 
-  assign rows_go  = read || alias_live;
-  assign image_go = nudge_valid;
+  // host view
+  vn_adapt_cal_view u_view (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (clear_i),
+      .init_i        (init),
+      .reset_i       (reset_q),
+      .load_valid_i  (load_valid_o),
+      .load_skew_i   (load_skew),
+      .restart_load_i(restart_load_i),
+      .weak_i        (stored_weak),
+      .cand_i        (stored_cand),
+      .phi_i         (stored_phi),
+      .cross_i       (stored_cross),
+      .gain_i        (stored_gain),
+      .alias_i       (alias_index),
+      .alias_next_i  (alias_next),
+      .flip_i        (stored_flip),
+      .flip_next_i   (flip_next),
+      .restart_i     (restart_live),
+      .advance_i     (alias_live),
+      .state_i       (state_i),
+      .done_o        (done_o),
+      .weak_o        (weak_o),
+      .cand_o        (cand_o),
+      .flip_o        (flip_o),
+      .alias_o       (alias_o),
+      .state_o       (state_o),
+      .skew_o        (skew_o),
+      .cross_o       (cross_o),
+      .gain_o        (gain_o)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cfg_q        <= '0;
-      tone_run_q   <= 1'b0;
-      tone_count_q <= '0;
-      tone_block_q <= '0;
-      load_pend_q  <= 1'b0;
-      load_vidx_q  <= '0;
-      load_skew_q  <= 1'b0;
-      iq_wait_q    <= 1'b0;
-      iq_active_q  <= 1'b0;
-      iq_start_q   <= '0;
-      iq_count_q   <= '0;
-      iq_block_q   <= '0;
-      iq_result_q  <= 1'b0;
-      end_valid_o  <= 1'b0;
-      end_vidx_o   <= '0;
-      phi_q        <= '0;
-      weak_q       <= '0;
-      cand_q       <= '0;
-      count_q      <= 3'd1;
-      order_q      <= 1'b0;
-      alias_q      <= '0;
-      cross_q      <= '0;
-      gain_q       <= {NUM_POL{GAIN_ONE}};
-      done_q       <= 1'b0;
-      reading_q    <= 1'b0;
-    end else if (clear_i) begin
-      cfg_q        <= '0;
-      tone_run_q   <= 1'b0;
-      tone_count_q <= '0;
-      tone_block_q <= '0;
-      load_pend_q  <= 1'b0;
-      load_skew_q  <= 1'b0;
-      iq_wait_q    <= 1'b0;
-      iq_active_q  <= 1'b0;
-      iq_result_q  <= 1'b0;
-      end_valid_o  <= 1'b0;
-      phi_q        <= '0;
-      weak_q       <= '0;
-      cand_q       <= '0;
-      count_q      <= 3'd1;
-      order_q      <= 1'b0;
-      alias_q      <= '0;
-      cross_q      <= '0;
-      gain_q       <= {NUM_POL{GAIN_ONE}};
-      done_q       <= 1'b0;
-      reading_q    <= 1'b0;
-    end else begin
-      end_valid_o <= 1'b0;
-
-      // tone run
-      if (init) cfg_q <= cfg;
-      if (rs_data && tone_run) begin
-        tone_count_q <= tone_tag.last ? '0 : tone_count + 1'b1;
-        tone_block_q <= tone_tag.last ? tone_block + 1'b1 : tone_block;
-        tone_run_q   <= !tone_tag.final_block;
-      end else if (init) begin
-        tone_run_q <= 1'b0;
-      end
-
-      // loads: the skew load after the tone run, then one after each imbalance block
-      if (read || init) reading_q <= 1'b0;
-      else if (rs_data && tone_run && tone_tag.final_block) reading_q <= 1'b1;
-      if (init) begin
-        load_pend_q <= 1'b0;
-        iq_wait_q   <= 1'b0;
-        iq_active_q <= 1'b0;
-        iq_result_q <= 1'b0;
-      end else begin
-        if (load_valid_o) begin
-          load_pend_q <= 1'b0;
-          if (load_skew_q) done_q <= 1'b1;
-        end
-        if (rs_data && tone_run && tone_tag.final_block) begin
-          load_pend_q <= 1'b1;
-          load_vidx_q <= rs_idx_i + VIDX_W'(LOAD_GAP + 1);
-          load_skew_q <= 1'b1;
-          if (cfg.iq_blocks == '0) begin
-            end_valid_o <= 1'b1;
-            end_vidx_o  <= rs_idx_i + VIDX_W'(LOAD_GAP);
-          end else begin
-            iq_wait_q  <= 1'b1;
-            iq_start_q <= rs_idx_i + VIDX_W'(LOAD_GAP);
-            iq_block_q <= '0;
-          end
-        end
-        if (iq_in) begin
-          iq_wait_q   <= 1'b0;
-          iq_active_q <= !iq_last;
-          iq_count_q  <= iq_last ? '0 : iq_count + 1'b1;
-          if (iq_last) begin
-            iq_block_q  <= iq_block_q + 1'b1;
-            iq_result_q <= 1'b1;
-            load_pend_q <= 1'b1;
-            load_vidx_q <= bf_idx_i + VIDX_W'(LOAD_GAP + 1);
-            load_skew_q <= 1'b0;
-            if (iq_final) begin
-              end_valid_o <= 1'b1;
-              end_vidx_o  <= bf_idx_i + VIDX_W'(LOAD_GAP);
-            end else begin
-              iq_wait_q  <= 1'b1;
-              iq_start_q <= bf_idx_i + VIDX_W'(LOAD_GAP);
-            end
-          end
-        end
-        if (alias_live && cfg_q.iq_blocks != '0) begin
-          iq_wait_q  <= 1'b1;
-          iq_start_q <= alias_vidx_i;
-          iq_block_q <= '0;
-        end
-      end
-
-      // stored results
-      if (reset_q) begin
-        phi_q   <= '0;
-        weak_q  <= '0;
-        cand_q  <= '0;
-        count_q <= 3'd1;
-        order_q <= 1'b0;
-        alias_q <= '0;
-        cross_q <= '0;
-        gain_q  <= {NUM_POL{GAIN_ONE}};
-        done_q  <= 1'b0;
-      end else if (read) begin
-        phi_q   <= phi;
-        weak_q  <= weak7_q;
-        cand_q  <= cand;
-        count_q <= cand == 2'b11 ? 3'd4 : (cand != '0 ? 3'd2 : 3'd1);
-        order_q <= phi_mag[1] > phi_mag[0];
-        alias_q <= '0;
-      end else if (alias_live) begin
-        alias_q <= alias_next;
-        for (int p = 0; p < NUM_POL; p++) begin
-          if (flip[p] != flip_next[p]) cross_q[p] <= '0;
-        end
-      end else if (nudge_valid && iq_result_q) begin
-        for (int p = 0; p < NUM_POL; p++) begin
-          if (nudge_ok[p]) begin
-            cross_q[p] <= nudge_c(cross_q[p], nudge_cross[p]);
-            gain_q[p]  <= nudge_g(gain_q[p], nudge_gain[p]);
-          end
-        end
-      end
-      if (nudge_valid) iq_result_q <= 1'b0;
-    end
-  end
-
-  assign alias_count_o = count_q;
-  assign rerun_o       = cfg_q.iq_blocks != '0;
-  // the host sees the results of the latest load taken
-  logic        [NUM_POL-1:0]             shown_weak_q;
-  logic        [NUM_POL-1:0]             shown_cand_q;
-  logic signed [NUM_POL-1:0][      15:0] shown_phi_q;
-  logic signed [NUM_POL-1:0][COEF_W-1:0] shown_cross_q;
-  logic signed [NUM_POL-1:0][COEF_W-1:0] shown_gain_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      shown_weak_q  <= '0;
-      shown_cand_q  <= '0;
-      shown_phi_q   <= '0;
-      shown_cross_q <= '0;
-      shown_gain_q  <= {NUM_POL{GAIN_ONE}};
-    end else if (clear_i || reset_q) begin
-      shown_weak_q  <= '0;
-      shown_cand_q  <= '0;
-      shown_phi_q   <= '0;
-      shown_cross_q <= '0;
-      shown_gain_q  <= {NUM_POL{GAIN_ONE}};
-    end else if (load_valid_o || restart_load_i) begin
-      shown_weak_q  <= weak_q;
-      shown_cand_q  <= cand_q;
-      shown_phi_q   <= phi_q;
-      shown_cross_q <= cross_q;
-      shown_gain_q  <= gain_q;
-    end
-  end
-
-  assign done_o        = done_q;
-  assign weak_o        = shown_weak_q;
-  assign cand_o        = shown_cand_q;
-  assign flip_o        = flip;
-  assign alias_o       = alias_q;
-  assign skew_o        = shown_phi_q;
-  assign cross_o       = shown_cross_q;
-  assign gain_o        = shown_gain_q;
-
-  if (POW_VEC_W + TONE_LOG2_MAX >= BLOCK_SUM_W) begin : g_power_sum_check
-    $error("vn_adapt_cal: the power sum of the longest tone block exceeds the sum width");
-  end
-
-  `VN_ASSERT(cal_tones_aligned, tag4.valid |-> tones_i.valid)
-  `VN_ASSERT(cal_image_ready, load_valid_o |-> !reading_q && !iq_result_q && !image_busy)
-  `VN_ASSERT(cal_load_ahead, rs_data && tone_run && tone_tag.final_block |-> !load_pend_q)
-  `VN_ASSERT(cal_iq_load_ahead, iq_in && iq_last |-> !load_pend_q)
-  `VN_ASSERT(cal_alias_idle, alias_live |-> !load_pend_q && !iq_active_q && !iq_wait_q)
-  `VN_ASSERT(cal_alias_from_list, alias_live |-> count_q > 3'd1)
+  `VN_ASSERT(cal_image_ready, load_valid_o |-> !reading && !iq_result && !image_busy)
   `VN_ASSERT(cal_restart_load_idle, restart_load_i |-> !image_busy)
-  `VN_COVER(cal_skew_load_c, load_valid_o && load_skew_q)
-  `VN_COVER(cal_iq_load_c, load_valid_o && !load_skew_q)
+  `VN_ASSERT(cal_alias_on_restart, alias_valid_i |-> restart_valid_i)
+  `VN_COVER(cal_skew_load_c, load_valid_o && load_skew)
+  `VN_COVER(cal_iq_load_c, load_valid_o && !load_skew)
   `VN_COVER(cal_alias_c, alias_live)
 
 endmodule
