@@ -10,6 +10,7 @@ import vn_case
 import vn_config
 import vn_decide
 import vn_model
+import vn_targets
 
 C = 759250125
 
@@ -207,9 +208,15 @@ class InitialStateTest(unittest.TestCase):
 
 CHANNEL = {"modulation": "qpsk", "symbols": 8000, "sps": 2.0, "prbs_x": "prbs15", "prbs_y": "prbs23",
            "snr_db": 20, "pol_theta": 0.5, "pol_phi": 0.3, "dgd": 0.1, "freq_offset": 0.004}
+# the shortest pull-in hands over within the first interval, so that the worked vectors below
+# follow the updates at m = 88 k - 1 from the first one on
 STAGED = {"adapt_mode": 4, "adapt_interval": 88, "adapt_cma_updates": 4, "foe_mode": 1, "foe_block_log2": 6,
           "acq_foe_blocks": 2, "acq_measure_updates": 1, "adapt_lock_updates": 40, "phases": 32,
-          "bps_window": 33}
+          "bps_window": 33, "timing_pull_sub_log2": 0, "timing_pull_blocks": 2, "timing_pull_lag": 1}
+
+
+# stage 0 of the wait for the handover, which ends within the first interval
+WAIT = [(0, 0, 0), (vn_adapt.handover_vector(vn_config.blk_settings(None, STAGED)), 1, 0)]
 
 
 def run_record(blk, channel=None, rec=None, commits=(), commit_vidx=(), **item):
@@ -237,7 +244,8 @@ class RecordTest(unittest.TestCase):
     def test_stage_sequence(self):
         # stage 3 after the fourth update (m = 351), and two whole blocks of 64 from vector 448
         # on are complete at m = 615 (blocks ending 511 and 575)
-        self.assertEqual(self.result.adapt["history"][:3], [(0, 1, 0), (447, 3, 0), (711, 4, 0)])
+        self.assertLess(WAIT[1][0], 88)
+        self.assertEqual(self.result.adapt["history"][:4], WAIT + [(447, 3, 0), (711, 4, 0)])
 
     def test_vectors_of_the_current_stage_only(self):
         # the update after each change uses no vector, the one after it the vectors from w on
@@ -296,8 +304,8 @@ class RestartTest(unittest.TestCase):
         blk = dict(STAGED, adapt_lock_updates=3, acq_attempts=2, acq_initial=[0, 2])
         result = run_record(blk, rec={"prbs_x": "prbs31"})
         adapt = result.adapt
-        self.assertEqual(adapt["history"], [(0, 1, 0), (447, 3, 0), (711, 4, 0), (975, 1, 1), (1327, 3, 1),
-                                            (1591, 4, 1)])
+        self.assertEqual(adapt["history"], WAIT + [(447, 3, 0), (711, 4, 0), (975, 1, 1), (1327, 3, 1),
+                                                   (1591, 4, 1)])
         self.assertEqual((adapt["acq_failed"], adapt["acq_fail_events"], adapt["attempt"], adapt["stage"]),
                          (1, 1, 1, 4))
         bfly = {vidx: regs for vidx, regs, _ in result.coef_log["bfly"]}
@@ -329,7 +337,7 @@ class GuardLoadTest(unittest.TestCase):
         # 535, so 527 is not guarded, 615 is but uses no vector (r = 622), and 703 writes at
         # 799. The restart of m = 879 likewise gives the write at 1239 only.
         result = run_record(self.BLK, rec={"prbs_x": "prbs31"})
-        self.assertEqual(result.adapt["history"][:4], [(0, 1, 0), (183, 3, 0), (359, 4, 0), (535, 1, 1)])
+        self.assertEqual(result.adapt["history"][:5], WAIT + [(183, 3, 0), (359, 4, 0), (535, 1, 1)])
         self.assertEqual(guard_writes(result), [183, 799, 1239])
         self.assertEqual(result.adapt["voided"], [])
 
@@ -338,20 +346,21 @@ class GuardLoadTest(unittest.TestCase):
         # and no update after the record's own two is guarded
         result = run_record(self.BLK, rec={"prbs_x": "prbs31"}, host_coef={"mimo": "identity", "bfly": "center"},
                             commits=[{"blk": {"adapt_mode": 1}, "coef_load": 1, "block_log2": 9}], commit_vidx=[512])
-        self.assertEqual(result.adapt["history"], [(0, 1, 0), (183, 3, 0), (359, 4, 0), (512, 1, 0)])
+        self.assertEqual(result.adapt["history"], WAIT + [(183, 3, 0), (359, 4, 0), (512, 1, 0)])
         self.assertEqual(result.adapt["voided"], [(535, 1, 1)])
         self.assertEqual(guard_writes(result), [183])
         self.assertEqual(result.adapt["guard"], 0)
 
     def test_monitor_skips_a_capture_older_than_the_restart(self):
-        # both outputs on X and no guard: the monitor fires at 87 and the restart takes effect at
-        # 183 (r = 182). The update at 175 reads the capture of 128, from before the loads, and
-        # is not judged, so there is one firing and one restart.
+        # both outputs on X and no guard: the update at 87 reads the capture of 64, which is not
+        # after the end of the wait (r = 64), so the monitor first fires at 175 and the restart
+        # takes effect at 271 (r = 270). The update at 263 reads the capture of 256, from before
+        # the loads, and is not judged, so there is one firing and one restart.
         blk = dict(STAGED, adapt_cma_updates=5, adapt_guard_updates=0, adapt_det_thresh=4000)
         result = run_record(blk, coef_init="host", host_coef={"mimo": "identity", "bfly": "both_x"})
         restarts = [vidx for vidx, d in result.decisions["bfly"] if d["restart"]]
-        self.assertEqual(restarts, [183])
-        self.assertEqual(result.adapt["history"][:2], [(0, 1, 0), (183, 1, 1)])
+        self.assertEqual(restarts, [271])
+        self.assertEqual(result.adapt["history"][:3], WAIT + [(271, 1, 1)])
         self.assertEqual(result.adapt["guard_events"], 1)
 
 
@@ -361,12 +370,91 @@ class CommitTest(unittest.TestCase):
         # increments; the count of the new stage 1 runs from the commit: 439, 527, 615, 703
         blk = dict(STAGED, acq_foe_blocks=4)
         result = run_record(blk, commits=[{"blk": {}, "coef_load": 1, "host_coef": {}, "block_log2": 6}], commit_vidx=[384])
-        self.assertEqual(result.adapt["history"][:3], [(0, 1, 0), (384, 1, 0), (799, 3, 0)])
+        self.assertEqual(result.adapt["history"][:4], WAIT + [(384, 1, 0), (799, 3, 0)])
         increments = [vidx for vidx, kind, _ in result.events["bfly"] if kind == "inc"]
         self.assertNotIn(447, increments)
         self.assertIn(535, increments)
         counts = dict(result.adapt["trace"])
         self.assertEqual(counts[439], 439 - 384)
+
+
+class BlindStartTest(unittest.TestCase):
+    # stage 1 never takes effect before the timing handover h, from the pull-in of vector 0
+
+    def history(self, blk, commits=(), commit_vidx=()):
+        result = run_record(blk, commits=commits, commit_vidx=commit_vidx, channel={"symbols": 4000})
+        return result, result.adapt["history"]
+
+    def test_wait_without_stage_zero(self):
+        blk = dict(STAGED, timing_pull_sub_log2=6, timing_pull_blocks=8, timing_pull_lag=4)
+        h = vn_adapt.handover_vector(vn_config.blk_settings(None, blk))
+        self.assertGreater(h, 88)
+        result, history = self.history(blk)
+        self.assertEqual(history[:2], [(0, 0, 0), (h, 1, 0)])
+        trace = result.adapt["trace"]
+        self.assertTrue(trace)
+        self.assertGreaterEqual(trace[0][0], h)
+        self.assertLessEqual(trace[0][1], trace[0][0] - h + 1)
+        self.assertFalse(result.cal_loads)
+        self.assertFalse([vidx for vidx, kind, value in result.events["bfly"]
+                          if kind == "inc" and np.any(value) and vidx < h + vn_adapt.DELAY])
+
+    def test_short_stage_zero_waits(self):
+        blk = dict(STAGED, timing_pull_sub_log2=6, timing_pull_blocks=8, timing_pull_lag=4, cal_enable=1,
+                   cal_tone_log2=6, cal_tone_blocks=1, cal_iq_blocks=0)
+        h = vn_adapt.handover_vector(vn_config.blk_settings(None, blk))
+        result, history = self.history(blk)
+        self.assertEqual([vidx for vidx, _ in result.cal_loads], [63 + 32])
+        self.assertLess(63 + 32, h)
+        self.assertEqual(history[:2], [(0, 0, 0), (h, 1, 0)])
+        self.assertGreaterEqual(result.adapt["trace"][0][0], h)
+
+    def test_commits_before_and_after_the_handover(self):
+        blk = dict(STAGED, timing_pull_sub_log2=6, timing_pull_blocks=8, timing_pull_lag=4)
+        h = vn_adapt.handover_vector(vn_config.blk_settings(None, blk))
+        commit = [{"blk": {}, "coef_load": 1, "host_coef": {}, "block_log2": 6}]
+        # a commit inside the wait waits again for h, one after h starts stage 1 at once
+        _, history = self.history(blk, commit, [h - 100])
+        self.assertEqual(history[:3], [(0, 0, 0), (h - 100, 0, 0), (h, 1, 0)])
+        _, history = self.history(blk, commit, [h + 100])
+        self.assertEqual(history[:2], [(0, 0, 0), (h, 1, 0)])
+        self.assertIn((h + 100, 1, 0), history)
+        self.assertFalse([entry for entry in history if entry[0] > h and entry[1] == 0])
+
+
+class BudgetTest(unittest.TestCase):
+    # stage 0 and four attempts of the alias schedule in a record of the accuracy and acquisition
+    # sets
+
+    def test_settings_of_the_records(self):
+        for modulation in vn_targets.FORMATS:
+            blk = vn_config.blk_settings(None, vn_targets.block_settings(modulation))
+            self.assertLessEqual(vn_targets.stage0_end(blk), vn_targets.STAGE0_BUDGET, modulation)
+            self.assertLessEqual(vn_targets.attempt_length(blk), vn_targets.ATTEMPT_BUDGET, modulation)
+        self.assertLessEqual(vn_targets.STAGE0_BUDGET + vn_targets.SCHEDULE_ATTEMPTS * vn_targets.ATTEMPT_BUDGET,
+                             vn_targets.RECORD_VECTORS)
+
+    def test_attempt_bound_against_the_controller(self):
+        # the controller from the start of stage 1 at every alignment to the interval and block
+        # grids, updates every 88 vectors and no lock, against the bound less the imbalance rerun
+        blk = vn_config.blk_settings(None, vn_targets.block_settings("qam16"))
+        bound = vn_targets.attempt_length(blk, alias=False)
+        longest = 0
+        for start in range(4096, 4096 + 2816):
+            adapt = vn_adapt.Adapt()
+            adapt.start_record(blk)
+            adapt.end_cal(start)
+            m = start + (87 - start) % 88
+            while True:
+                decision = adapt.decide(m, m + 96, blk, 1, False, False, 0, 88)
+                if decision is not None:
+                    adapt.accept(decision)
+                    if decision["restart"]:
+                        break
+                m += 88
+            longest = max(longest, decision["w"] - start)
+        self.assertLessEqual(longest, bound)
+        self.assertGreater(longest, bound - 88)
 
 
 if __name__ == "__main__":

@@ -7,7 +7,9 @@ import vn_config
 
 R2_QPSK = 8388608
 SHORT = dict(test_acq.STAGED, acq_bfly_taps=31, acq_blind_interval=8, acq_blind_delay=32, adapt_mimo_frozen=1,
-             adapt_cma_updates=40, acq_foe_blocks=2, adapt_mu_cma_shift=4)
+             adapt_cma_updates=32, acq_foe_blocks=2, adapt_mu_cma_shift=4)
+WAIT = test_acq.WAIT
+FIRST = 71
 
 
 def rnd(value, shift):
@@ -62,9 +64,10 @@ def increments(result, unit="bfly"):
 
 
 class ShortLoopTest(unittest.TestCase):
-    # QPSK through the short loop at interval 8, delay 32 and 31 acquisition taps: stage 3 is decided
-    # at the 40th update (m = 319) for w = 415, stage 4 at m = 575 (two blocks of 64 from 448) for
-    # w = 671, and the decision-directed updates run at K = 88 from the interval end 663
+    # QPSK through the short loop at interval 8, delay 32 and 31 acquisition taps: the wait for the
+    # handover makes no update up to the interval end 63, stage 3 is decided at the 32nd update
+    # (m = 319) for w = 415, stage 4 at m = 575 (two blocks of 64 from 448) for w = 671, and the
+    # decision-directed updates run at K = 88 from the interval end 663
 
     @classmethod
     def setUpClass(cls):
@@ -73,7 +76,7 @@ class ShortLoopTest(unittest.TestCase):
 
     def test_stages(self):
         adapt = self.result.adapt
-        self.assertEqual(adapt["history"], [(0, 1, 0), (415, 3, 0), (671, 4, 0)])
+        self.assertEqual(adapt["history"], WAIT + [(415, 3, 0), (671, 4, 0)])
         self.assertEqual([w for w, _ in self.result.decisions["bfly"]], [415, 671])
         self.assertEqual(adapt["acquired"], 1)
 
@@ -82,12 +85,13 @@ class ShortLoopTest(unittest.TestCase):
         # own eight vectors
         found = increments(self.result)
         short = [m for m in self.counts if m < 671]
-        self.assertEqual(short, list(range(7, 671, 8)))
+        self.assertEqual(short, list(range(FIRST, 671, 8)))
+        self.assertEqual(self.counts[FIRST], FIRST - WAIT[1][0] + 1)
         for m in short:
             if self.counts[m]:
                 self.assertIn(m + 32, found, m)
         self.assertFalse([vidx for vidx in increments(self.result, "mimo") if vidx < 671 + 96])
-        for m in (7, 103, 375, 631):
+        for m in (FIRST + 8, 103, 375, 631):
             self.assertEqual(self.counts[m], 8, m)
             np.testing.assert_array_equal(found[m + 32], short_increment(self.result, range(m - 7, m + 1), 4),
                                           err_msg=f"update {m}")
@@ -139,9 +143,10 @@ class HeldFirstStageTest(unittest.TestCase):
 class StepShiftTest(unittest.TestCase):
     def test_short_step_counts_updates_in_vector_time(self):
         # the eleven updates from 327 to 407 that the controller passes over still count for the
-        # step of the short loop: the update at 367 is the 46th since the record start, so its
-        # shift is already step 1, while the controller's own count would reach 45 only at 447
-        result = test_acq.run_record(dict(SHORT, adapt_cma_step1_updates=45, adapt_mu_cma_step1_shift=6))
+        # step of the short loop: the update at 367 is the 38th since the record start (the first
+        # at 71), so its shift is already step 1, while the controller's own count would reach 37
+        # only at 447
+        result = test_acq.run_record(dict(SHORT, adapt_cma_step1_updates=37, adapt_mu_cma_step1_shift=6))
         found = increments(result)
         np.testing.assert_array_equal(found[359 + 32], short_increment(result, range(352, 360), 4))
         np.testing.assert_array_equal(found[367 + 32], short_increment(result, range(360, 368), 6))
@@ -161,7 +166,7 @@ class CommitTest(unittest.TestCase):
             self.assertEqual(counts[m], 8, m)
             self.assertNotIn(m + 32, found, m)
         self.assertTrue(np.any(found[479 + 32]))
-        self.assertEqual(result.adapt["history"][:3], [(0, 1, 0), (415, 3, 0), (512, 1, 0)])
+        self.assertEqual(result.adapt["history"][:4], WAIT + [(415, 3, 0), (512, 1, 0)])
 
 
 class LandingTest(unittest.TestCase):
@@ -189,7 +194,8 @@ class RestartTest(unittest.TestCase):
         # and lands at w + 32 with the first step of the new attempt.
         blk = dict(SHORT, adapt_lock_updates=3, acq_attempts=2, acq_initial=[0, 2])
         result = test_acq.run_record(blk, rec={"prbs_x": "prbs31"})
-        history = result.adapt["history"]
+        self.assertEqual(result.adapt["history"][:2], WAIT)
+        history = result.adapt["history"][1:]
         self.assertEqual([entry[1:] for entry in history[:5]], [(1, 0), (3, 0), (4, 0), (1, 1), (3, 1)])
         w = history[3][0]
         m = w - 96

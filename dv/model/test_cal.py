@@ -179,11 +179,12 @@ class AliasTest(unittest.TestCase):
         self.assertEqual(vn_cal.alias_list([200, -300], [False, False]), [()])
 
     def test_loaded_skew(self):
-        phi, candidate = [20000, -30000], [True, True]
-        self.assertEqual(vn_cal.loaded_skew(phi, candidate, (), 1), [0, 0])
-        self.assertEqual(vn_cal.loaded_skew(phi, candidate, (), 0), [20000, -30000])
-        self.assertEqual(vn_cal.loaded_skew(phi, candidate, (1,), 1), [0, 35536])
-        self.assertEqual(vn_cal.loaded_skew(phi, candidate, (0, 1), 1), [-45536, 35536])
+        # an ambiguous read loads itself, the nearer candidate, until its polarization is flipped
+        phi = [20000, -30000]
+        self.assertEqual(vn_cal.loaded_skew(phi, ()), [20000, -30000])
+        self.assertEqual(vn_cal.loaded_skew(phi, (1,)), [20000, 35536])
+        self.assertEqual(vn_cal.loaded_skew(phi, (0,)), [-45536, -30000])
+        self.assertEqual(vn_cal.loaded_skew(phi, (0, 1)), [-45536, 35536])
         self.assertEqual([vn_cal.rnd(value, 10) for value in (-45536, 35536, 512, -512, 65536)], [-44, 35, 1, -1, 64])
 
 
@@ -280,15 +281,15 @@ class CommitRuleTest(unittest.TestCase):
         words = dict(vn_config.blk_words(vn_config.BLK_DEFAULTS))
         second = vn_config.BLK2_SHADOW - vn_config.BLK_SHADOW
         self.assertEqual([words[second + offset] for offset in (0x18, 0x1C, 0x20)],
-                         [0x081872A4, 0x06670033, 0x00006000])
+                         [0x081872A0, 0x06670033, 0x00006000])
 
 
 # imbalance blocks of 256 vectors, which the twin needs to come within about 0.015 of the
 # channel's factors
-STAGE0 = {"adapt_mode": 4, "cal_enable": 1, "cal_hold": 1, "cal_alias_zero": 0, "cal_tone_log2": 9,
+STAGE0 = {"adapt_mode": 4, "cal_enable": 1, "cal_hold": 1, "cal_tone_log2": 9,
           "cal_tone_blocks": 2, "cal_iq_log2": 8, "cal_iq_blocks": 6, "adapt_cma_updates": 4,
           "adapt_lock_updates": 3, "acq_foe_blocks": 2, "foe_block_log2": 6, "acq_attempts": 3,
-          "acq_measure_updates": 2}
+          "acq_measure_updates": 2, "timing_pull_sub_log2": 0, "timing_pull_blocks": 2, "timing_pull_lag": 1}
 STAGE0_SYMBOLS = 12000
 
 
@@ -382,7 +383,7 @@ class AliasRestartModelTest(unittest.TestCase):
 
     @classmethod
     def setUpClass(cls):
-        cls.blk = vn_config.blk_settings(None, dict(STAGE0, cal_alias_zero=1, cal_alias_eye=65535, acq_attempts=3,
+        cls.blk = vn_config.blk_settings(None, dict(STAGE0, cal_alias_eye=65535, acq_attempts=3,
                                                     cal_alias_skew=38, cal_iq_log2=6))
         cls.result = model_run(0.8, 8.0, 1.0, cls.blk, symbols=20000)
 
@@ -468,6 +469,63 @@ class StageZeroOffTest(unittest.TestCase):
         status = adapt.status()
         self.assertEqual((status["cal_status"], status["cal_skew"], status["cal_x"], status["cal_y"]),
                          (0, 0, 1 << 30, 1 << 30))
+
+
+class NearerCandidateTest(unittest.TestCase):
+    # the accuracy point's 0.4 symbol of I-Q skew reads past the alias margin, and the first
+    # attempt loads the read itself
+
+    def test_first_load_takes_the_read(self):
+        blk = vn_config.blk_settings(None, STAGE0)
+        result = model_run(0.4, 8.0, 1.0, blk, symbols=6000)
+        phi = halves(result.adapt["cal_skew"])
+        status = result.adapt["cal_status"]
+        self.assertEqual([(status >> 3) & 1, (status >> 4) & 1], [1, 0])
+        self.assertEqual((status >> 8) & 3, 0)
+        self.assertLess(abs(wrapped(phi[0] / vn_cal.TURN - 0.4)), 0.18)
+        index = [vn_cal.rnd(value, 10) for value in phi]
+        self.assertGreater(index[0], 12)
+        self.assertTrue(np.array_equal(result.cal_loads[0][1], vn_cal.image(index, [0, 0], [1 << 14, 1 << 14])))
+
+
+class ScheduleTest(unittest.TestCase):
+    # I-Q skews of +0.62 and -0.58 symbol read as -0.38 and +0.42; the first attempt opens the eye
+    # without a lock and the next two close it, so the fourth attempt loads the channel's pair
+
+    def test_four_attempts(self):
+        skew = [0.62, -0.58]
+        phi = [int(round(wrapped(value) * vn_cal.TURN)) for value in skew]
+        blk = vn_config.blk_settings(None, {"adapt_mode": 4, "cal_enable": 1, "adapt_cma_updates": 1,
+                                            "acq_foe_blocks": 1, "foe_block_log2": 6, "adapt_lock_updates": 2,
+                                            "acq_measure_updates": 1, "cal_alias_eye": 100})
+        candidate = [abs(value) > 256 * blk["cal_alias_skew"] for value in phi]
+        self.assertEqual(candidate, [True, True])
+        adapt = vn_adapt.Adapt()
+        adapt.start_record(blk)
+        adapt.cal.phi, adapt.cal.candidate = phi, candidate
+        adapt.cal.aliases = vn_cal.alias_list(phi, candidate)
+        adapt.cal_ran = True
+        adapt.stage = 1
+
+        loaded = [vn_cal.loaded_skew(phi, adapt.cal.flips())]
+        restarts = []
+        m = -1
+        for measure in (100 * 4 * 512 - 1, 100 * 4 * 512, 100 * 4 * 512):
+            while True:
+                m += 88
+                decision = adapt.decide(m, m + 96, blk, 0, False, False, measure, 4)
+                if decision is not None:
+                    adapt.accept(decision)
+                    if decision["restart"]:
+                        break
+            restarts.append((decision["attempt"], decision["alias"], decision["initial"]))
+            loaded.append(vn_cal.loaded_skew(phi, adapt.cal.flips()))
+        self.assertEqual(restarts, [(1, 1, 0), (2, 1, 0), (3, 1, 0)])
+        self.assertEqual(adapt.cal.aliases, [(), (1,), (0,), (0, 1)])
+        wanted = [[-0.38, 0.42], [-0.38, -0.58], [0.62, 0.42], [0.62, -0.58]]
+        for attempt, (values, target) in enumerate(zip(loaded, wanted)):
+            for value, expected in zip(values, target):
+                self.assertLess(abs(value / vn_cal.TURN - expected), 1 / vn_cal.TURN, attempt)
 
 
 if __name__ == "__main__":

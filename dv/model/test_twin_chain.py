@@ -196,8 +196,12 @@ class TwinChainTest(unittest.TestCase):
             settings = vn_targets.twin_settings(blk, modulation)
             self.assertEqual(blk["cal_enable"], 1)
             self.assertEqual(settings["cal"], 1)
-            for name, resolution in (("cal_hold", 0), ("alias_zero", 0), ("cal_block_log2", 0), ("cal_blocks", 0),
-                                     ("cal_iq_log2", 0), ("cal_iq_blocks", 0), ("cal_iq_shift", 0),
+            # the block loads the nearer candidate on the first attempt, and the records take six
+            # imbalance blocks to fit the time budget of the acquisition controller
+            self.assertEqual(settings["alias_zero"], 0)
+            self.assertEqual(settings["cal_iq_blocks"], blk["cal_iq_blocks"])
+            for name, resolution in (("cal_hold", 0), ("cal_block_log2", 0), ("cal_blocks", 0),
+                                     ("cal_iq_log2", 0), ("cal_iq_shift", 0),
                                      ("cal_tone_min", 2**-13), ("alias_skew", 2**-9), ("alias_eye", 2e-3),
                                      ("blind_interval", 0), ("blind_delay", 0)):
                 self.assertLessEqual(abs(settings[name] - vn_twin_acq.DEFAULTS[name]), resolution, (modulation, name))
@@ -215,7 +219,7 @@ class TwinChainTest(unittest.TestCase):
             with open(os.path.join(folder, "result_0_adapt.txt"), "w") as handle:
                 handle.write("adapt_status 0x%08x\n" % (4 << 8 | 2 << 12))
                 handle.write("adapt_measure %d\n" % (100 << 12 | 1600))
-                # X a candidate loaded at zero, Y a candidate flipped, alias index 1
+                # X a candidate loaded at its read, Y a candidate flipped, alias index 1
                 handle.write("cal_status 0x%08x\n" % (1 | 1 << 3 | 1 << 4 | 1 << 6 | 1 << 8))
                 handle.write("cal_skew 0x%08x\n" % ((int(read[0] * 2**16) & 0xFFFF) | int(read[1] * 2**16) << 16))
                 handle.write("cal_x 0x%08x\n" % ((-2048 & 0xFFFF) | 18432 << 16))
@@ -227,7 +231,7 @@ class TwinChainTest(unittest.TestCase):
         finally:
             shutil.rmtree(folder)
         self.assertEqual(view["skew_read"], read)
-        self.assertEqual(view["skew_loaded"], [0.0, -0.75])
+        self.assertEqual(view["skew_loaded"], [-0.3125, -0.75])
         self.assertEqual((view["stage"], view["attempts"], view["alias"]), (4, 3, 1))
         self.assertEqual(view["cross"], [-0.125, 0.0625])
         self.assertEqual(view["gain"], [1.125, 1.0])

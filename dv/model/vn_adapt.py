@@ -3,6 +3,7 @@ import numpy as np
 import vn_cal
 import vn_decide
 import vn_fixed
+import vn_resampler
 from vn_foe import COS_TABLE, SIN_TABLE
 
 DELAY = 96
@@ -28,6 +29,11 @@ THRESHOLDS = {
     2: [1198854, 2797326, 4395798, 5994270, 8391978, 10789686, 13187394, 17183574],
 }
 BFLY_SHIFT = {CMA: "adapt_mu_cma_shift", RDE: "adapt_mu_rde_shift", DD: "adapt_mu_dd_shift"}
+
+
+def handover_vector(settings):
+    # the timing loop's handover vector from the pull-in fields of a record's vector-0 copy
+    return vn_resampler.PullIn(0, settings).handover
 
 
 def modulation_code(value):
@@ -178,8 +184,10 @@ class Engine:
         self.initializing = [int(c) for c in np.flatnonzero(self.commit)
                              if self.sets[int(self.which[c])]["coef_load"]]
         self.cal = vn_cal.Run(owner.cal, mimo_run, self.data_vectors)
+        self.handover = handover_vector(self.settings(0)) if len(self.which) else 0
         self.entries = [e for e in [0] + self.initializing
-                        if int(self.settings(e)["adapt_mode"]) == AUTO and self.settings(e)["cal_enable"]]
+                        if int(self.settings(e)["adapt_mode"]) == AUTO
+                        and (self.settings(e)["cal_enable"] or e < self.handover)]
         self.cal_ends = {}
         self.cleared = []
         self.next = 0
@@ -223,7 +231,25 @@ class Engine:
             self.cleared.append(e)
             self.cal.clear(self.cut(e))
             if e in self.entries:
-                self.cal_ends[e] = self.cal.enter(e, self.settings(e), self.cut(e))
+                self.cal_ends[e] = self.blind_start(e)
+
+    def blind_start(self, e):
+        # stage 1 of an entry takes effect at the end of its stage-0 run, and never before the
+        # handover; an entry without calibration only waits. None when the record or a commit
+        # comes first
+        end = self.handover
+        if self.settings(e)["cal_enable"]:
+            end = self.cal.enter(e, self.settings(e), self.cut(e))
+            if end is None:
+                return None
+            end = max(end, self.handover)
+        return end if end < min(self.cut(e), self.data_vectors) else None
+
+    def entry_edge(self, e):
+        # the blind start of an entry that no commit cuts short
+        if not self.settings(e)["cal_enable"]:
+            return self.handover
+        return max(self.run_end(e, self.settings(e), True), self.handover)
 
     def settings(self, v):
         return self.sets[int(self.which[v])]
@@ -312,13 +338,13 @@ class Engine:
             self.count = 0
             self.pending = []
             if 0 in self.cal_ends:
-                owner.enter_cal(0, self.cal_ends[0], self.run_end(0, settings, True))
+                owner.enter_cal(0, self.cal_ends[0], self.entry_edge(0))
         if self.commit[v] and settings["coef_load"]:
             owner.initializing_commit(v, settings)
             if int(settings["adapt_mode"]) == AUTO:
                 self.pending = []
             if v in self.cal_ends:
-                owner.enter_cal(v, self.cal_ends[v], self.run_end(v, settings, True))
+                owner.enter_cal(v, self.cal_ends[v], self.entry_edge(v))
         if v == owner.cal_end:
             owner.end_cal(v)
         owner.restart_guard(v)

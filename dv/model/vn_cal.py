@@ -112,14 +112,13 @@ def alias_list(phi, candidate):
     return [(), (first,), (1 - first,), (0, 1)]
 
 
-def loaded_skew(phi, candidate, flips, alias_zero):
+def loaded_skew(phi, flips):
+    # the read skew itself unless flipped to the candidate a symbol away
     out = []
     for pol in range(2):
         value = phi[pol]
         if pol in flips:
             value = value - TURN if value > 0 else value + TURN
-        elif candidate[pol] and alias_zero:
-            value = 0
         out.append(value)
     return out
 
@@ -161,7 +160,6 @@ class Stored:
         self.state = 0
         self.cross = [0, 0]
         self.gain = [UNIT, UNIT]
-        self.alias_zero = 1
         self.index = [0, 0]
         self.image = vn_mimo.center_registers()
         self.done = 0
@@ -171,7 +169,7 @@ class Stored:
         return self.aliases[self.alias]
 
     def form(self):
-        lam = loaded_skew(self.phi, self.candidate, self.flips(), self.alias_zero)
+        lam = loaded_skew(self.phi, self.flips())
         self.index = [rnd(value, 10) for value in lam]
         self.image = image(self.index, self.cross, self.gain)
         return self.image.copy()
@@ -228,7 +226,6 @@ class Run:
         # entry at vector e with the settings copy taken there, until the initializing commit at
         # cut. Returns the vector at which stage 1 follows, None when the record ends first
         stored = self.stored
-        stored.alias_zero = int(settings["cal_alias_zero"])
         self.settings = dict(settings)
         self.cut = cut
         read = read_skew(*self.samples(), e, settings)

@@ -512,17 +512,15 @@ def check_cal_points(report, record, entry, result, status, stored):
 
     def loaded(flips):
         return [value / vn_cal.TURN for value in
-                vn_cal.loaded_skew(seen["phi"], seen["candidate"], flips, int(blk["cal_alias_zero"]))]
+                vn_cal.loaded_skew(seen["phi"], flips)]
 
     def fits(values):
         return all(abs(value - target) <= bound for value, target in zip(values, skew))
 
-    if not blk["cal_alias_zero"]:
-        # the range holds at ALIAS_ZERO 0 only, because with it set a candidate loads zero until flipped
-        options = [[round(float(value), 4) for value in loaded(flips)] for flips in stored.aliases]
-        if not any(fits(values) for values in options):
-            report.mismatch(record, "expect_stage0", "a flip set that loads the channel's skews",
-                            f"{skew} within {bound:.4f}", options)
+    options = [[round(float(value), 4) for value in loaded(flips)] for flips in stored.aliases]
+    if not any(fits(values) for values in options):
+        report.mismatch(record, "expect_stage0", "a flip set that loads the channel's skews",
+                        f"{skew} within {bound:.4f}", options)
     if wanted.get("loaded"):
         values = loaded(seen["flips"])
         if not fits(values):

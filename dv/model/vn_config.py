@@ -80,7 +80,6 @@ BLK_DEFAULTS = {
     "timing_ramp_shift": 0,
     "cal_enable": 0,
     "cal_hold": 0,
-    "cal_alias_zero": 1,
     "cal_tone_log2": 10,
     "cal_tone_blocks": 2,
     "cal_iq_log2": 7,
@@ -224,7 +223,7 @@ def blk2_words(cfg):
          | ((cfg["timing_pull_blocks"] & 0xF) << 16) | ((cfg["timing_smooth_shift"] & 0xF) << 24)
          | ((cfg["timing_diagonal"] & 1) << 28) | ((cfg["timing_pull_enable"] & 1) << 29)),
         (0x14, (cfg["timing_target"] & 0xFFFF) | ((cfg["timing_ramp_shift"] & 0x1F) << 16)),
-        (0x18, (cfg["cal_enable"] & 1) | ((cfg["cal_hold"] & 1) << 1) | ((cfg["cal_alias_zero"] & 1) << 2)
+        (0x18, (cfg["cal_enable"] & 1) | ((cfg["cal_hold"] & 1) << 1)
          | ((cfg["cal_tone_log2"] & 0xF) << 4) | ((cfg["cal_tone_blocks"] & 0xF) << 8)
          | ((cfg["cal_iq_log2"] & 0xF) << 12) | ((cfg["cal_iq_blocks"] & 0xF) << 16)
          | ((cfg["cal_iq_shift"] & 7) << 20) | ((cfg["cal_tone_min"] & 0xFF) << 24)),

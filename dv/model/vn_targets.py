@@ -9,6 +9,7 @@ import time
 import numpy as np
 
 import vn_adapt
+import vn_cal
 import vn_case
 import vn_const
 import vn_ingest
@@ -51,7 +52,7 @@ def stage0_block(settings, modulation):
     # the twin's stage 0 and blind-loop settings in register units, with stage 0 enabled in every
     # record whatever its reset value
     return {
-        "cal_enable": 1, "cal_hold": int(settings["cal_hold"]), "cal_alias_zero": int(settings["alias_zero"]),
+        "cal_enable": 1, "cal_hold": int(settings["cal_hold"]),
         "cal_tone_log2": int(settings["cal_block_log2"]), "cal_tone_blocks": int(settings["cal_blocks"]),
         "cal_iq_log2": int(settings["cal_iq_log2"]), "cal_iq_blocks": int(settings["cal_iq_blocks"]),
         "cal_iq_shift": int(settings["cal_iq_shift"]),
@@ -63,14 +64,43 @@ def stage0_block(settings, modulation):
 
 
 BLOCK.update(stage0_block(vn_twin_cal.DEFAULTS, "qam16"))
+
+# stage 0 and four attempts of the alias schedule must fit in a record (time budget of the
+# acquisition controller), which takes six imbalance blocks and short stage limits
+BLOCK.update({"cal_iq_blocks": 6, "adapt_cma_updates": 14, "acq_foe_blocks": 4, "adapt_lock_updates": 18})
 FORMATS = {
     "qam16": {},
-    "qam64": {"acq_bfly_taps": 11, "acq_mimo_taps": 7, "adapt_cma_updates": 200, "acq_foe_blocks": 8,
-              "adapt_cma_step1_updates": 100, "adapt_mu_cma_step1_shift": 3,
-              "adapt_cma_step2_updates": 150, "adapt_mu_cma_step2_shift": 4,
+    "qam64": {"acq_bfly_taps": 11, "acq_mimo_taps": 7,
+              "adapt_cma_step1_updates": 7, "adapt_mu_cma_step1_shift": 3,
+              "adapt_cma_step2_updates": 10, "adapt_mu_cma_step2_shift": 4,
               "adapt_mu_dd_shift": 8, "adapt_mu_mimo_dd_shift": 8,
               "cal_alias_eye": stage0_block(vn_twin_cal.DEFAULTS, "qam64")["cal_alias_eye"]},
 }
+
+RECORD_VECTORS = ACQ_SYMBOLS * 2 // 8
+STAGE0_BUDGET = 3072
+ATTEMPT_BUDGET = 5400
+SCHEDULE_ATTEMPTS = 4
+
+
+def stage0_end(blk):
+    # blind start of the record start's entry: the stage-0 run or the timing handover, the later
+    return max(vn_adapt.Engine.run_end(0, blk, True), vn_adapt.handover_vector(blk))
+
+
+def attempt_length(blk, alias=True):
+    # longest attempt from its restart vector to the next restart's, with the interval of every
+    # stage K, no measure threshold and no radius-directed stage
+    if int(blk["adapt_rde_updates"]) or any(int(blk[name]) for name in
+                                            ("acq_cma_thresh", "acq_eye_thresh", "adapt_det_thresh")):
+        raise ValueError("the budget assumes no radius-directed stage and no threshold")
+    interval = max(int(blk["adapt_interval"]), vn_adapt.MIN_INTERVAL)
+    if int(blk["acq_blind_interval"]) not in (0, interval) or int(blk["acq_blind_delay"]) != vn_adapt.DELAY:
+        raise ValueError("the budget assumes one interval and the delay of 96 in every stage")
+    block = 1 << max(int(blk["foe_block_log2"]), 4)
+    rerun = vn_cal.run_end(0, blk) if alias else 0
+    updates = int(blk["adapt_cma_updates"]) + int(blk["adapt_lock_updates"]) + 1
+    return rerun + updates * interval + block * (int(blk["acq_foe_blocks"]) + 1) + 2 * vn_adapt.DELAY - 4
 
 
 def block_settings(modulation):
@@ -145,7 +175,7 @@ def twin_settings(blk, modulation="qam16"):
         "attempts": attempts, "alias_margin": int(blk["foe_alias_margin"]) / 2.0**32,
         "start_word": int(vn_ingest.signed(int(blk["foe_freq"]), 32)) / 2.0**32,
         "qpsk": {}, "qam16": {}, "qam64": {},
-        "cal": int(blk["cal_enable"]), "cal_hold": int(blk["cal_hold"]), "alias_zero": int(blk["cal_alias_zero"]),
+        "cal": int(blk["cal_enable"]), "cal_hold": int(blk["cal_hold"]), "alias_zero": 0,
         "cal_block_log2": int(blk["cal_tone_log2"]), "cal_blocks": int(blk["cal_tone_blocks"]),
         "cal_iq_log2": int(blk["cal_iq_log2"]), "cal_iq_blocks": int(blk["cal_iq_blocks"]),
         "cal_iq_shift": int(blk["cal_iq_shift"]), "cal_tone_min": int(blk["cal_tone_min"]) / 2**12,
@@ -338,8 +368,6 @@ def readout(out_dir, entry):
     for pol in range(2):
         if flip[pol]:
             loaded.append(read[pol] - np.sign(read[pol]))
-        elif candidate[pol] and int(blk["cal_alias_zero"]):
-            loaded.append(0.0)
         else:
             loaded.append(read[pol])
     true_skew, true_cross, true_gain = vn_twin_cal.channel_inverse(channel)

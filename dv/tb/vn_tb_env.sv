@@ -60,7 +60,7 @@ package vn_tb_env_pkg;
       32'h0000_00C8,
       32'h2608_0406,
       32'h0000_8000,
-      32'h0818_72A4,
+      32'h0818_72A0,
       32'h0667_0033,
       32'h0000_6000
   };
@@ -87,7 +87,7 @@ package vn_tb_env_pkg;
       32'h0000_FFFF,
       32'h3F0F_0F0F,
       32'h001F_FFFF,
-      32'hFF7F_FFF7,
+      32'hFF7F_FFF3,
       32'hFFFF_00FF,
       32'h0000_FFFF
   };

@@ -23,9 +23,10 @@ SETTINGS = ("mimo_taps", "bfly_taps", "coef_load", "foe_freq", "bps_phases", "bp
             "acq_mimo_cross", "adapt_mimo_dd_cross", "acq_attempts", "acq_measure_updates", "acq_cma_thresh",
             "acq_rde_thresh", "acq_eye_thresh", "acq_foe_blocks", "adapt_mu_da_shift", "adapt_mu_mimo_dd_shift",
             "adapt_mu_cma_step1_shift", "adapt_mu_cma_step2_shift", "adapt_cma_step1_updates",
-            "adapt_cma_step2_updates", "acq_initial")
+            "adapt_cma_step2_updates", "acq_initial", "timing_pull_sub_log2", "timing_pull_lag",
+            "timing_pull_blocks")
 # stage-0 settings, which follow the record-class values on a settings line
-CAL_SETTINGS = ("cal_enable", "cal_hold", "cal_alias_zero", "cal_tone_log2", "cal_tone_blocks", "cal_iq_log2",
+CAL_SETTINGS = ("cal_enable", "cal_hold", "cal_tone_log2", "cal_tone_blocks", "cal_iq_log2",
                 "cal_iq_blocks", "cal_iq_shift", "cal_tone_min", "cal_alias_skew", "cal_alias_eye",
                 "acq_blind_interval", "acq_blind_delay")
 IDLE_BETWEEN = 120
@@ -206,12 +207,15 @@ class Writer:
 
 QPSK = {"modulation": "qpsk", "symbols": 3000, "snr_db": 20, "pol_theta": 0.6, "pol_phi": 0.9, "dgd": 0.3,
         "iq_gain_db": [0.8, 0.3], "iq_phase_deg": [6, -4], "skew": [0, 0.1, 0, -0.05]}
-CMA = {"adapt_mode": 1, "adapt_mu_cma_shift": 3, "adapt_mu_mimo_shift": 8, "adapt_interval": 88}
+# the shortest pull-in, so that the blind stage of the automatic mode starts within the first
+# interval of these short records
+CMA = {"adapt_mode": 1, "adapt_mu_cma_shift": 3, "adapt_mu_mimo_shift": 8, "adapt_interval": 88,
+       "timing_pull_sub_log2": 0, "timing_pull_blocks": 2, "timing_pull_lag": 1}
 
 # staged acquisition with stage 0 whose lock timeouts make alias restarts
 STAGE0 = dict(CMA, adapt_mode=4, adapt_cma_updates=2, foe_mode=1, foe_block_log2=6, acq_foe_blocks=1,
               adapt_lock_updates=2, acq_measure_updates=1, acq_attempts=3, acq_initial=[0, 1, 2],
-              adapt_guard_updates=2, cal_enable=1, cal_alias_zero=0, cal_tone_log2=6, cal_tone_blocks=2,
+              adapt_guard_updates=2, cal_enable=1, cal_tone_log2=6, cal_tone_blocks=2,
               cal_iq_log2=4, cal_iq_blocks=3, cal_alias_skew=38, cal_alias_eye=65535)
 SKEWED = dict(QPSK, skew=[0.4, -0.4, 0.05, -0.05], iq_phase_deg=[8, -4], iq_gain_db=[1, -0.5])
 
@@ -328,7 +332,7 @@ def calibration(outdir):
          "commits": [{"blk": dict(staged, cal_iq_shift=2), "coef_load": 1, "host_coef": {}, "vidx": 320,
                       "block_log2": 6}]},
         {"channel": dict(skewed, symbols=3200), "rec": blind,
-         "blk": dict(staged, cal_hold=1, cal_alias_zero=1, cal_iq_blocks=2, acq_attempts=2)},
+         "blk": dict(staged, cal_hold=1, cal_iq_blocks=2, acq_attempts=2)},
     ]}
     w.run(case)
     w.write(outdir, "calibration")
@@ -408,7 +412,7 @@ def forced_commit(outdir):
     blind = {"prbs_x": "prbs7", "prbs_y": "prbs7"}
     staged = dict(CMA, adapt_mode=4, adapt_cma_updates=4, foe_mode=1, foe_block_log2=6, acq_foe_blocks=1,
                   adapt_lock_updates=4, acq_measure_updates=1, acq_attempts=2, acq_initial=[0, 1],
-                  cal_enable=1, cal_alias_zero=0, cal_tone_log2=6, cal_tone_blocks=2, cal_iq_log2=4,
+                  cal_enable=1, cal_tone_log2=6, cal_tone_blocks=2, cal_iq_log2=4,
                   cal_iq_blocks=3, cal_alias_skew=38)
     skewed = dict(QPSK, skew=[0.2, -0.2, 0.05, -0.05], iq_phase_deg=[8, -4], iq_gain_db=[1, -0.5])
     case = {"seed": 51, "records": [
@@ -434,7 +438,7 @@ def commit_points(outdir):
     staged = dict(CMA, adapt_mode=4, adapt_cma_updates=3, foe_mode=1, foe_block_log2=6, acq_foe_blocks=2,
                   adapt_lock_updates=3, acq_attempts=3, acq_initial=[0, 1, 2], adapt_guard_updates=2,
                   adapt_det_thresh=14500)
-    shortest = dict(staged, cal_enable=1, cal_alias_zero=0, cal_tone_log2=6, cal_tone_blocks=1, cal_iq_blocks=0)
+    shortest = dict(staged, cal_enable=1, cal_tone_log2=6, cal_tone_blocks=1, cal_iq_blocks=0)
     judging = dict(adapt_interval=100, adapt_guard_updates=0, adapt_det_thresh=65535)
     forced = dict(CMA, adapt_mu_cma_shift=4, **dict(judging, adapt_guard_updates=2, adapt_guard_rearm=1))
     skewed = dict(QPSK, skew=[0.2, -0.2, 0.05, -0.05], iq_phase_deg=[8, -4], iq_gain_db=[1, -0.5])

@@ -1,8 +1,8 @@
 module tb_adapt;
   import vn_eq_pkg::*;
 
-  localparam int unsigned SETTINGS_N = 40;
-  localparam int unsigned CAL_N = 13;
+  localparam int unsigned SETTINGS_N = 43;
+  localparam int unsigned CAL_N = 12;
   localparam int unsigned SIDE_N = 7;
   localparam int unsigned SAMP_N = NUM_TRIB * VEC_SAMPLES;
   localparam int unsigned DRAIN = 300;
@@ -234,6 +234,9 @@ module tb_adapt;
     blk.adapt_cma_step1_updates  = 16'(values[37]);
     blk.adapt_cma_step2_updates  = 16'(values[38]);
     blk.acq_initial              = 24'(values[39]);
+    blk.timing_pull_sub_log2     = 4'(values[40]);
+    blk.timing_pull_lag          = 4'(values[41]);
+    blk.timing_pull_blocks       = 4'(values[42]);
     return blk;
   endfunction
 
@@ -242,17 +245,16 @@ module tb_adapt;
     blk                    = base;
     blk.cal_enable         = values[0][0];
     blk.cal_hold           = values[1][0];
-    blk.cal_alias_zero     = values[2][0];
-    blk.cal_tone_log2      = 4'(values[3]);
-    blk.cal_tone_blocks    = 4'(values[4]);
-    blk.cal_iq_log2        = 4'(values[5]);
-    blk.cal_iq_blocks      = 4'(values[6]);
-    blk.cal_iq_shift       = 3'(values[7]);
-    blk.cal_tone_min       = 8'(values[8]);
-    blk.cal_alias_skew     = 8'(values[9]);
-    blk.cal_alias_eye      = 16'(values[10]);
-    blk.acq_blind_interval = 8'(values[11]);
-    blk.acq_blind_delay    = 8'(values[12]);
+    blk.cal_tone_log2      = 4'(values[2]);
+    blk.cal_tone_blocks    = 4'(values[3]);
+    blk.cal_iq_log2        = 4'(values[4]);
+    blk.cal_iq_blocks      = 4'(values[5]);
+    blk.cal_iq_shift       = 3'(values[6]);
+    blk.cal_tone_min       = 8'(values[7]);
+    blk.cal_alias_skew     = 8'(values[8]);
+    blk.cal_alias_eye      = 16'(values[9]);
+    blk.acq_blind_interval = 8'(values[10]);
+    blk.acq_blind_delay    = 8'(values[11]);
     return blk;
   endfunction
 
