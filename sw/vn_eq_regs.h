@@ -374,7 +374,6 @@
 /* BLK_CAL */
 #define VN_EQ_BLK_CAL_ENABLE            (1u << 0)
 #define VN_EQ_BLK_CAL_HOLD              (1u << 1)
-#define VN_EQ_BLK_CAL_ALIAS_ZERO        (1u << 2)
 #define VN_EQ_BLK_CAL_TONE_LOG2_SHIFT   4
 #define VN_EQ_BLK_CAL_TONE_BLOCKS_SHIFT 8
 #define VN_EQ_BLK_CAL_IQ_LOG2_SHIFT     12

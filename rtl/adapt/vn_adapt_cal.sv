@@ -78,7 +78,6 @@ module vn_adapt_cal
     logic [2:0] iq_shift;
     logic [7:0] tone_min;
     logic [7:0] alias_skew;
-    logic       alias_zero;
   } vn_run_cfg_t;
 
   // verilator lint_off UNUSEDSIGNAL
@@ -91,7 +90,6 @@ module vn_adapt_cal
     cfg.iq_shift    = blk.cal_iq_shift;
     cfg.tone_min    = blk.cal_tone_min;
     cfg.alias_skew  = blk.cal_alias_skew;
-    cfg.alias_zero  = blk.cal_alias_zero;
     return cfg;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
@@ -314,8 +312,6 @@ module vn_adapt_cal
       .nudge_i(nudge_valid),
       .phi_i  (stored_phi),
       .flip_i (stored_flip),
-      .cand_i (stored_cand),
-      .zero_i (cfg_q.alias_zero),
       .cross_i(stored_cross),
       .gain_i (stored_gain),
       .busy_o (image_busy),

@@ -20,8 +20,6 @@ module vn_adapt_cal_image
     input logic                                  nudge_i,
     input logic signed [NUM_POL-1:0][      15:0] phi_i,
     input logic        [NUM_POL-1:0]             flip_i,
-    input logic        [NUM_POL-1:0]             cand_i,
-    input logic                                  zero_i,
     input logic signed [NUM_POL-1:0][COEF_W-1:0] cross_i,
     input logic signed [NUM_POL-1:0][COEF_W-1:0] gain_i,
 
@@ -90,8 +88,6 @@ module vn_adapt_cal_image
       if (flip_i[p]) begin
         lam = $signed(phi_i[p]) > 0 ? LAM_W'($signed(phi_i[p])) - LAM_W'(65536) :
             LAM_W'($signed(phi_i[p])) + LAM_W'(65536);
-      end else if (zero_i && cand_i[p]) begin
-        lam = '0;
       end else begin
         lam = LAM_W'($signed(phi_i[p]));
       end

@@ -145,7 +145,6 @@ package vn_regs_fields_pkg;
     cfg.timing_smooth_shift      = TIMING_SMOOTH_RESET;
     cfg.timing_pull_enable       = 1'b1;
     cfg.timing_target            = TIMING_TARGET_RESET;
-    cfg.cal_alias_zero           = CAL_ALIAS_ZERO_RESET;
     cfg.cal_tone_log2            = CAL_TONE_LOG2_RESET;
     cfg.cal_tone_blocks          = CAL_TONE_BLOCKS_RESET;
     cfg.cal_iq_log2              = CAL_IQ_LOG2_RESET;
@@ -250,7 +249,6 @@ package vn_regs_fields_pkg;
       5'(BLK_CAL): begin
         value[BLK_CAL_ENABLE]             = cfg.cal_enable;
         value[BLK_CAL_HOLD]               = cfg.cal_hold;
-        value[BLK_CAL_ALIAS_ZERO]         = cfg.cal_alias_zero;
         value[BLK_CAL_TONE_LOG2_LSB+:4]   = cfg.cal_tone_log2;
         value[BLK_CAL_TONE_BLOCKS_LSB+:4] = cfg.cal_tone_blocks;
         value[BLK_CAL_IQ_LOG2_LSB+:4]     = cfg.cal_iq_log2;
@@ -363,7 +361,6 @@ package vn_regs_fields_pkg;
       5'(BLK_CAL): begin
         next.cal_enable      = value[BLK_CAL_ENABLE];
         next.cal_hold        = value[BLK_CAL_HOLD];
-        next.cal_alias_zero  = value[BLK_CAL_ALIAS_ZERO];
         next.cal_tone_log2   = value[BLK_CAL_TONE_LOG2_LSB+:4];
         next.cal_tone_blocks = value[BLK_CAL_TONE_BLOCKS_LSB+:4];
         next.cal_iq_log2     = value[BLK_CAL_IQ_LOG2_LSB+:4];

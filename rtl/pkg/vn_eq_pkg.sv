@@ -384,7 +384,6 @@ package vn_eq_pkg;
     logic [4:0]                 timing_ramp_shift;
     logic                       cal_enable;
     logic                       cal_hold;
-    logic                       cal_alias_zero;
     logic [3:0]                 cal_tone_log2;
     logic [3:0]                 cal_tone_blocks;
     logic [3:0]                 cal_iq_log2;

@@ -363,7 +363,6 @@ package vn_eq_regs_pkg;
   // BLK_CAL
   localparam int unsigned BLK_CAL_ENABLE = 0;
   localparam int unsigned BLK_CAL_HOLD = 1;
-  localparam int unsigned BLK_CAL_ALIAS_ZERO = 2;
   localparam int unsigned BLK_CAL_TONE_LOG2_LSB = 4;
   localparam int unsigned BLK_CAL_TONE_BLOCKS_LSB = 8;
   localparam int unsigned BLK_CAL_IQ_LOG2_LSB = 12;
@@ -441,7 +440,6 @@ package vn_eq_regs_pkg;
   localparam logic [15:0] TIMING_TARGET_RESET = 16'd32768;
 
   // stage 0 is off at reset, because the twin has not shown a net gain from it
-  localparam logic CAL_ALIAS_ZERO_RESET = 1'b1;
   localparam logic [3:0] CAL_TONE_LOG2_RESET = 4'd10;
   localparam logic [3:0] CAL_TONE_BLOCKS_RESET = 4'd2;
   localparam logic [3:0] CAL_IQ_LOG2_RESET = 4'd7;
