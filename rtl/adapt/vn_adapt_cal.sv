@@ -116,6 +116,15 @@ module vn_adapt_cal
     else if (init) cfg_q <= cfg;
   end
 
+  // handover vector of the timing loop, from the settings of the record's first vector
+  logic [VIDX_W-1:0] handover_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) handover_q <= '0;
+    else if (clear_i) handover_q <= '0;
+    else if (rs_valid_i && rs_vec_i.side.sor) handover_q <= adapt_handover(entry_blk);
+  end
+
   // Record starts and initializing commits are counted as the sequencer counts them, but earlier.
   // A restart decided for an update of an older count belongs to a run that this unit has
   // already left, and the sequencer drops it, so it is dropped here too. A soft reset sets the
@@ -212,6 +221,7 @@ module vn_adapt_cal
       .rst_ni       (rst_ni),
       .clear_i      (clear_i),
       .init_i       (init),
+      .handover_i   (handover_q),
       .skip_iq_i    (cfg.iq_blocks == '0),
       .iq_log2_i    (cfg_q.iq_log2),
       .iq_blocks_i  (cfg_q.iq_blocks),

@@ -12,6 +12,9 @@ module vn_adapt_cal_sched
     input logic clear_i,
     input logic init_i,
 
+    // handover vector of the record, before which stage 1 never starts
+    input logic [VIDX_W-1:0] handover_i,
+
     // imbalance blocks of the run: at the entry, then as stored
     input logic       skip_iq_i,
     input logic [3:0] iq_log2_i,
@@ -83,6 +86,12 @@ module vn_adapt_cal_sched
 
   assign load_valid_o = rs_valid_i && load_pend_q && rs_idx_i == load_vidx_q && !init_i;
 
+  // An alias restart lies after the handover, so the blind start of its run is its last load.
+  function automatic logic [VIDX_W-1:0] blind_start(logic [VIDX_W-1:0] last_load,
+                                                    logic [VIDX_W-1:0] handover);
+    return last_load > handover ? last_load : handover;
+  endfunction
+
   // the skew load after the tone run, then one after each imbalance block
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -126,7 +135,7 @@ module vn_adapt_cal_sched
           load_skew_q <= 1'b1;
           if (skip_iq_i) begin
             end_valid_o <= 1'b1;
-            end_vidx_o  <= rs_idx_i + VIDX_W'(LOAD_GAP);
+            end_vidx_o  <= blind_start(rs_idx_i + VIDX_W'(LOAD_GAP), handover_i);
           end else begin
             iq_wait_q  <= 1'b1;
             iq_start_q <= rs_idx_i + VIDX_W'(LOAD_GAP);
@@ -146,7 +155,7 @@ module vn_adapt_cal_sched
             load_skew_q <= 1'b0;
             if (iq_final) begin
               end_valid_o <= 1'b1;
-              end_vidx_o  <= bf_idx_i + VIDX_W'(LOAD_GAP);
+              end_vidx_o  <= blind_start(bf_idx_i + VIDX_W'(LOAD_GAP), handover_i);
             end else begin
               iq_wait_q  <= 1'b1;
               iq_start_q <= bf_idx_i + VIDX_W'(LOAD_GAP);
@@ -175,5 +184,6 @@ module vn_adapt_cal_sched
   `VN_ASSERT(cal_load_ahead, run_end_i |-> !load_pend_q)
   `VN_ASSERT(cal_iq_load_ahead, iq_in && iq_last |-> !load_pend_q)
   `VN_ASSERT(cal_alias_idle, alias_i |-> !load_pend_q && !iq_active_q && !iq_wait_q)
+  `VN_ASSERT(cal_alias_after_handover, alias_i |-> alias_vidx_i > handover_i)
 
 endmodule

@@ -123,6 +123,15 @@ package vn_adapt_pkg;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
+  // handover vector of the timing loop, h = P + 63 from the pull-in fields
+  localparam int unsigned ADAPT_HANDOVER_LAG = 63;
+
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [VIDX_W-1:0] adapt_handover(vn_blk_cfg_t blk);
+    return (VIDX_W'(blk.timing_pull_blocks) << blk.timing_pull_sub_log2) + VIDX_W'(ADAPT_HANDOVER_LAG);
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
   // sequencer decisions for one vector, carried alongside its error
   typedef struct packed {
     logic                   int_end;

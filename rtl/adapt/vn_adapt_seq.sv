@@ -133,12 +133,27 @@ module vn_adapt_seq
 
   assign apply = !init && queue_valid_q[0] && vec_idx_i == queue_q[0].vidx;
 
+  // An automatic entry before the timing handover without calibration waits in stage 0 for the
+  // handover, and its end is queued here because the calibration unit sends none.
+  logic [VIDX_W-1:0] handover_q;
+  logic [VIDX_W-1:0] handover;
+  logic              blind_wait;
+
+  assign handover   = vec_sor_i ? adapt_handover(vec_commit_i ? blk_pend_i : blk_act_i) : handover_q;
+  assign blind_wait = init && cfg.mode == ADAPT_AUTO && !cfg.cal_enable && vec_idx_i < handover;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) handover_q <= '0;
+    else if (clear_i) handover_q <= '0;
+    else if (vec_valid_i && vec_sor_i) handover_q <= handover;
+  end
+
   always_comb begin
     stage      = stage_q;
     attempt    = attempt_q;
     stage_vidx = stage_vidx_q;
     if (init) begin
-      stage      = (cfg.mode == ADAPT_AUTO && cfg.cal_enable) ? STAGE_CAL : STAGE_CMA;
+      stage      = (cfg.mode == ADAPT_AUTO && (cfg.cal_enable || blind_wait)) ? STAGE_CAL : STAGE_CMA;
       attempt    = '0;
       stage_vidx = vec_idx_i;
     end else if (apply) begin
@@ -181,6 +196,10 @@ module vn_adapt_seq
     if (init_auto) begin
       points_valid = {points_valid[POINTS-2:0], 1'b1};
       points       = {points[POINTS-2:0], vec_idx_i};
+    end
+    if (blind_wait) begin
+      points_valid = {points_valid[POINTS-2:0], 1'b1};
+      points       = {points[POINTS-2:0], handover - 1'b1};
     end
   end
 
@@ -403,7 +422,15 @@ module vn_adapt_seq
         gen_q         <= gen_q + 1'b1;
         point_valid_q <= points_valid;
         point_q       <= points;
-        queue_valid_q <= '0;
+        queue_valid_q <= {1'b0, blind_wait};
+        queue_q[0]    <= '{
+            vidx: handover,
+            stage: STAGE_CMA,
+            attempt: '0,
+            cal_end: 1'b1,
+            restart: 1'b0,
+            guard: '0
+        };
       end else begin
         if (push) begin
           point_valid_q <= {point_valid_q[POINTS-2:0], 1'b1};
