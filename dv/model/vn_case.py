@@ -21,7 +21,7 @@ DEC_BASE = 0x03_0000_0000
 REGION_STRIDE = 0x0100_0000
 CASE_KEYS = {"channel", "rec", "blk", "coef_init", "host_coef", "commits", "repeat",
              "irq_on_done", "lag_samples", "expect_acq", "expect_cal",
-             "expect_stage0", "expect_rs_headroom"}
+             "expect_stage0", "expect_rs_headroom", "expect_schedule"}
 
 
 def merge(base, extra):
@@ -173,7 +173,8 @@ def plan(case):
                         "commits": commits, "rejects": rejects, "irq_on_done": int(item.get("irq_on_done", 1)),
                         "expect_acq": item.get("expect_acq"), "expect_cal": item.get("expect_cal"),
                         "expect_stage0": item.get("expect_stage0"),
-                        "expect_rs_headroom": item.get("expect_rs_headroom")})
+                        "expect_rs_headroom": item.get("expect_rs_headroom"),
+                        "expect_schedule": item.get("expect_schedule")})
     return records
 
 
@@ -563,6 +564,55 @@ def check_cal_points(report, record, entry, result, status, stored):
             if abs(gain / ideal - 1.0) > CAL_GAIN_LIMIT:
                 report.mismatch(record, "expect_stage0", f"GAIN of {'XY'[pol]}",
                                 f"{ideal:.4f} within {CAL_GAIN_LIMIT:.0%}", f"{gain:.4f}")
+
+
+def lock_vector(result):
+    # first data vector from which both checkers stay locked to the record's end, or None
+    out = result.streams["dec"]
+    both = out.data["lock"][out.data_mask()].all(axis=1)
+    if not len(both) or not both[-1]:
+        return None
+    return len(both) - int(np.argmin(both[::-1])) if not both.all() else 0
+
+
+def check_schedule_points(report, record, entry, result, status, stored):
+    # the attempt that locks follows from the channel's I-Q skews and the read: attempt j loads
+    # flip set j of the alias list, so the one flip set that loads the channel's skews is the
+    # attempt that must lock, and the host must read it with ACQUIRED after the record
+    wanted = entry.get("expect_schedule")
+    if not wanted:
+        return
+    bound = entry["blk"]["cal_alias_skew"] / 256.0
+    skew = channel_iq_skew(entry)
+    fitting = [j for j, flips in enumerate(stored.aliases)
+               if all(abs(value / vn_cal.TURN - target) <= bound
+                      for value, target in zip(vn_cal.loaded_skew(stored.phi, flips), skew))]
+    if len(fitting) != 1:
+        report.mismatch(record, "expect_schedule", "flip sets that load the channel's skews", 1, fitting)
+        return
+    target = fitting[0]
+    if target + 1 != int(wanted["attempts"]):
+        report.mismatch(record, "expect_schedule", "attempts the channel needs", wanted["attempts"], target + 1)
+    if "adapt_status" not in status or "cal_status" not in status:
+        report.mismatch(record, "expect_schedule", "ADAPT_STATUS and CAL_STATUS", "read", "absent")
+        return
+    word = status["adapt_status"][-1]
+    seen = {"attempt": (word >> 12) & 7, "acquired": (word >> 19) & 1, "alias": (status["cal_status"][-1] >> 8) & 3}
+    for label, value in (("attempt", target), ("acquired", 1), ("alias", target)):
+        if seen[label] != value:
+            report.mismatch(record, "expect_schedule", label, value, seen[label])
+
+    # the lock of the model's output, which the decision region compares bit by bit, must come
+    # in that attempt and within the record
+    start = [w for w, stage, attempt in result.adapt["history"] if attempt == target]
+    vector = lock_vector(result)
+    symbols = int(entry["channel"]["symbols"])
+    lock = None if vector is None else 4 * vector
+    print(f"record {record}: attempt {target + 1} from vector {start[0] if start else None}, "
+          f"both checkers locked from symbol {lock} of {symbols}")
+    if not start or lock is None or lock < 4 * start[0] or lock >= symbols:
+        report.mismatch(record, "expect_schedule", "lock symbol",
+                        f"in attempt {target + 1} and below {symbols}", lock)
 
 
 def follows(seen, allowed):
@@ -1181,6 +1231,7 @@ def check(case_path, sim_dir, build, limit, monitors):
         compare_cal(report, index, entry, result, adapt)
         check_cal_points(report, index, entry, result, adapt, model.adapt.cal)
         check_acq_points(report, index, entry, result, placed)
+        check_schedule_points(report, index, entry, result, adapt, model.adapt.cal)
         check_cal_readout(report, index, entry, adapt)
         check_rs_headroom(report, index, entry, result)
         if "stage" in result.adapt:

@@ -256,7 +256,8 @@ package vn_tb_tests_pkg;
           "cal_commit", "cal_freeze", "cal_readout",
           "acq_blind_short":
           acq_test();
-        "cal_skew", "cal_restart", "cal_imbalance", "cal_pair", "rs_headroom": acq_test();
+        "cal_skew", "cal_restart", "cal_imbalance", "cal_pair", "cal_nearer", "cal_schedule", "rs_headroom":
+          acq_test();
         "acq_hw_reset": reset_test(0, 1);
         "acq_srst": reset_test(1, 1);
         "cal_srst": reset_test(1, 1, 1);
