@@ -126,6 +126,8 @@ TB_TESTS_CI += \
   cal_pair:stream:cal_pair:all \
   cal_nearer:mem:cal_nearer:all \
   cal_nearer:stream:cal_nearer:all \
+  cal_schedule:mem:cal_schedule:all \
+  cal_schedule:stream:cal_schedule:all \
   acq_blind_short:mem:acq_blind_short:all \
   acq_blind_short:stream:acq_blind_short:all
 TB_TESTS_CI += \
@@ -140,7 +142,7 @@ TB_TESTS_CI += \
   mem_slow_b:mem:tb_mem_traffic:all \
   stream_empty:stream:tb_stream_empty:all
 TB_TESTS_LONG = throughput:mem:tb_throughput:none loop_throughput:mem:loop_throughput:none \
-  ratio_long:mem:ratio_long:none cal_schedule:mem:cal_schedule:all cal_schedule:stream:cal_schedule:all
+  ratio_long:mem:ratio_long:none
 
 tb_field = $(word $(2),$(subst :, ,$(1)))
 tb_id = $(call tb_field,$(1),1)-$(call tb_field,$(1),2)
