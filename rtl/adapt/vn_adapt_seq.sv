@@ -134,13 +134,16 @@ module vn_adapt_seq
   assign apply = !init && queue_valid_q[0] && vec_idx_i == queue_q[0].vidx;
 
   // An automatic entry before the timing handover without calibration waits in stage 0 for the
-  // handover, and its end is queued here because the calibration unit sends none.
+  // handover, and its end is queued here because the calibration unit sends none. The handover
+  // of a record start and the point before it reach registers only, which keeps the shift out
+  // of the decision path, and the record start itself always lies before it.
   logic [VIDX_W-1:0] handover_q;
   logic [VIDX_W-1:0] handover;
   logic              blind_wait;
 
   assign handover   = vec_sor_i ? adapt_handover(vec_commit_i ? blk_pend_i : blk_act_i) : handover_q;
-  assign blind_wait = init && cfg.mode == ADAPT_AUTO && !cfg.cal_enable && vec_idx_i < handover;
+  assign blind_wait = init && cfg.mode == ADAPT_AUTO && !cfg.cal_enable &&
+      (vec_sor_i || vec_idx_i < handover_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) handover_q <= '0;
@@ -196,10 +199,6 @@ module vn_adapt_seq
     if (init_auto) begin
       points_valid = {points_valid[POINTS-2:0], 1'b1};
       points       = {points[POINTS-2:0], vec_idx_i};
-    end
-    if (blind_wait) begin
-      points_valid = {points_valid[POINTS-2:0], 1'b1};
-      points       = {points[POINTS-2:0], handover - 1'b1};
     end
   end
 
@@ -420,8 +419,8 @@ module vn_adapt_seq
       // restart point and the queue of decisions, an initializing vector drops both
       if (vec_valid_i && init) begin
         gen_q         <= gen_q + 1'b1;
-        point_valid_q <= points_valid;
-        point_q       <= points;
+        point_valid_q <= blind_wait ? {points_valid[POINTS-2:0], 1'b1} : points_valid;
+        point_q       <= blind_wait ? {points[POINTS-2:0], handover - 1'b1} : points;
         queue_valid_q <= {1'b0, blind_wait};
         queue_q[0]    <= '{
             vidx: handover,
