@@ -361,6 +361,38 @@ module vn_adapt_cal
       .gain_o        (gain_o)
   );
 
+  // Margins of the end of stage 0: an entry's end leaves no sooner than the shortest tone run of
+  // 64 vectors after the entry, which the sequencer needs to take the entry first, and every end
+  // leaves with its load vector at least 24 vectors ahead of the mimo input.
+`ifndef SYNTHESIS
+  localparam int unsigned END_AFTER_ENTRY = 64;
+  localparam int unsigned LOAD_AHEAD = 24;
+
+  logic [         6:0] since_entry_q;
+  logic                entry_run_q;
+  logic [VIDX_W-1:0]   rs_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_entry_q <= '0;
+      entry_run_q   <= 1'b0;
+      rs_last_q     <= '0;
+    end else begin
+      if (init) since_entry_q <= 7'd1;
+      else if (since_entry_q != '1) since_entry_q <= since_entry_q + 1'b1;
+      if (clear_i) entry_run_q <= 1'b0;
+      else if (init) entry_run_q <= enter;
+      else if (alias_live) entry_run_q <= 1'b0;
+      if (rs_valid_i) rs_last_q <= rs_idx_i;
+    end
+  end
+
+  `VN_ASSERT(cal_end_after_entry,
+             end_valid_o && entry_run_q |-> since_entry_q >= 7'(END_AFTER_ENTRY))
+  `VN_ASSERT(cal_end_ahead,
+             end_valid_o |-> $signed(end_vidx_o + 1'b1 - rs_last_q) >= $signed(VIDX_W'(LOAD_AHEAD)))
+`endif
+
   `VN_ASSERT(cal_image_ready, load_valid_o |-> !reading && !iq_result && !image_busy)
   `VN_ASSERT(cal_restart_load_idle, restart_load_i |-> !image_busy)
   `VN_ASSERT(cal_alias_on_restart, alias_valid_i |-> restart_valid_i)
