@@ -362,11 +362,14 @@ Each line is a target not met, a check not run or a weakness found so far.
   6 clocks after the entry vector, so the path from the MIMO input to the sequencer can grow by 5
   clocks. `seq_cal_end_after_entry` fires beyond that (checked with a copy of the stage-0 unit that
   sends the end early). It does not see an end that overtakes a record start after a record that
-  ended inside stage 0.
-- The host sees CAL_STATUS.STATE cleared when a record start or commit leaves the phase search,
-  about 50 clocks after it reaches the MIMO input, and the other CAL_STATUS fields one clock later
-  than the specification's clock rule. At an alias restart ALIAS and FLIP change one clock after
-  STATE. The tests read these fields after the record, so none of them sees the difference.
+  ended inside stage 0. The stage-0 unit asserts its own side of the margin: the end of an entry's
+  run leaves no sooner than 64 clocks after the entry (`cal_end_after_entry`), and every end leaves
+  with its load vector at least 24 vectors ahead of the MIMO input (`cal_end_ahead`). The end of a
+  wait for the timing handover is queued by the sequencer itself when it takes the entry.
+- A restart load taken with the entry vector of a record start or initializing commit is not
+  shown in CAL_STATUS, CAL_SKEW, CAL_X and CAL_Y. They show the reset values of the entry from the
+  next clock, and the specification's clock rule does not say which of the two comes first. The
+  tests read these fields after the record, so none of them checks the clock of a change.
 - The adaptation sequencer decides each vector in one long combinational chain (a 32-bit match
   that selects the stage and its delay, three 32-bit compares and the guard selects), and the
   restart at every pending point adds two 32-bit compares beside it. The energy-error gain of the
@@ -374,9 +377,7 @@ Each line is a target not met, a check not run or a weakness found so far.
   shift. These are the first paths to look at if the adaptation engine stops meeting the clock.
 - The butterfly tap mask is written in both the long and the short update path, and the center
   image of stage 0 repeats the MIMO filter's center set. The short loop's second sequencer leaves
-  its statistics, determinant and update outputs unused, which synthesis removes. Several
-  declarations in the stage-0 files hold more than one name per line, and their local types lack
-  the vn_ prefix.
+  its statistics, determinant and update outputs unused, which synthesis removes.
 - Adaptation updates come at most every 88 vectors and apply 96 vectors late, because the engine
   holds one set of increments at a time. The center taps used by the first-stage mapping and the
   determinant monitor are captured every 64 vectors, and the guard mirrors the X filters as they
