@@ -10,7 +10,7 @@ module vn_adapt_cal
     input logic        rst_ni,
     // verilator lint_on SYNCASYNCNET
     input logic        clear_i,
-    // the calibration fields, adapt_mode and coef_load are used
+    // the calibration and pull-in fields, adapt_mode and coef_load are used
     // verilator lint_off UNUSEDSIGNAL
     input vn_blk_cfg_t blk_act_i,
     input vn_blk_cfg_t blk_pend_i,
