@@ -55,8 +55,10 @@ module vn_adapt_cal_store
   logic signed [NUM_POL-1:0][COEF_W-1:0] gain_q;
 
   // flip set of alias index j: none, the polarization nearer half a symbol, the other, both
-  function automatic logic [NUM_POL-1:0] flips(logic [1:0] index, logic [NUM_POL-1:0] cand,
-                                               logic [2:0] count, logic order);
+  function automatic logic [NUM_POL-1:0] flips(logic [1:0] index,
+                                               logic [NUM_POL-1:0] cand,
+                                               logic [2:0] count,
+                                               logic order);
     logic [NUM_POL-1:0] first;
     logic [NUM_POL-1:0] second;
     first  = order ? 2'b10 : 2'b01;
