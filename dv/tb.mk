@@ -124,6 +124,10 @@ TB_TESTS_CI += \
   cal_imbalance:stream:cal_imbalance:all \
   cal_pair:mem:cal_pair:all \
   cal_pair:stream:cal_pair:all \
+  cal_nearer:mem:cal_nearer:all \
+  cal_nearer:stream:cal_nearer:all \
+  cal_schedule:mem:cal_schedule:all \
+  cal_schedule:stream:cal_schedule:all \
   acq_blind_short:mem:acq_blind_short:all \
   acq_blind_short:stream:acq_blind_short:all
 TB_TESTS_CI += \
