@@ -313,9 +313,10 @@ module vn_adapt
 
   // update schedule, masks, decisions and guard writes
   logic         long_inc_valid;
-  vn_bfly_acc_t long_inc;
   logic         long_pend;
   logic [VIDX_W-1:0] long_target;
+  logic         long_narrow;
+  logic [BFLY_TAPS_W-1:0] long_taps;
   logic         long_wr_valid;
   vn_bfly_acc_t long_wr;
 
@@ -333,7 +334,6 @@ module vn_adapt
       .acq_vidx_i      (ctl_event.vidx),
       .inc_valid_i     (inc_valid),
       .mimo_inc_i      (mimo_inc),
-      .bfly_inc_i      (bfly_inc),
       .rs_valid_i      (rs_valid),
       .rs_sor_i        (rs_vec_i.side.sor),
       .rs_commit_i     (rs_vec_i.side.commit),
@@ -346,9 +346,10 @@ module vn_adapt
       .mimo_inc_valid_o(mimo_inc_valid_o),
       .mimo_inc_o      (mimo_inc_o),
       .bfly_inc_valid_o(long_inc_valid),
-      .bfly_inc_o      (long_inc),
       .bfly_pend_o     (long_pend),
       .bfly_target_o   (long_target),
+      .bfly_narrow_o   (long_narrow),
+      .bfly_taps_o     (long_taps),
       .bfly_wr_valid_o (long_wr_valid),
       .bfly_wr_o       (long_wr),
       .mimo_acq_valid_o(mimo_acq_valid_o),
@@ -358,6 +359,7 @@ module vn_adapt
   // short blind loop from the butterfly output
   logic         short_inc_valid;
   vn_bfly_acc_t short_inc;
+  logic [BFLY_TAPS_W-1:0] short_taps;
   logic         short_wr_valid;
   vn_bfly_acc_t short_wr;
 
@@ -386,6 +388,7 @@ module vn_adapt
       .bfly_coef_i    (bfly_coef_i),
       .inc_valid_o    (short_inc_valid),
       .inc_o          (short_inc),
+      .taps_o         (short_taps),
       .wr_valid_o     (short_wr_valid),
       .wr_o           (short_wr)
   );
@@ -394,11 +397,32 @@ module vn_adapt
   // The data select is taken from registers alone, so that the vector's own valid and index do
   // not reach the wide output multiplexers. Off a start of record, bf_idx equals bf_next_q, and
   // neither path lands on a start of record.
-  logic long_sel;
+  logic                   long_sel;
+  vn_bfly_acc_t           inc_pick;
+  logic                   narrow;
+  logic [BFLY_TAPS_W-1:0] taps;
 
-  assign long_sel         = long_pend && long_target == bf_next_q;
+  assign long_sel = long_pend && long_target == bf_next_q;
+  assign inc_pick = long_sel ? bfly_inc : short_inc;
+  assign narrow   = !long_sel || long_narrow;
+  assign taps     = long_sel ? long_taps : short_taps;
+
+  // acquisition tap mask, from the stage at the interval's last vector
+  function automatic bit tap_kept(int unsigned k, int unsigned count);
+    int unsigned distance;
+    distance = (k > BFLY_CENTER) ? k - BFLY_CENTER : BFLY_CENTER - k;
+    return distance <= (count >> 1);
+  endfunction
+
+  always_comb begin
+    for (int f = 0; f < BFLY_FILTERS; f++) begin
+      for (int k = 0; k < BFLY_TAPS_MAX; k++) begin
+        bfly_inc_o[f][k] = (narrow && !tap_kept(k, 32'(taps))) ? '0 : inc_pick[f][k];
+      end
+    end
+  end
+
   assign bfly_inc_valid_o = long_inc_valid || short_inc_valid;
-  assign bfly_inc_o       = long_sel ? long_inc : short_inc;
   assign bfly_wr_valid_o  = long_inc_valid ? long_wr_valid : short_wr_valid;
   assign bfly_wr_o        = long_sel ? long_wr : short_wr;
 

@@ -32,7 +32,6 @@ module vn_adapt_sched
     // increments loaded by the gradient engine
     input logic         inc_valid_i,
     input vn_mimo_acc_t mimo_inc_i,
-    input vn_bfly_acc_t bfly_inc_i,
 
     // vectors accepted by the mimo and by the butterfly, with their record index
     input logic              rs_valid_i,
@@ -49,9 +48,10 @@ module vn_adapt_sched
     output logic         mimo_inc_valid_o,
     output vn_mimo_acc_t mimo_inc_o,
     output logic         bfly_inc_valid_o,
-    output vn_bfly_acc_t bfly_inc_o,
     output logic         bfly_pend_o,
     output logic [VIDX_W-1:0] bfly_target_o,
+    output logic         bfly_narrow_o,
+    output logic [BFLY_TAPS_W-1:0] bfly_taps_o,
     output logic         bfly_wr_valid_o,
     output vn_bfly_acc_t bfly_wr_o,
     output logic         mimo_acq_valid_o,
@@ -312,15 +312,6 @@ module vn_adapt_sched
   endfunction
 
   always_comb begin
-    for (int f = 0; f < BFLY_FILTERS; f++) begin
-      for (int k = 0; k < BFLY_TAPS_MAX; k++) begin
-        if (mask_q.bfly_narrow && !tap_kept(k, BFLY_CENTER, 32'(mask_q.bfly_taps))) begin
-          bfly_inc_o[f][k] = '0;
-        end else begin
-          bfly_inc_o[f][k] = bfly_inc_i[f][k];
-        end
-      end
-    end
     for (int f = 0; f < MIMO_FILTERS; f++) begin
       for (int k = 0; k < MIMO_TAPS_MAX; k++) begin
         logic same;
@@ -337,6 +328,10 @@ module vn_adapt_sched
       end
     end
   end
+
+  // the butterfly applies its mask to the increments of either loop
+  assign bfly_narrow_o = mask_q.bfly_narrow;
+  assign bfly_taps_o   = mask_q.bfly_taps;
 
   // mirror of the x filters, read once coef_o shows the vector
   logic mirror_idle;

@@ -35,8 +35,9 @@ module vn_adapt_short
 
     input vn_bfly_acc_t bfly_coef_i,
 
-    output logic         inc_valid_o,
-    output vn_bfly_acc_t inc_o,
+    output logic                   inc_valid_o,
+    output vn_bfly_acc_t           inc_o,
+    output logic [BFLY_TAPS_W-1:0] taps_o,
     output logic         wr_valid_o,
     output vn_bfly_acc_t wr_o
 );
@@ -442,20 +443,9 @@ module vn_adapt_short
     end
   end
 
-  // increments of the acquisition taps only
-  function automatic bit tap_kept(int unsigned k, int unsigned taps);
-    int unsigned distance;
-    distance = (k > BFLY_CENTER) ? k - BFLY_CENTER : BFLY_CENTER - k;
-    return distance <= (taps >> 1);
-  endfunction
-
-  always_comb begin
-    for (int f = 0; f < BFLY_FILTERS; f++) begin
-      for (int k = 0; k < BFLY_TAPS_MAX; k++) begin
-        inc_o[f][k] = tap_kept(k, 32'(slot_q[0].taps)) ? data_q[0][f][k] : '0;
-      end
-    end
-  end
+  // unmasked, the butterfly's mask is applied with the long loop's
+  assign inc_o  = data_q[0];
+  assign taps_o = slot_q[0].taps;
 
   assign inc_valid_o = land && slot_q[0].ok;
 
