@@ -456,11 +456,29 @@ def commit_points(outdir):
     w.write(outdir, "commit_points")
 
 
+def short_after_long(outdir):
+    # a commit that moves stage 1 from the delay of 96 to the short loop one vector after an update
+    # with the delay of 96, vectors back to back: the first short update still lands 32 vectors
+    # after its interval
+    w = Writer(np.random.default_rng(13))
+    blind = {"prbs_x": "prbs7", "prbs_y": "prbs7"}
+    long_blind = dict(CMA, adapt_mode=4, acq_bfly_taps=31, acq_blind_interval=0, acq_blind_delay=96,
+                      adapt_mimo_frozen=1, adapt_mu_cma_shift=4, adapt_cma_updates=40, foe_mode=1,
+                      foe_block_log2=6, acq_foe_blocks=2, adapt_lock_updates=8, acq_attempts=2, acq_initial=[0, 2])
+    short = dict(long_blind, acq_blind_interval=8, acq_blind_delay=32)
+    case = {"seed": 53, "records": [
+        {"channel": dict(QPSK, symbols=2000), "rec": blind, "blk": long_blind,
+         "commits": [{"blk": short, "vidx": 176, "block_log2": 4}]},
+    ]}
+    w.run(case, busy=1.0)
+    w.write(outdir, "short_after_long")
+
+
 def main():
     outdir = pathlib.Path(sys.argv[1])
     outdir.mkdir(parents=True, exist_ok=True)
     for make in (modes, commit, guard, snapshot, resets, stages, calibration, blind_short, first_commit,
-                 clear_entry, forced_commit, commit_points):
+                 clear_entry, forced_commit, commit_points, short_after_long):
         make(outdir)
 
 
