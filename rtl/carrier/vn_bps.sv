@@ -24,8 +24,8 @@ module vn_bps
   localparam int unsigned DIST_LATENCY = 9;
   localparam int unsigned LINE_DELAY = DIST_LATENCY + 1;
   localparam int unsigned SEARCH_LATENCY = 5;
-  localparam int unsigned DIST_W = 11;
-  localparam int unsigned SUM_W = 17;
+  localparam int unsigned DIST_W = 15;
+  localparam int unsigned SUM_W = 21;
   localparam int unsigned ROT_LATENCY = 4;
   localparam int unsigned LATENCY = 1 + LINE_DELAY + 1 + SEARCH_LATENCY + 1 + ROT_LATENCY;
 

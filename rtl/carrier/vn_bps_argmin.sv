@@ -1,7 +1,7 @@
 `include "vn_assert.svh"
 
 module vn_bps_argmin #(
-    parameter int unsigned SUM_W = 17
+    parameter int unsigned SUM_W = 21
 ) (
     input  logic                   clk_i,
     // verilator lint_off SYNCASYNCNET

@@ -5,7 +5,7 @@ module vn_bps_dist
   import vn_carrier_tab_pkg::*;
 #(
     parameter int unsigned PHASES = 2 * BPS_LANES,
-    parameter int unsigned DIST_W = 11
+    parameter int unsigned DIST_W = 15
 ) (
     input  logic                                              clk_i,
     // verilator lint_off SYNCASYNCNET
@@ -29,8 +29,8 @@ module vn_bps_dist
   localparam int unsigned LPROD_W = LVL_W + LANE_C_W;
   localparam int unsigned LSUM_W = LPROD_W + 1;
   localparam int unsigned ERR_W = 6;
-  localparam int unsigned MAG_W = 5;
-  localparam int unsigned MAG_CAP = 31;
+  localparam int unsigned MAG_W = 7;
+  localparam int unsigned MAG_CAP = 127;
   localparam int unsigned SQ_W = 2 * MAG_W + 1;
   localparam logic signed [LVL_W+1:0] ERR_LIMIT = (LVL_W + 2)'(MAG_CAP);
   localparam int unsigned LANE_GROUP = 4;

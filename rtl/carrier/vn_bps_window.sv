@@ -4,8 +4,8 @@ module vn_bps_window
   import vn_eq_pkg::*;
 #(
     parameter int unsigned PHASES = 2 * BPS_LANES,
-    parameter int unsigned DIST_W = 11,
-    parameter int unsigned SUM_W  = 17
+    parameter int unsigned DIST_W = 15,
+    parameter int unsigned SUM_W  = 21
 ) (
     input  logic                                                     clk_i,
     // verilator lint_off SYNCASYNCNET
