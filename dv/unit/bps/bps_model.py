@@ -69,8 +69,8 @@ def distances(sym, modulation, double):
             r_im = ru(v_im * cl - v_re * sl, 10)
             i_re = np.clip(2 * np.floor_divide(r_re, 64) + 1, -top, top)
             i_im = np.clip(2 * np.floor_divide(r_im, 64) + 1, -top, top)
-            a = np.minimum(np.abs(r_re - 32 * i_re), 31)
-            b = np.minimum(np.abs(r_im - 32 * i_im), 31)
+            a = np.minimum(np.abs(r_re - 32 * i_re), 127)
+            b = np.minimum(np.abs(r_im - 32 * i_im), 127)
             out[:, 2 * lane + p] = a**2 + b**2
     odd = np.arange(1, PHASES, 2)
     single = ~np.repeat(np.asarray(double, dtype=bool), SLOTS)

@@ -109,7 +109,7 @@ def main():
     record(vectors, rng, 0, 1, (8, 21), nvalid=3)
     add_gaps(vectors, rng, 0.7)
 
-    # after a clear, small constant phases and distances at their limit of 31 per part
+    # after a clear, small constant phases and distances at their limit per part
     rng = np.random.default_rng(53)
     small = []
     record(small, rng, 0, 60, (64, 33), snr=60.0, linewidth=0.0, offset=0.0524)
