@@ -451,7 +451,7 @@ registered to select the read data. The register-file write mask is tied high. A
 or less stay flops.
 
 Register-file tiles are used even for the 16-word banks of the phase search window, because each
-bank in flops would take 17,408 flops.
+bank in flops would take 21,504 flops.
 
 The simulation models of the macros are in ``rtl/common/macros`` and keep the names and pins of
 the platform's LEF views, and each instantiates one of two parameterized bodies (``vn_sram_model``
@@ -500,15 +500,15 @@ and leaves the models out.
      - 2
      - memory
    * - ``vn_bps_window`` right end
-     - 16 x 1088
+     - 16 x 1344
      - ``fakeregfile_32x46``
-     - 24
+     - 30
      - 8
      - both
    * - ``vn_bps_window`` left end
-     - 32 x 1088
+     - 32 x 1344
      - ``fakeregfile_32x46``
-     - 24
+     - 30
      - 8
      - both
    * - ``vn_adapt_hist`` MIMO

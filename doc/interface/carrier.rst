@@ -461,16 +461,23 @@ Test index k = 2l + p (lane l = 0 to 31, pass p) rotates ``v(p)`` by the lane co
 Each part of r is sliced to the odd level ``i = min(max(2 * floor(r / 64) + 1, -(M-1)), M-1)``
 with M = 2, 4 or 8 levels per dimension for QPSK, 16-QAM and 64-QAM. A value on a threshold
 therefore goes to the level above it. With ``e = r - 32 * i`` for each part, the error parts are
-limited to ``a = min(|e.re|, 31)`` and ``b = min(|e.im|, 31)``, and the distance is their exact
-squared sum:
+limited to ``a = min(|e.re|, 127)`` and ``b = min(|e.im|, 127)`` for every modulation, and the
+distance is their exact squared sum:
 
 ``D(k, t) = a**2 + b**2``
 
-D runs from 0 to 1,922 and takes 11 bits, so it needs no clamp. Since v has the same scale for
+D runs from 0 to 32,258 and takes 15 bits, so it needs no clamp. Since v has the same scale for
 every modulation, one unit of D is 1/4096 of the squared distance between neighbouring
 constellation points, and the rounding of r is the only quantization. A coarser step would give
 an error of one unit in one part and in both parts the same distance, which lets neighbouring test
 phases tie on a clean signal.
+
+An error part beyond 32 arises only outside the outer levels. The limit lies well above half the
+level spacing because a 64-QAM symbol beyond its outer levels carries most of the phase
+information of 64-QAM. With a limit of 31 such a symbol has the same distance at every test phase
+once it overshoots, and blind-adapted 64-QAM eyes lose lock. With 127 its distance keeps growing
+with its error up to about two level spacings beyond the outer level, which covers the range that
+a marginal eye produces.
 
 When a vector enters with B other than 64 the odd indices are not computed, and
 ``D(2l + 1, t) = D(2l, t)`` for its symbols. This matters only when B changes between 64 and
@@ -485,7 +492,7 @@ For symbol t the window sum of index k is
 
 where a symbol before the start of the record has distance 0. This is the same as treating the
 record as preceded by zero symbols, because a zero symbol has the same distance at every test
-phase. The sum is at most 65 * 1,922 = 124,930 and is held in 17 bits.
+phase. The sum is at most 65 * 32,258 = 2,096,770 and is held in 21 bits.
 
 The estimate ``q(t)`` is the index k, among the B indices of the settings, with the smallest
 ``Sum(k, t)``. Among equal sums the smallest k wins.
@@ -530,9 +537,10 @@ Window history
 ^^^^^^^^^^^^^^
 
 The unit keeps, per polarization and test index, the running sum of D from the record start
-modulo 2**17, and forms ``Sum(k, t)`` as the difference of two such prefixes. The prefixes of the
-last 18 vectors are held in RAMs (``vn_ram_1r1w``) with one bank per slot, so that the four
-positions of either window end fall in four different banks. Every output vector reads both ends
+modulo 2**21, and forms ``Sum(k, t)`` as the difference of two such prefixes modulo 2**21, which
+is exact because the sum fits 21 bits. The prefixes of the last 18 vectors are held in RAMs
+(``vn_ram_1r1w``) with one bank per slot, so that the four positions of either window end fall in
+four different banks. Every output vector reads both ends
 in the same clock, so each end has its own copy of the banks. A left end before the record start
 reads as 0.
 
@@ -546,11 +554,11 @@ reads as 0.
      - Instances
    * - Right window end
      - 16
-     - 1,088
+     - 1,344
      - 4 per polarization (one per slot)
    * - Left window end
      - 32
-     - 1,088
+     - 1,344
      - 4 per polarization (one per slot)
 
 Look-ahead, latency and records
