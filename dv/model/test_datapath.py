@@ -146,7 +146,7 @@ class CarrierTest(unittest.TestCase):
         r_re, r_im = ru(v_re * cl + v_im * sl, 10), ru(v_im * cl - v_re * sl, 10)
         i_re = min(max(2 * (r_re // 64) + 1, -top), top)
         i_im = min(max(2 * (r_im // 64) + 1, -top), top)
-        a, b = min(abs(r_re - 32 * i_re), 31), min(abs(r_im - 32 * i_im), 31)
+        a, b = min(abs(r_re - 32 * i_re), 127), min(abs(r_im - 32 * i_im), 127)
         return a * a + b * b
 
     def test_distances(self):

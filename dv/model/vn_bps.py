@@ -8,6 +8,8 @@ LOOKAHEAD = 8
 SCALE = {0: 1024, 1: 2289, 2: 4691}
 LEVELS = {0: 2, 1: 4, 2: 8}
 CHUNK = 1 << 15
+ERROR_LIMIT = 127
+SUM_MASK = (1 << 21) - 1
 
 PASS = np.arange(2)
 LANE = np.arange(32)
@@ -39,8 +41,8 @@ def distances(re, im, modulation):
             v_im[None, :] * LANE_COS[:, None] - v_re[None, :] * LANE_SIN[:, None], 10)
         i_re = np.clip(2 * (r_re >> 6) + 1, -top, top)
         i_im = np.clip(2 * (r_im >> 6) + 1, -top, top)
-        a = np.minimum(np.abs(r_re - 32 * i_re), 31)
-        b = np.minimum(np.abs(r_im - 32 * i_im), 31)
+        a = np.minimum(np.abs(r_re - 32 * i_re), ERROR_LIMIT)
+        b = np.minimum(np.abs(r_im - 32 * i_im), ERROR_LIMIT)
         out[p::2] = a * a + b * b
     return out
 
@@ -55,11 +57,12 @@ def estimates(re, im, mod, phases, halves, start, stop):
     dist[1::2, narrow] = dist[0::2, narrow]
     cum = np.zeros((64, high - low + 1), dtype=np.int64)
     np.cumsum(dist, axis=1, out=cum[:, 1:])
+    cum &= SUM_MASK
     span = np.arange(start, stop)
     h = halves[span]
     upper = np.minimum(span + h + 1, high) - low
     lower = np.maximum(span - h, 0) - low
-    sums = cum[:, upper] - cum[:, lower]
+    sums = (cum[:, upper] - cum[:, lower]) & SUM_MASK
     chosen = np.zeros(stop - start, dtype=np.int64)
     for b in np.unique(phases[span]):
         stride = 64 // b

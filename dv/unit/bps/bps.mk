@@ -1,7 +1,7 @@
 # phase search unit testbench, included from the top Makefile
 
 BPS_DIR   := $(BUILD)/unit/bps
-BPS_TESTS := formats rates noise clear
+BPS_TESTS := formats rates noise limit clear
 
 $(BPS_DIR)/formats.stim: dv/unit/bps/gen_bps_tests.py dv/unit/bps/bps_model.py
 	$(PYTHON) dv/unit/bps/gen_bps_tests.py $(BPS_DIR)

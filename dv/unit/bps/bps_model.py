@@ -15,6 +15,8 @@ PHASES = 64
 LEVEL_UNIT = {0: 2048, 1: 916, 2: 447}
 LEVELS = {0: 2, 1: 4, 2: 8}
 SCALE = {0: 1024, 1: 2289, 2: 4691}
+ERROR_LIMIT = 127
+SUM_BITS = 21
 SIDE_FIELDS = ("sor", "eor", "commit", "err", "flush", "leadin", "nvalid")
 
 
@@ -69,8 +71,8 @@ def distances(sym, modulation, double):
             r_im = ru(v_im * cl - v_re * sl, 10)
             i_re = np.clip(2 * np.floor_divide(r_re, 64) + 1, -top, top)
             i_im = np.clip(2 * np.floor_divide(r_im, 64) + 1, -top, top)
-            a = np.minimum(np.abs(r_re - 32 * i_re), 31)
-            b = np.minimum(np.abs(r_im - 32 * i_im), 31)
+            a = np.minimum(np.abs(r_re - 32 * i_re), ERROR_LIMIT)
+            b = np.minimum(np.abs(r_im - 32 * i_im), ERROR_LIMIT)
             out[:, 2 * lane + p] = a**2 + b**2
     odd = np.arange(1, PHASES, 2)
     single = ~np.repeat(np.asarray(double, dtype=bool), SLOTS)
@@ -81,13 +83,15 @@ def distances(sym, modulation, double):
 def estimates(dist, halves, phases):
     """Argmin per symbol, halves and phases given per symbol."""
     n = dist.shape[0]
-    prefix = np.vstack([np.zeros((1, PHASES), dtype=np.int64), np.cumsum(dist, axis=0)])
+    # prefixes wrap at the width of the window history, their difference is still exact
+    modulus = 1 << SUM_BITS
+    prefix = np.vstack([np.zeros((1, PHASES), dtype=np.int64), np.cumsum(dist, axis=0) % modulus])
     result = np.zeros(n, dtype=np.int64)
     for t in range(n):
         h = halves[t]
         upper = min(t + h, n - 1)
         lower = max(t - h, 0)
-        sums = prefix[upper + 1] - prefix[lower]
+        sums = (prefix[upper + 1] - prefix[lower]) % modulus
         step = PHASES // phases[t]
         allowed = sums[::step]
         result[t] = int(np.argmin(allowed)) * step
@@ -202,13 +206,14 @@ def qam_points(modulation, count, rng):
     return unit * (re + 1j * im)
 
 
-def impaired(modulation, count, rng, snr_db, linewidth, offset=0.0):
-    """Symbols with Wiener phase noise (linewidth as variance per symbol) and AWGN."""
+def impaired(modulation, count, rng, snr_db, linewidth, offset=0.0, gain=1.0):
+    """Symbols with Wiener phase noise (linewidth as variance per symbol) and AWGN, the
+    signal scaled by gain after the noise power is set."""
     points = qam_points(modulation, count, rng)
     power = np.mean(np.abs(points) ** 2)
     phase = offset + np.cumsum(rng.normal(0.0, math.sqrt(linewidth), count))
     noise = math.sqrt(power / 10 ** (snr_db / 10) / 2)
-    sig = points * np.exp(1j * phase) + noise * (rng.normal(size=count) + 1j * rng.normal(size=count))
+    sig = gain * points * np.exp(1j * phase) + noise * (rng.normal(size=count) + 1j * rng.normal(size=count))
     re = np.clip(np.round(sig.real), -8192, 8191).astype(np.int64)
     im = np.clip(np.round(sig.imag), -8192, 8191).astype(np.int64)
     return np.stack([re, im], axis=1)

@@ -27,10 +27,10 @@ def trailer(vectors, rng, modulation, setting):
 
 
 def record(vectors, rng, modulation, length, setting, commits=(), nvalid=8, snr=18.0,
-           linewidth=1e-4, start_commit=None, err=0, offset=None):
+           linewidth=1e-4, start_commit=None, err=0, offset=None, gain=1.0):
     """Append one record. commits maps a vector index to the new (phases, window)."""
     data = [bm.impaired(modulation, length * bm.SLOTS, rng, snr, linewidth,
-                        rng.uniform(0, 6.3) if offset is None else offset)
+                        rng.uniform(0, 6.3) if offset is None else offset, gain)
             for _ in range(bm.POLS)]
     commits = dict(commits)
     pend = start_commit if start_commit is not None else setting
@@ -109,7 +109,7 @@ def main():
     record(vectors, rng, 0, 1, (8, 21), nvalid=3)
     add_gaps(vectors, rng, 0.7)
 
-    # after a clear, small constant phases and distances at their limit of 31 per part
+    # after a clear, small constant phases and a noisy 64-QAM record
     rng = np.random.default_rng(53)
     small = []
     record(small, rng, 0, 60, (64, 33), snr=60.0, linewidth=0.0, offset=0.0524)
@@ -145,6 +145,19 @@ def main():
            err=1, nvalid=7)
     add_gaps(vectors, rng, 1.0)
     write([(0, vectors)], outdir, "noise")
+
+    # overshoot beyond the outer levels, error parts at their limit of 127, window sums beyond 17
+    # bits and prefixes that wrap at 21 bits several times per record
+    rng = np.random.default_rng(61)
+    vectors = []
+    record(vectors, rng, 2, 200, (64, 65), snr=16.0, linewidth=1e-4, gain=1.5)
+    record(vectors, rng, 2, 120, (32, 65), commits={50: (64, 33)}, snr=24.0, linewidth=4e-4,
+           gain=2.2)
+    record(vectors, rng, 2, 60, (64, 65), snr=40.0, linewidth=0.0, gain=16.0)
+    record(vectors, rng, 1, 100, (16, 65), snr=18.0, linewidth=2e-4, gain=1.8)
+    record(vectors, rng, 0, 100, (64, 65), snr=20.0, linewidth=1e-4, gain=5.0)
+    add_gaps(vectors, rng, 0.9)
+    write([(0, vectors)], outdir, "limit")
 
     # clears and resets in mid-record, mid-lookahead and right after a record start
     rng = np.random.default_rng(41)
