@@ -210,7 +210,7 @@ output SNR lies 0.1 dB or more below the twin's in either polarization.
      - 15.04 / 14.99
    * - 16-QAM, 18 dB
      - 64
-     - 15.05 / 15.01
+     - 15.06 / 15.00
      - 15.06 / 15.01
    * - 64-QAM, 24 dB
      - 32
@@ -225,6 +225,45 @@ The same file checks that without noise, at 64 test phases, the estimate lies wi
 phase (1.41 degrees) of a carrier phase of 1 to 5 degrees either way, for QPSK and 16-QAM. The
 nearest test phase does not always win, because the rotated symbol r is an integer at 32 per
 level unit, which is about 1.3 degrees at the QPSK radius.
+
+``test_bps_limit.py`` checks the limit of the error parts on 64-QAM, whose symbols beyond the outer
+levels carry most of the phase information. Its records run through the model up to the frequency
+unit with the word held at 0, so a residual frequency reaches the phase search, and the model's
+search is compared with the unquantized search of the twin on the same symbols. Slips are counted
+against the channel's carrier as changes of the nearest quarter turn of the tracking error,
+averaged over blocks of 32 symbols.
+
+* A marginal eye (17 dB over the band, 14 dB at the symbol, checked to within 0.5 dB) with 2e-3
+  turn per symbol, 64 test phases and a window of 33, three records. The model's estimates may lie
+  more than one test index from the unquantized ones (modulo a quarter turn) at most 1.5 times as
+  often as the unquantized search's own estimates move when its input carries two uniform errors
+  of plus or minus 1/64 of the level unit per part, the size of the model's roundings of v and r.
+  The model may slip at most 1.25 times as often as the unquantized search, plus 2.
+* A residual frequency of 1.5e-3 and 2e-3 turn per symbol at 25 dB over the band (22 dB at the
+  symbol) with the default search, four records each. Wherever the unquantized search holds
+  without a slip, and that must be in 12 of the 16 polarizations at least, the model must not
+  slip.
+
+.. list-table:: Marginal eye, both polarizations of three records
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Error parts limited to
+     - Estimates apart
+     - Slips
+     - Unquantized slips
+   * - 127
+     - 0.032
+     - 92
+     - 94
+   * - 31
+     - 0.487
+     - 389
+     - 94
+
+The unquantized estimates move by more than one test index in 0.029 of the symbols with the
+rounding errors added. With the limit at 31 the drift records slip in 13 of the 16
+polarizations, including 12 of the 15 that the unquantized search holds.
 
 Loops
 ~~~~~
