@@ -540,9 +540,8 @@ The unit keeps, per polarization and test index, the running sum of D from the r
 modulo 2**21, and forms ``Sum(k, t)`` as the difference of two such prefixes modulo 2**21, which
 is exact because the sum fits 21 bits. The prefixes of the last 18 vectors are held in RAMs
 (``vn_ram_1r1w``) with one bank per slot, so that the four positions of either window end fall in
-four different banks. Every output vector reads both ends
-in the same clock, so each end has its own copy of the banks. A left end before the record start
-reads as 0.
+four different banks. Every output vector reads both ends in the same clock, so each end has its
+own copy of the banks. A left end before the record start reads as 0.
 
 .. list-table::
    :header-rows: 1
