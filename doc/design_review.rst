@@ -139,6 +139,8 @@ model measurements under ``make test-model``.
        phase of 3 degrees the estimate sat 1.6 to 2.6 degrees off.
      - Accuracy loss
      - Exact squared distances of the error parts capped at 31 (11 bits), window sums of 17 bits.
+       The cap has since been raised to 127 (15 bits, window sums of 21 bits), because at 31 a
+       64-QAM symbol beyond the outer levels had the same distance at every test phase.
      - bps_small_phase (a constant phase of 3 degrees on QPSK and 16-QAM), test_bps_quant in the
        model tests (phases of 1 to 5 degrees, and a quantization cost against the unquantized twin
        of at most 0.1 dB)
