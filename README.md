@@ -215,7 +215,9 @@ modules (vn_adapt_ctl, vn_foe_track, vn_ted_pull, vn_ted_pass, vn_ted_target, vn
 vn_rs_mult) are not yet in `syn/layout/units.txt`. Every row of the ingest, resampler, MIMO filter
 and adaptation engine was measured before the anti-alias filter, the resampler and the MIMO input
 widened to 13 bits, after which the MIMO history of vn_adapt_grad_mimo takes 13 register files
-instead of the 12 listed.
+instead of the 12 listed. The rows of vn_bps_argmin, vn_bps_window and vn_bps_dist are of the
+phase search with 15-bit distances and 21-bit window sums. The worst setup paths of vn_bps_window
+and vn_bps_argmin start at input ports, which the constraints give 1,000 ps of the period.
 
 | Unit or submodule | Cells | Area | Setup WC | Hold WC | Setup BC | Hold BC | Result |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | --- |
@@ -230,7 +232,7 @@ instead of the 12 listed.
 | vn_deskew (ingest) | 37,613 | 5,134 | 753.5 | 82.8 | 1,107.0 | 28.3 | pass |
 | vn_dcgain (ingest) | 54,721 | 7,440 | 104.4 | 82.6 | 308.8 | 28.6 | pass |
 | vn_aaf (ingest) | 233,337 | 32,862 | 173.2 | 74.2 | 798.8 | 23.3 | pass |
-| vn_bps_argmin (phase search, 8 instances) | 5,254 | 556 | 297.4 | 71.2 | 892.6 | 28.6 | pass |
+| vn_bps_argmin (phase search, 8 instances) | 6,435 | 677 | 169.3 | 68.7 | 831.1 | 28.4 | pass |
 | vn_bps_unwrap (phase search) | 311 | 36 | 589.8 | 90.1 | 1,039.5 | 31.2 | pass |
 | vn_carrier_rot (8 instances) | 2,768 | 378 | 534.6 | 72.7 | 1,174.3 | 29.8 | pass |
 | vn_add_tree (MIMO, butterfly) | 533 | 65 | 585.8 | 91.7 | 1,032.7 | 32.1 | pass |
@@ -253,8 +255,8 @@ The modules past 40,000 cells at their only size, laid out whole:
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | --- |
 | vn_rs_buffer (resampler) | 87,285 | 11,536 | 793.7 | 81.5 | 1,119.9 | 29.0 | pass |
 | vn_ted (resampler) | 76,911 | 10,826 | 351.0 | 81.9 | 910.6 | 29.4 | pass |
-| vn_bps_window (phase search, 192 macros) | 81,389 | 29,519 | 395.9 | 44.0 | 919.2 | 19.0 | pass |
-| vn_bps_dist (phase search) | 104,861 | 14,963 | 818.7 | 74.6 | 1,253.0 | 24.5 | pass |
+| vn_bps_window (phase search, 240 macros) | 111,133 | 37,741 | 79.8 | 28.3 | 787.6 | 20.7 | pass |
+| vn_bps_dist (phase search) | 122,931 | 16,960 | 842.8 | 66.2 | 1,222.8 | 25.1 | pass |
 | vn_adapt_grad_drain | 99,446 | 13,433 | 844.9 | 69.2 | 1,151.4 | 24.7 | pass |
 | vn_adapt_grad_mimo (12 macros) | 256,156 | 39,288 | 182.8 | 50.2 | 831.6 | 24.2 | pass |
 | vn_adapt_grad_bfly (28 macros) | 371,179 | 58,441 | 222.2 | 49.7 | 859.8 | 24.3 | pass |
