@@ -68,6 +68,22 @@ def add_gaps(vectors, rng, busy):
         previous_double = current[0] == 64
 
 
+def reach(vectors):
+    """Largest distance, largest window sum of 65 and largest record total of the data symbols."""
+    starts = [k for k, vec in enumerate(vectors) if vec.side["sor"]] + [len(vectors)]
+    largest = [0, 0, 0]
+    for start, stop in zip(starts, starts[1:]):
+        seg = [vec for vec in vectors[start:stop] if not vec.side["flush"] and not vec.side["leadin"]]
+        for pol in range(bm.POLS):
+            sym = np.concatenate([vec.sym[pol] for vec in seg])
+            dist = bm.distances(sym, seg[0].modulation, [True] * len(seg))
+            prefix = np.vstack([np.zeros((1, bm.PHASES), dtype=np.int64), np.cumsum(dist, axis=0)])
+            window = prefix[65:] - prefix[:-65]
+            largest = [max(largest[0], int(dist.max())), max(largest[1], int(window.max())),
+                       max(largest[2], int(prefix[-1].max()))]
+    return largest
+
+
 def write(streams, outdir, name):
     """Each stream after the first is preceded by a clear (or a reset when the wait is
     negative), issued after the given number of clocks."""
@@ -157,6 +173,10 @@ def main():
     record(vectors, rng, 1, 100, (16, 65), snr=18.0, linewidth=2e-4, gain=1.8)
     record(vectors, rng, 0, 100, (64, 65), snr=20.0, linewidth=1e-4, gain=5.0)
     add_gaps(vectors, rng, 0.9)
+    distance, window, total = reach(vectors)
+    if distance < 2 * bm.ERROR_LIMIT**2 or window < 1 << 17 or total < 1 << bm.SUM_BITS:
+        sys.exit(f"limit: largest distance {distance}, window sum {window} and record total {total} "
+                 f"miss the limit, 17 bits or the wrap")
     write([(0, vectors)], outdir, "limit")
 
     # clears and resets in mid-record, mid-lookahead and right after a record start
