@@ -410,7 +410,8 @@ defaults one level deep and can hold the following keys.
      - Coefficient window contents: ``mimo`` is ``identity``, ``zero`` or a 16 x 15 list,
        ``bfly`` is ``center``, ``rrc`` (matched filter on h_xx and h_yy) or a 4 x 31 list of
        real and imaginary pairs, and ``outer`` adds random taps of at most that magnitude, drawn
-       from ``seed``, everywhere except on the main taps.
+       from ``seed``, everywhere except on the main taps. ``gain`` scales the named butterfly
+       taps (1 by default).
    * - ``commits``
      - Commits during the record, in order. Each has ``blk`` (changes over the record's set),
        ``coef_load``, an optional ``host_coef`` written before the commit, and ``block_log2``.
@@ -425,6 +426,8 @@ defaults one level deep and can hold the following keys.
      - Descriptor flag, 1 by default.
    * - ``expect_acq``
      - What the record must reach in the model for its test to cover its point (see below).
+   * - ``expect_bps``
+     - What the model's phase search must show on the record (see below).
 
 Three top-level keys serve the adaptation tests. ``coef_log`` asks for the coefficient monitors'
 logs, ``adapt_status`` for the adaptation registers after every record, and ``coef_readout``
@@ -460,6 +463,15 @@ bit-exactness alone. It can hold the following items.
        exactly.
    * - ``guard_writes``
      - The vectors at which the model's guard writes of the record take effect, exactly.
+
+The record key ``expect_bps`` holds a phase-search test to its point in the same way. It applies
+to a record without commits whose frequency word is held (``foe_mode`` 0). The phase removed from
+each data symbol, the model's phase-search phase plus the NCO phase of ``foe_freq``, is compared
+with the channel's carrier, and a slip is a change of the quarter turn nearest to the error,
+averaged over blocks of 32 symbols. ``slips_most`` (0 by default) bounds the slips of either
+polarization. ``beyond_least`` is the least number of the model's phase-search output symbols,
+over both polarizations, with a part beyond the outer level by more than one level unit (beyond
+8 A for 64-QAM), that is with an error part beyond 32 at the chosen test phase.
 
 Every record starts with the block-class set of its entry, committed while the block is idle.
 Commits inside a record set ``coef_load`` as given, and the record-start set always has it clear.

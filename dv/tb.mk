@@ -59,6 +59,8 @@ TB_TESTS_CI = \
 TB_TESTS_CI += \
   bps_small_phase:mem:bps_small_phase:all \
   bps_small_phase:stream:bps_small_phase:all \
+  bps_overshoot:mem:bps_overshoot:all \
+  bps_overshoot:stream:bps_overshoot:all \
   loop_ppm:mem:loop_ppm:all \
   loop_ppm:stream:loop_ppm:all \
   loop_wrap:mem:loop_wrap:all \

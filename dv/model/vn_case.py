@@ -7,9 +7,11 @@ import sys
 import numpy as np
 
 import vn_adapt
+import vn_bps
 import vn_cal
 import vn_channel
 import vn_config
+import vn_const
 import vn_fixed
 import vn_model
 import vn_pack
@@ -21,7 +23,7 @@ DEC_BASE = 0x03_0000_0000
 REGION_STRIDE = 0x0100_0000
 CASE_KEYS = {"channel", "rec", "blk", "coef_init", "host_coef", "commits", "repeat",
              "irq_on_done", "lag_samples", "expect_acq", "expect_cal",
-             "expect_stage0", "expect_rs_headroom"}
+             "expect_stage0", "expect_rs_headroom", "expect_bps"}
 
 
 def merge(base, extra):
@@ -107,6 +109,7 @@ def host_coefficients(spec, channel):
             taps[15] = 1 << 14
         else:
             raise ValueError(f"unknown butterfly coefficients {bfly}")
+        taps = np.round(taps * float(spec.get("gain", 1.0))).astype(np.int64)
         base = np.zeros((4, 31, 2), dtype=np.int64)
         base[0, :, 0] = taps
         base[2 if bfly == "both_x" else 3, :, 0] = taps
@@ -173,7 +176,8 @@ def plan(case):
                         "commits": commits, "rejects": rejects, "irq_on_done": int(item.get("irq_on_done", 1)),
                         "expect_acq": item.get("expect_acq"), "expect_cal": item.get("expect_cal"),
                         "expect_stage0": item.get("expect_stage0"),
-                        "expect_rs_headroom": item.get("expect_rs_headroom")})
+                        "expect_rs_headroom": item.get("expect_rs_headroom"),
+                        "expect_bps": item.get("expect_bps")})
     return records
 
 
@@ -705,6 +709,8 @@ def check_acq_points(report, record, entry, result, placed):
                             counts)
 
 
+BPS_SLIP_BLOCK = 32
+
 # range of the resampler's input samples
 SAMP_MIN = -2048
 SAMP_MAX = 2047
@@ -729,6 +735,46 @@ def check_rs_headroom(report, record, entry, result):
         if beyond < least:
             report.mismatch(record, "expect_rs_headroom", f"{name} samples outside {SAMP_MIN} to {SAMP_MAX}",
                             f"at least {least}", beyond)
+
+
+def check_bps_tracking(report, record, entry, result):
+    # the model's own phase search against the channel's carrier, with the frequency word held,
+    # and the symbols it leaves beyond the outer level by more than one level unit
+    wanted = entry.get("expect_bps")
+    if not wanted:
+        return
+    if entry["blk"]["foe_mode"] != 0 or entry["commits"]:
+        report.mismatch(record, "expect_bps", "settings", "frequency word held, no commit", "other")
+        return
+    channel = entry["channel"]
+    bps = result.streams["bps"]
+    data = bps.data_mask()
+    nvalid = bps.side["nvalid"][data]
+    valid = np.arange(4)[None, :] < ((nvalid + 1) // 2)[:, None]
+    t = np.arange(int(valid.sum()))
+    word = vn_fixed.wrap(entry["blk"]["foe_freq"], 32)
+    truth = 2 * np.pi * (float(channel["freq_offset"]) - word / 2.0**32) * t + float(channel["phase"])
+    modulation = entry["rec_cfg"]["modulation"]
+    unit = vn_const.LEVEL_UNIT[vn_const.mod_name(modulation)]
+    levels = vn_bps.LEVELS[vn_bps.modulation_code(modulation)]
+    slips = []
+    beyond = 0
+    for pol in range(2):
+        removed = bps.data["phase"][data][:, pol, :][valid] * 2 * np.pi / 65536
+        error = np.unwrap(removed) - truth
+        blocks = len(error) // BPS_SLIP_BLOCK
+        quarter = np.round(error[:blocks * BPS_SLIP_BLOCK].reshape(blocks, -1).mean(axis=1) / (np.pi / 2))
+        slips.append(int(np.count_nonzero(np.diff(quarter))))
+        parts = bps.data["sym"][data][:, pol][valid]
+        beyond += int(np.count_nonzero(np.any(np.abs(parts) > levels * unit, axis=-1)))
+    print(f"record {record}: phase search slips {slips[0]} / {slips[1]} (X / Y), {beyond} symbols "
+          f"beyond the outer level by more than {unit}")
+    if max(slips) > int(wanted.get("slips_most", 0)):
+        report.mismatch(record, "expect_bps", "slips of the model's phase search",
+                        f"at most {wanted.get('slips_most', 0)}", slips)
+    if beyond < max(1, int(wanted["beyond_least"])):
+        report.mismatch(record, "expect_bps", "symbols beyond the outer level", f"at least {wanted['beyond_least']}",
+                        beyond)
 
 
 def cal_load_points(settings, e):
@@ -1185,6 +1231,7 @@ def check(case_path, sim_dir, build, limit, monitors):
         check_acq_points(report, index, entry, result, placed)
         check_cal_readout(report, index, entry, adapt)
         check_rs_headroom(report, index, entry, result)
+        check_bps_tracking(report, index, entry, result)
         if "stage" in result.adapt:
             before = (result.adapt["stage_vidx"], acq_status(result.adapt) & 0x7700)
         if "adapt_snap_vidx" in adapt or index in case.get("coef_readout", []):

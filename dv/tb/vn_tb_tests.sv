@@ -244,7 +244,7 @@ package vn_tb_tests_pkg;
         "stats": stats_test();
         "stats_hw_reset": stats_reset(0);
         "stats_soft_reset": stats_reset(1);
-        "bps_small_phase": data_test(0, 0);
+        "bps_small_phase", "bps_overshoot": data_test(0, 0);
         "loop_ppm", "loop_wrap", "loop_dgd", "loop_foe", "loop_commit", "accuracy", "acquisition",
           "pull_range", "pull_low", "pull_high", "pull_short":
           loop_test();
