@@ -473,11 +473,11 @@ an error of one unit in one part and in both parts the same distance, which lets
 phases tie on a clean signal.
 
 An error part beyond 32 arises only outside the outer levels. The limit lies well above half the
-level spacing because a 64-QAM symbol beyond its outer levels carries most of the phase
-information of 64-QAM. With a limit of 31 such a symbol has the same distance at every test phase
-once it overshoots, and blind-adapted 64-QAM eyes lose lock. With 127 its distance keeps growing
-with its error up to about two level spacings beyond the outer level, which covers the range that
-a marginal eye produces.
+level spacing because a 64-QAM symbol beyond its outer levels carries most of the phase information
+of 64-QAM. A limit below half the level spacing would give such a symbol the same distance at every
+test phase once it overshoots, and blind-adapted 64-QAM eyes would lose lock. With 127 its distance
+keeps growing with its error up to about two level spacings beyond the outer level, which covers the
+range that a marginal eye produces.
 
 When a vector enters with B other than 64 the odd indices are not computed, and
 ``D(2l + 1, t) = D(2l, t)`` for its symbols. This matters only when B changes between 64 and
