@@ -13,6 +13,8 @@ ACQ_TWIN_SETTINGS ?= {}
 ACC_SETTINGS ?= {}
 # oracle run of the twin: cal, freq or both (empty for none)
 ACQ_ORACLE ?=
+# 1 to print where stage 0 and each stage of each attempt end in the twin
+ACQ_STAGES ?= 1
 
 # symbols of each steady-state record of the noise budget
 BUDGET_SYMBOLS ?= 40000
@@ -31,7 +33,8 @@ acquisition: $(TB_OUT)/verilator/mem/stamp
 # the staged acquisition in the double-precision twin, resampler output cached per case
 acquisition-twin:
 	$(PYTHON) dv/model/vn_twin_acq.py --cases $(ACQ_CASES) --first $(ACQ_FIRST) --jobs $(ACQ_JOBS) \
-	  --cache $(TARGETS_OUT)/twin_channels --settings '$(ACQ_TWIN_SETTINGS)' $(if $(ACQ_ORACLE),--oracle $(ACQ_ORACLE))
+	  --cache $(TARGETS_OUT)/twin_channels --settings '$(ACQ_TWIN_SETTINGS)' $(if $(ACQ_ORACLE),--oracle $(ACQ_ORACLE)) \
+	  $(if $(filter 1,$(ACQ_STAGES)),--stages)
 
 # the timing pull-in of the twin on the front end of the acquisition draws: count within one
 # symbol of the channel's ratio and no slip

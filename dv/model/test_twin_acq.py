@@ -6,6 +6,7 @@ import vn_decide
 import vn_prbs
 import vn_targets
 import vn_twin_acq
+import vn_twin_timing
 
 SETTINGS = {"cma_limit": 12, "rde_limit": 0, "foe_block_log2": 7, "foe_blocks": 4, "lock_limit": 40}
 QUEUED = dict(SETTINGS, cma_limit=96, blind_interval=8, blind_delay=32, track_eye=1e-9)
@@ -255,6 +256,161 @@ class TwinAcquisitionTest(unittest.TestCase):
         case = vn_twin_acq.Case(self.record, {"cma_limit": 30, "qam64": {"cma_limit": 9}})
         self.assertEqual(case.s["cma_limit"], 30)
 
+
+
+class TwinTimingHoldTest(unittest.TestCase):
+    # draw 0 (16-QAM, +169 ppm) through the timing loop with the walk and with the target held
+    @classmethod
+    def setUpClass(cls):
+        cls.runs = {}
+        filtered = None
+        for name, blk in (("walk", {}), ("held", {"timing_hold": 1}),
+                          ("provisional", {"timing_hold": 1, "timing_provisional": 6})):
+            entry = vn_twin_timing.planned(0, blk)
+            if filtered is None:
+                filtered, cfg = vn_twin_timing.front_end(entry)
+                channel = entry["channel"]
+                cls.ratio = float(channel["sps"]) * (1.0 + float(channel["ppm"]) * 1e-6)
+            trace = {}
+            vn_twin_timing.timing_loop(filtered, cfg["ratio"], entry["blk"], trace=trace)
+            timing = trace["starts"] / cls.ratio - 4 * np.arange(len(trace["starts"]))
+            cls.runs[name] = (trace, timing[:-1])
+
+    def test_held_timing_stays_at_the_handover(self):
+        # the walk moves the sampling phase by most of a symbol after the handover, the held
+        # target keeps it within 0.15 symbol of where the pull-in left it
+        for name in ("held", "provisional"):
+            trace, timing = self.runs[name]
+            pull = trace["pull"]
+            self.assertEqual(trace["walk_end"], pull)
+            self.assertLess(np.max(np.abs(timing[pull:] - timing[pull])), 0.15, name)
+        trace, timing = self.runs["walk"]
+        self.assertGreater(np.max(np.abs(timing[trace["pull"]:] - timing[trace["pull"]])), 0.5)
+
+    def test_held_record_starts_half_a_symbol_in(self):
+        self.assertAlmostEqual(self.runs["walk"][1][0], 0.0, places=6)
+        self.assertLess(abs(self.runs["held"][1][0] - 0.5), 0.01)
+
+    def test_provisional_rate_part_way_through_the_pull_in(self):
+        # the steps change 6 sub-blocks and the loop delay into the pull-in, towards the final rate
+        nominal = self.runs["held"][0]["steps"][0]
+        trace = self.runs["provisional"][0]
+        steps = trace["steps"]
+        at = 6 * 64 - 1 + vn_twin_timing.DELAY
+        handover = trace["pull"] - 1 + vn_twin_timing.DELAY
+        self.assertTrue(np.all(steps[:at] == nominal))
+        self.assertTrue(np.all(steps[at:handover] == steps[at]))
+        self.assertTrue(np.all(self.runs["held"][0]["steps"][:handover] == nominal))
+        final = np.mean(steps[-4000:]) - nominal
+        self.assertEqual(np.sign(steps[at] - nominal), np.sign(final))
+
+
+class TwinPhaseLimitTest(unittest.TestCase):
+    def test_limit_changes_only_distances_beyond_it(self):
+        rng = np.random.default_rng(9)
+        v = rng.uniform(-12, 12, 20000) + 1j * rng.uniform(-12, 12, 20000)
+        free = vn_twin_acq.phase_distances(v, 8)
+        for limit in (31, 127):
+            clipped = vn_twin_acq.phase_distances(v, 8, limit)
+            top = 7
+            part_re = np.abs(v.real - np.clip(2 * np.floor(v.real / 2) + 1, -top, top))
+            part_im = np.abs(v.imag - np.clip(2 * np.floor(v.imag / 2) + 1, -top, top))
+            beyond = (part_re > limit / 32) | (part_im > limit / 32)
+            self.assertTrue(beyond.any() and (~beyond).any())
+            self.assertTrue(np.array_equal(clipped[~beyond], free[~beyond]), limit)
+            self.assertTrue(np.all(clipped[beyond] < free[beyond]), limit)
+            self.assertLessEqual(np.max(clipped), 2 * (limit / 32) ** 2 + 1e-12)
+
+    def test_limit_reaches_the_phase_search(self):
+        # a limit of 0 makes every test phase alike, so the search stays at its first phase,
+        # where the draw without a limit moves
+        record = vn_twin_acq.front_of(qpsk_case())
+        settings = dict(SETTINGS, cma_limit=4, foe_blocks=1)
+        free = vn_twin_acq.Case(record, settings)
+        clipped = vn_twin_acq.Case(record, dict(settings, bps_limit=0))
+        for case in (free, clipped):
+            case.advance(1500)
+        self.assertTrue(np.all(clipped.bps[:, :4 * 1500] == 0))
+        self.assertTrue(np.any(free.bps[:, :4 * 1500] != 0))
+
+
+class TwinStagedShortLoopTest(unittest.TestCase):
+    # short QPSK record with a short stage 0, the short blind loop and the first stage adapting
+    @classmethod
+    def setUpClass(cls):
+        case = vn_targets.random_case(4)
+        channel = case["records"][0]["channel"]
+        channel.update({"modulation": "qpsk", "snr_db": 14.0, "freq_offset": 0.01, "ppm": 0.0, "symbols": 24000})
+        cls.record = dict(vn_twin_acq.front_of(case), channel=channel)
+        cls.settings = {"cal": 1, "cal_block_log2": 9, "cal_blocks": 3, "cal_iq_log2": 6, "cal_iq_blocks": 4,
+                        "blind_interval": 8, "blind_delay": 32, "cma_limit": 96, "foe_block_log2": 7,
+                        "foe_blocks": 4, "lock_limit": 40}
+        cls.adapting = vn_twin_acq.Case(cls.record, cls.settings)
+        cls.adapting_result = cls.adapting.run()
+        cls.held = vn_twin_acq.Case(cls.record, dict(cls.settings, cal_hold=1))
+        cls.held_result = cls.held.run()
+
+    @staticmethod
+    def blind_changes(case):
+        # vectors of the blind stage at which the first stage changes, with the change
+        start, stop = case.cal_end, case.history[2][0]
+        out = []
+        for k in range(1, len(case.coef_at)):
+            if start < case.coef_at[k] <= stop:
+                change = case.coef_values[k][0] - case.coef_values[k - 1][0]
+                if np.any(change):
+                    out.append((case.coef_at[k], change))
+        return out
+
+    def test_first_stage_adapts_in_the_short_loop(self):
+        changes = self.blind_changes(self.adapting)
+        self.assertGreater(len(changes), 40)
+        mask = self.adapting.mimo_mask(vn_twin_acq.CMA)
+        for at, change in changes:
+            self.assertEqual((at - 32) % 8, 7, at)
+            self.assertFalse(np.any(change[mask == 0]))
+        self.assertEqual(self.blind_changes(self.held), [])
+
+    def test_adapting_first_stage_locks(self):
+        self.assertIsNotNone(self.adapting_result["lock"])
+
+    def test_nearer_candidate_first(self):
+        # ambiguous reads are loaded as read with alias_zero at 0 and as zero at 1
+        for zero in (0, 1):
+            case = vn_twin_acq.Case(self.record, dict(self.settings, alias_zero=zero))
+            case.read_skew = [0.35, -0.28]
+            case.aliases = vn_twin_acq.vn_twin_cal.alias_schedule(case.read_skew, case.s["alias_skew"])
+            self.assertEqual(case.skews(), [0.0, 0.0] if zero else [0.35, -0.28])
+            case.alias_index = 1
+            self.assertAlmostEqual(case.skews()[0], 0.35 - 1.0)
+            self.assertEqual(case.skews()[1], 0.0 if zero else -0.28)
+
+    def test_stage_ends(self):
+        # an alias restart at every timeout: stage 0, then attempts whose stage ends follow the
+        # history and whose lengths run from one restart to the next
+        settings = dict(self.settings, cal_hold=1, cma_limit=48, foe_blocks=2, lock_limit=4, attempts=3,
+                        alias_eye=0)
+        case = vn_twin_acq.Case(dict(self.record, prbs=np.array([0, 1])), settings)
+        case.aliases = [(), (0,), (1,), (0, 1)]
+        result = case.run()
+        stages = result["stages"]
+        self.assertEqual(stages["stage0"], 3 * 512 + 4 * 64)
+        attempts = stages["attempts"]
+        self.assertEqual(len(attempts), 3)
+        starts = [stages["stage0"]] + [restart[0] for restart in result["restarts"]]
+        self.assertEqual([item["start"] for item in attempts], starts)
+        for k, item in enumerate(attempts[:-1]):
+            self.assertEqual(item["length"], starts[k + 1] - starts[k])
+            names = [name for name, _, _ in item["stages"]]
+            self.assertEqual(names, (["cal"] if k else []) + ["blind", "frequency", "dd"])
+            ends = [end for _, _, end in item["stages"]]
+            self.assertEqual(ends[-1], starts[k + 1])
+            self.assertTrue(all(np.diff([item["start"]] + ends) > 0))
+        self.assertEqual(attempts[1]["stages"][0][2], starts[1] + 4 * 64)
+        last = attempts[-1]
+        self.assertFalse(last["ended"])
+        dd = last["stages"][-1][1]
+        self.assertEqual(last["length"], dd + 4 * vn_twin_acq.INTERVAL + vn_twin_acq.DELAY - last["start"])
 
 if __name__ == "__main__":
     unittest.main()

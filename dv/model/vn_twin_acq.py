@@ -31,6 +31,11 @@ BPS_HALF = 16
 
 CAL, CMA, RDE, FOE, DD = 0, 1, 2, 3, 4
 FORMATS = {0: "qpsk", 1: "qam16", 2: "qam64"}
+STAGE_KEYS = {CAL: "cal", CMA: "blind", RDE: "radius", FOE: "frequency", DD: "dd"}
+
+# vectors that stage 0 and one attempt may take, so that four attempts fit in a record
+STAGE0_BUDGET = 3072
+ATTEMPT_BUDGET = 5400
 STAGE_NAMES = {CAL: "first-stage calibration", CMA: "blind CMA", RDE: "blind radius-directed",
                FOE: "frequency acquisition", DD: "decision-directed"}
 
@@ -76,6 +81,9 @@ DEFAULTS = {
     **vn_twin_cal.DEFAULTS,
     "oracle": "",
     "timing_ramp_shift": 0,
+    "timing_hold": 0,
+    "timing_provisional": 0,
+    "bps_limit": None,
 }
 
 # oracle runs: the first stage loaded with the exact inverse of the channel's I-Q skew and
@@ -85,6 +93,7 @@ ORACLES = {"": (False, False), "cal": (True, False), "freq": (False, True), "bot
 
 # the timing loop in front of the adaptive path, part of the cache's file names
 FRONT = "walk"
+TIMING = ("timing_ramp_shift", "timing_hold", "timing_provisional")
 
 
 def timing_front(filtered, ratio, blk, trace=None):
@@ -110,18 +119,22 @@ def front_of_entry(entry):
             "ppm": np.float64(channel["ppm"])}
 
 
-def front(seed, cache=None, ramp_shift=0):
+def front(seed, cache=None, timing=None):
     # resampler output of one acquisition case, kept in the cache folder when one is given; a ramp
-    # shift other than 0 replaces the derived walk of the timing target
-    stem = f"case_{seed}_{FRONT}" + (f"_ramp{ramp_shift}" if ramp_shift else "")
+    # shift other than 0 replaces the derived walk of the timing target, and a held target
+    # replaces the walk
+    timing = {name: int(value) for name, value in (timing or {}).items() if name in TIMING and value}
+    if timing.get("timing_hold"):
+        stem = f"case_{seed}_held" + (f"_prov{timing['timing_provisional']}" if timing.get("timing_provisional") else "")
+    else:
+        ramp = timing.get("timing_ramp_shift")
+        stem = f"case_{seed}_{FRONT}" + (f"_ramp{ramp}" if ramp else "")
+        stem += f"_prov{timing['timing_provisional']}" if timing.get("timing_provisional") else ""
     path = os.path.join(cache, stem + ".npz") if cache else None
     if path and os.path.exists(path):
         with np.load(path) as stored:
             return {name: stored[name] for name in stored.files}
-    case = vn_targets.random_case(seed)
-    if ramp_shift:
-        case["defaults"]["blk"]["timing_ramp_shift"] = int(ramp_shift)
-    out = front_of(case)
+    out = front_of_entry(vn_twin_timing.planned(seed, timing))
     if path:
         os.makedirs(cache, exist_ok=True)
         np.savez(path + ".tmp.npz", **out)
@@ -144,6 +157,18 @@ def inverse_hypothesis(a, b, levels, hypothesis):
     if (hypothesis >> 2) & 1:
         j_q = top - j_q
     return j_i, j_q
+
+
+def phase_distances(v, levels, limit=None):
+    # squared distance of each point to its decision in level units; a limit clips each error part
+    # as the block does, in its units of 1/32 level unit
+    top = levels - 1
+    err_re = np.abs(v.real - np.clip(2 * np.floor(v.real / 2) + 1, -top, top))
+    err_im = np.abs(v.imag - np.clip(2 * np.floor(v.imag / 2) + 1, -top, top))
+    if limit is not None:
+        err_re = np.minimum(err_re, limit / 32)
+        err_im = np.minimum(err_im, limit / 32)
+    return err_re ** 2 + err_im ** 2
 
 
 class Checker:
@@ -470,12 +495,10 @@ class Case:
         s0, s1 = 4 * self.bps_done, 4 * stop
         lo, hi = max(0, s0 - BPS_HALF), min(4 * self.vectors, s1 + BPS_HALF)
         index = np.arange(32) * 2
-        top = self.levels - 1
         for p in range(2):
             v = self.derot[p, lo:hi][None, :] / self.unit * np.exp(-2j * np.pi * index / 256)[:, None]
-            err_re = v.real - np.clip(2 * np.floor(v.real / 2) + 1, -top, top)
-            err_im = v.imag - np.clip(2 * np.floor(v.imag / 2) + 1, -top, top)
-            cum = np.concatenate([np.zeros((32, 1)), np.cumsum(err_re ** 2 + err_im ** 2, axis=1)], axis=1)
+            distance = phase_distances(v, self.levels, self.s["bps_limit"])
+            cum = np.concatenate([np.zeros((32, 1)), np.cumsum(distance, axis=1)], axis=1)
             span = np.arange(s0, s1)
             upper = np.minimum(span + BPS_HALF + 1, 4 * self.vectors) - lo
             lower = np.maximum(span - BPS_HALF, 0) - lo
@@ -953,7 +976,37 @@ class Case:
                 "eye": float(np.mean(eyes)) if eyes else None,
                 "freq_error": float((final - self.true_freq + 0.5) % 1.0 - 0.5),
                 "history": self.history, "restarts": self.restarts, "symbols": 4 * self.vectors,
-                "modulation": self.mod}
+                "modulation": self.mod, "stages": self.stage_ends()}
+
+    def stage_ends(self):
+        # where stage 0 and each stage of each attempt end; an attempt that is still running at the
+        # record's end gets the vector its lock timeout falls at, if it reached decision-directed
+        s = self.s
+        entries = list(self.history)
+        stage0 = None
+        if entries and entries[0][2] == CAL and entries[0][1] == 0:
+            stage0 = entries[1][0] if len(entries) > 1 else self.vectors
+            entries = entries[1:]
+        attempts = []
+        for w, attempt, stage in entries:
+            if not attempts or attempts[-1]["attempt"] != attempt:
+                attempts.append({"attempt": attempt, "start": w, "stages": []})
+            attempts[-1]["stages"].append([STAGE_KEYS[stage], w, None])
+        for k, item in enumerate(attempts):
+            stages = item["stages"]
+            for j in range(len(stages) - 1):
+                stages[j][2] = stages[j + 1][1]
+            ended = k + 1 < len(attempts)
+            item["end"] = attempts[k + 1]["start"] if ended else None
+            if ended:
+                stages[-1][2] = item["end"]
+                item["length"] = item["end"] - item["start"]
+            elif stages[-1][0] == "dd":
+                item["length"] = stages[-1][1] + int(s["lock_limit"]) * self.interval + int(s["delay"]) - item["start"]
+            else:
+                item["length"] = None
+            item["ended"] = ended
+        return {"stage0": stage0, "attempts": attempts}
 
 
 def describe(seed, result):
@@ -979,6 +1032,37 @@ def describe(seed, result):
     return line
 
 
+def stage_line(result):
+    stages = result["stages"]
+    parts = [] if stages["stage0"] is None else [f"stage 0 to {stages['stage0']}"]
+    for item in stages["attempts"]:
+        ends = " ".join(f"{name} {end}" for name, start, end in item["stages"] if end is not None)
+        length = "" if item["length"] is None else f", {item['length']}" + ("" if item["ended"] else " to timeout")
+        parts.append(f"attempt {item['attempt'] + 1} from {item['start']}" + (f": {ends}" if ends else "") + length)
+    return "; ".join(parts)
+
+
+def budget_summary(results):
+    # stage 0 and attempt lengths of a run against the budget
+    stage0 = [r["stages"]["stage0"] for r in results if r["stages"]["stage0"] is not None]
+    ended = [item["length"] for r in results for item in r["stages"]["attempts"] if item["ended"]]
+    planned = [item["length"] for r in results for item in r["stages"]["attempts"]
+               if not item["ended"] and item["length"] is not None]
+    lines = []
+    if stage0:
+        lines.append(f"stage 0 ends by vector {max(stage0)}, {sum(v > STAGE0_BUDGET for v in stage0)} "
+                     f"of {len(stage0)} past {STAGE0_BUDGET}")
+    if ended:
+        lines.append(f"{len(ended)} attempts ended by a restart, {min(ended)} to {max(ended)} vectors, "
+                     f"{sum(v > ATTEMPT_BUDGET for v in ended)} past {ATTEMPT_BUDGET}")
+    if planned:
+        lines.append(f"{len(planned)} last attempts in decision-directed, {min(planned)} to {max(planned)} "
+                     f"vectors to their timeout, {sum(v > ATTEMPT_BUDGET for v in planned)} past {ATTEMPT_BUDGET}")
+    counts = [len(r["stages"]["attempts"]) for r in results]
+    lines.append("attempts per draw: " + ", ".join(f"{n} in {counts.count(n)}" for n in sorted(set(counts))))
+    return lines
+
+
 def cause(result):
     # what a miss is put down to, in this order: a skew loaded more than a quarter symbol from the
     # channel's (the wrong alias, or zero for an ambiguous read), the frequency word, then the eye
@@ -997,8 +1081,7 @@ def cause(result):
 
 def run_case(seed, settings=None, cache=None):
     started = time.time()
-    ramp_shift = int((settings or {}).get("timing_ramp_shift", 0))
-    record = dict(front(seed, cache, ramp_shift), channel=vn_targets.random_case(seed)["records"][0]["channel"])
+    record = dict(front(seed, cache, settings), channel=vn_targets.random_case(seed)["records"][0]["channel"])
     result = Case(record, settings).run()
     result["seconds"] = time.time() - started
     return result
@@ -1012,6 +1095,7 @@ def main(argv=None):
     parser.add_argument("--cache", help="folder for the resampler output of every case")
     parser.add_argument("--settings", default="{}", help="JSON object of settings that replace the defaults")
     parser.add_argument("--seeds", help="comma-separated case numbers in place of --first and --cases")
+    parser.add_argument("--stages", action="store_true", help="print where each stage of each attempt ends")
     parser.add_argument("--oracle", choices=sorted(name for name in ORACLES if name), default="",
                         help="first stage at the channel's inverse (cal), frequency word at its offset (freq) or both")
     args = parser.parse_args(argv)
@@ -1026,12 +1110,16 @@ def main(argv=None):
     total = {0: 0, 1: 0, 2: 0}
     misses = []
     causes = {}
+    results = []
     with concurrent.futures.ProcessPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = [pool.submit(run_case, seed, settings, args.cache) for seed in seeds]
         for seed, future in zip(seeds, futures):
             result = future.result()
             line = describe(seed, result)
             print(f"{line} ({result['seconds']:.0f} s)", flush=True)
+            if args.stages:
+                print(f"  stages of case {seed}: {stage_line(result)}", flush=True)
+            results.append(result)
             total[result["modulation"]] += 1
             if line.split(": ")[1].startswith("locked"):
                 locked[result["modulation"]] += 1
@@ -1043,6 +1131,8 @@ def main(argv=None):
     count = sum(locked.values())
     per_format = ", ".join(f"{names[m]} {locked[m]} of {total[m]}" for m in total if total[m])
     print(f"{count} of {len(seeds)} cases locked within {vn_targets.ACQ_LIMIT} symbols ({per_format})")
+    for line in budget_summary(results):
+        print(line)
     if misses:
         print("misses:")
         for line in misses:

@@ -22,7 +22,9 @@ DELAY = 32
 # pull-in and tracking settings, which a block-class set can override
 TARGET = 0.5
 DEFAULTS = {"timing_pull_sub": 64, "timing_pull_lag": 4, "timing_pull_blocks": 8, "timing_target": TARGET,
-            "timing_ramp_shift": None, "timing_diagonal": 0, "timing_smooth_shift": 6}
+            "timing_ramp_shift": None, "timing_diagonal": 0, "timing_smooth_shift": 6,
+            "timing_hold": 0, "timing_provisional": 0}
+TWIN_ONLY = ("timing_hold", "timing_provisional")
 
 
 def settings(blk, step):
@@ -84,6 +86,10 @@ class Loop:
         self.target = 0.0
         self.walk_end = None
         self.errors = []
+        self.hold = bool(self.cfg["timing_hold"])
+        self.provisional = int(self.cfg["timing_provisional"])
+        self.provisional_rate = 0.0
+        self.provisional_at = None
 
     def limit(self, value):
         return min(max(value, -self.clamp), self.clamp)
@@ -97,10 +103,14 @@ class Loop:
 
         # the target walks from the handover phase to its final value in turns since vector 0,
         # slowly enough for the loop to follow, so the wrapped error never needs a turn count
-        ramp = 2.0 ** -self.cfg["timing_ramp_shift"]
-        self.target += min(max(self.cfg["timing_target"] - self.target, -ramp), ramp)
-        if self.walk_end is None and self.target == self.cfg["timing_target"]:
-            self.walk_end = n
+        if self.hold:
+            if self.walk_end is None:
+                self.walk_end = n
+        else:
+            ramp = 2.0 ** -self.cfg["timing_ramp_shift"]
+            self.target += min(max(self.cfg["timing_target"] - self.target, -ramp), ramp)
+            if self.walk_end is None and self.target == self.cfg["timing_target"]:
+                self.walk_end = n
         now = turns(np.sum(self.weights * self.smooth * np.conj(self.reference)))
         error = (self.target - now + 0.5) % 1.0 - 0.5
         self.errors.append(error)
@@ -111,15 +121,18 @@ class Loop:
         # sub-block sums with no smoother in front
         self.block += tone
         if (n + 1) % self.sub:
-            return 0.0
+            return self.limit(-self.provisional_rate * self.step / 4)
         self.sums.append(self.block)
         self.block = np.zeros(len(PAIRS), dtype=complex)
+        if len(self.sums) == self.provisional and n + 1 < self.pull:
+            self.apply_provisional(n)
         if n + 1 < self.pull:
-            return 0.0
+            return self.limit(-self.provisional_rate * self.step / 4)
 
-        # rotation per vector from the lag products, summed over the entries
+        # rotation per vector from the lag products, summed over the entries, with the rotation
+        # that the provisional rate took out turned back into the later sub-blocks
         lag = self.cfg["timing_pull_lag"]
-        sums = np.array(self.sums)
+        sums = np.array(self.sums) * self.provisional_turn()[:, None]
         lagged = np.sum(self.weights[None, :] * sums[lag:] * np.conj(sums[:-lag]))
         self.rate = turns(lagged) / (lag * self.sub)
 
@@ -129,10 +142,28 @@ class Loop:
 
         # phase now, taken as the turn nearest to the predicted one
         now = turns(np.sum(self.weights * self.smooth * np.conj(self.reference)))
-        predicted = self.rate * (n + 1 - 2 ** self.cfg["timing_smooth_shift"])
+        middle = n + 1 - 2 ** self.cfg["timing_smooth_shift"]
+        predicted = self.rate * middle - self.provisional_rate * max(0, middle - (self.provisional_at or middle))
         self.target = now + np.round(predicted - now)
         self.integ = self.limit(-self.rate * self.step / 4)
         return self.integ
+
+
+    def apply_provisional(self, n):
+        # rate from the sub-blocks so far at half the lag, in effect from the vector DELAY on
+        sums = np.array(self.sums)
+        lag = max(1, len(sums) // 2)
+        lagged = np.sum(self.weights[None, :] * sums[lag:] * np.conj(sums[:-lag]))
+        self.provisional_rate = turns(lagged) / (lag * self.sub)
+        self.provisional_at = n + DELAY
+
+    def provisional_turn(self):
+        # mean phase that the provisional correction removed from each sub-block
+        if self.provisional_at is None:
+            return np.ones(len(self.sums))
+        vectors = np.arange(len(self.sums) * self.sub).reshape(len(self.sums), self.sub)
+        removed = self.provisional_rate * np.maximum(vectors - self.provisional_at, 0).mean(axis=1)
+        return np.exp(2j * np.pi * removed)
 
 
 def timing_loop(samples, ratio, blk, trace=None):
@@ -145,7 +176,9 @@ def timing_loop(samples, ratio, blk, trace=None):
     loop = Loop(step, blk)
     blocks, corrections, starts_all, steps_all = [], [], [], []
     history = np.zeros((4, 3))
-    position, valid = 0.0, 0
+
+    # a held target starts the record half a symbol in, where the walk would have ended
+    position, valid = (step if loop.hold else 0.0), 0
     while not blocks or np.floor(position) < count:
         starts, steps = [], []
         n = len(starts_all)
@@ -184,12 +217,22 @@ def front_end(entry):
     return vn_twin.front_end(data, cfg), cfg
 
 
+def planned(seed, blk=None):
+    # first record of an acquisition draw with block settings that replace the draw's, the
+    # settings that only the twin has applied after planning
+    blk = dict(blk or {})
+    own = {name: blk.pop(name) for name in TWIN_ONLY if name in blk}
+    case = vn_targets.random_case(seed)
+    case["defaults"]["blk"].update(blk)
+    entry = vn_case.plan(case)[0]
+    entry["blk"] = dict(entry["blk"], **own)
+    return entry
+
+
 def study(seed, blk=None):
     # count error, timing against the channel's clock and rate error of one acquisition draw, with
     # block settings that replace those of the draw
-    case = vn_targets.random_case(seed)
-    case["defaults"]["blk"].update(blk or {})
-    entry = vn_case.plan(case)[0]
+    entry = planned(seed, blk)
     filtered, cfg = front_end(entry)
     channel = entry["channel"]
     ratio = float(channel["sps"]) * (1.0 + float(channel["ppm"]) * 1e-6)
