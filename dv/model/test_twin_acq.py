@@ -259,18 +259,20 @@ class TwinAcquisitionTest(unittest.TestCase):
 
 
 class TwinTimingHoldTest(unittest.TestCase):
-    # draw 0 (16-QAM, +169 ppm) through the timing loop with the walk and with the target held
+    # draw 0 (16-QAM, +169 ppm) through the timing loop with the walk and with the target held,
+    # the held loop with 8 and 12 pull-in sub-blocks
     @classmethod
     def setUpClass(cls):
         cls.runs = {}
         filtered = None
         for name, blk in (("walk", {}), ("held", {"timing_hold": 1}),
-                          ("provisional", {"timing_hold": 1, "timing_provisional": 6})):
+                          ("residual", {"timing_hold": 1, "timing_pull_blocks": 12})):
             entry = vn_twin_timing.planned(0, blk)
             if filtered is None:
                 filtered, cfg = vn_twin_timing.front_end(entry)
                 channel = entry["channel"]
                 cls.ratio = float(channel["sps"]) * (1.0 + float(channel["ppm"]) * 1e-6)
+                cls.true_rate = -4 * float(channel["ppm"]) * 1e-6 / (1.0 + float(channel["ppm"]) * 1e-6)
             trace = {}
             vn_twin_timing.timing_loop(filtered, cfg["ratio"], entry["blk"], trace=trace)
             timing = trace["starts"] / cls.ratio - 4 * np.arange(len(trace["starts"]))
@@ -279,11 +281,12 @@ class TwinTimingHoldTest(unittest.TestCase):
     def test_held_timing_stays_at_the_handover(self):
         # the walk moves the sampling phase by most of a symbol after the handover, the held
         # target keeps it within 0.15 symbol of where the pull-in left it
-        for name in ("held", "provisional"):
+        for name in ("held", "residual"):
             trace, timing = self.runs[name]
-            pull = trace["pull"]
-            self.assertEqual(trace["walk_end"], pull)
-            self.assertLess(np.max(np.abs(timing[pull:] - timing[pull])), 0.15, name)
+            handover = trace["handover"]
+            self.assertEqual(handover, trace["pull"] + 63)
+            self.assertEqual(trace["walk_end"], handover)
+            self.assertLess(np.max(np.abs(timing[handover:] - timing[handover])), 0.15, name)
         trace, timing = self.runs["walk"]
         self.assertGreater(np.max(np.abs(timing[trace["pull"]:] - timing[trace["pull"]])), 0.5)
 
@@ -291,18 +294,29 @@ class TwinTimingHoldTest(unittest.TestCase):
         self.assertAlmostEqual(self.runs["walk"][1][0], 0.0, places=6)
         self.assertLess(abs(self.runs["held"][1][0] - 0.5), 0.01)
 
-    def test_provisional_rate_part_way_through_the_pull_in(self):
-        # the steps change 6 sub-blocks and the loop delay into the pull-in, towards the final rate
-        nominal = self.runs["held"][0]["steps"][0]
-        trace = self.runs["provisional"][0]
-        steps = trace["steps"]
-        at = 6 * 64 - 1 + vn_twin_timing.DELAY
-        handover = trace["pull"] - 1 + vn_twin_timing.DELAY
-        self.assertTrue(np.all(steps[:at] == nominal))
-        self.assertTrue(np.all(steps[at:handover] == steps[at]))
-        self.assertTrue(np.all(self.runs["held"][0]["steps"][:handover] == nominal))
-        final = np.mean(steps[-4000:]) - nominal
-        self.assertEqual(np.sign(steps[at] - nominal), np.sign(final))
+    def test_provisional_rate_from_v_p_to_the_handover(self):
+        # the step takes the provisional rate from v_p on and the full rate 32 vectors after the
+        # handover, both against the clock offset
+        for name in ("held", "residual"):
+            trace = self.runs[name][0]
+            steps = trace["steps"]
+            nominal = steps[0]
+            v_p, handover = trace["v_p"], trace["handover"]
+            self.assertEqual(v_p, 3 * 64 + 64)
+            self.assertTrue(np.all(steps[:v_p] == nominal))
+            self.assertTrue(np.all(steps[v_p:handover + vn_twin_timing.DELAY] == steps[v_p]))
+            self.assertAlmostEqual(steps[v_p] - nominal, -trace["provisional"] * nominal / 4)
+            self.assertAlmostEqual(steps[handover + vn_twin_timing.DELAY] - nominal, -trace["rate"] * nominal / 4)
+            self.assertEqual(np.sign(trace["provisional"]), np.sign(self.true_rate))
+
+    def test_residual_rate_needs_the_later_sub_blocks(self):
+        # with 8 sub-blocks and a lag of 4 no pair lies wholly after v_p, with 12 the residual
+        # brings the rate within the pull-in's 81 ppm
+        self.assertEqual(self.runs["held"][0]["residual"], 0.0)
+        trace = self.runs["residual"][0]
+        self.assertNotEqual(trace["residual"], 0.0)
+        self.assertAlmostEqual(trace["rate"], trace["provisional"] + trace["residual"])
+        self.assertLess(abs(trace["rate"] - self.true_rate) / 4, 81e-6)
 
 
 class TwinPhaseLimitTest(unittest.TestCase):

@@ -82,7 +82,7 @@ DEFAULTS = {
     "oracle": "",
     "timing_ramp_shift": 0,
     "timing_hold": 0,
-    "timing_provisional": 0,
+    "timing_pull_blocks": 0,
     "bps_limit": None,
 }
 
@@ -93,7 +93,7 @@ ORACLES = {"": (False, False), "cal": (True, False), "freq": (False, True), "bot
 
 # the timing loop in front of the adaptive path, part of the cache's file names
 FRONT = "walk"
-TIMING = ("timing_ramp_shift", "timing_hold", "timing_provisional")
+TIMING = ("timing_ramp_shift", "timing_hold", "timing_pull_blocks")
 
 
 def timing_front(filtered, ratio, blk, trace=None):
@@ -121,15 +121,14 @@ def front_of_entry(entry):
 
 def front(seed, cache=None, timing=None):
     # resampler output of one acquisition case, kept in the cache folder when one is given; a ramp
-    # shift other than 0 replaces the derived walk of the timing target, and a held target
-    # replaces the walk
+    # shift other than 0 replaces the derived walk of the timing target, a held target replaces
+    # the walk, and a number of pull-in sub-blocks other than 0 replaces the draw's
     timing = {name: int(value) for name, value in (timing or {}).items() if name in TIMING and value}
-    if timing.get("timing_hold"):
-        stem = f"case_{seed}_held" + (f"_prov{timing['timing_provisional']}" if timing.get("timing_provisional") else "")
-    else:
-        ramp = timing.get("timing_ramp_shift")
-        stem = f"case_{seed}_{FRONT}" + (f"_ramp{ramp}" if ramp else "")
-        stem += f"_prov{timing['timing_provisional']}" if timing.get("timing_provisional") else ""
+    stem = f"case_{seed}_" + ("held" if timing.get("timing_hold") else FRONT)
+    if timing.get("timing_ramp_shift") and not timing.get("timing_hold"):
+        stem += f"_ramp{timing['timing_ramp_shift']}"
+    if timing.get("timing_pull_blocks"):
+        stem += f"_pull{timing['timing_pull_blocks']}"
     path = os.path.join(cache, stem + ".npz") if cache else None
     if path and os.path.exists(path):
         with np.load(path) as stored:

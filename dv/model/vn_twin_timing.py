@@ -22,9 +22,8 @@ DELAY = 32
 # pull-in and tracking settings, which a block-class set can override
 TARGET = 0.5
 DEFAULTS = {"timing_pull_sub": 64, "timing_pull_lag": 4, "timing_pull_blocks": 8, "timing_target": TARGET,
-            "timing_ramp_shift": None, "timing_diagonal": 0, "timing_smooth_shift": 6,
-            "timing_hold": 0, "timing_provisional": 0}
-TWIN_ONLY = ("timing_hold", "timing_provisional")
+            "timing_ramp_shift": None, "timing_diagonal": 0, "timing_smooth_shift": 6, "timing_hold": 0}
+TWIN_ONLY = ("timing_hold",)
 
 
 def settings(blk, step):
@@ -86,10 +85,6 @@ class Loop:
         self.target = 0.0
         self.walk_end = None
         self.errors = []
-        self.hold = bool(self.cfg["timing_hold"])
-        self.provisional = int(self.cfg["timing_provisional"])
-        self.provisional_rate = 0.0
-        self.provisional_at = None
 
     def limit(self, value):
         return min(max(value, -self.clamp), self.clamp)
@@ -103,14 +98,10 @@ class Loop:
 
         # the target walks from the handover phase to its final value in turns since vector 0,
         # slowly enough for the loop to follow, so the wrapped error never needs a turn count
-        if self.hold:
-            if self.walk_end is None:
-                self.walk_end = n
-        else:
-            ramp = 2.0 ** -self.cfg["timing_ramp_shift"]
-            self.target += min(max(self.cfg["timing_target"] - self.target, -ramp), ramp)
-            if self.walk_end is None and self.target == self.cfg["timing_target"]:
-                self.walk_end = n
+        ramp = 2.0 ** -self.cfg["timing_ramp_shift"]
+        self.target += min(max(self.cfg["timing_target"] - self.target, -ramp), ramp)
+        if self.walk_end is None and self.target == self.cfg["timing_target"]:
+            self.walk_end = n
         now = turns(np.sum(self.weights * self.smooth * np.conj(self.reference)))
         error = (self.target - now + 0.5) % 1.0 - 0.5
         self.errors.append(error)
@@ -121,18 +112,15 @@ class Loop:
         # sub-block sums with no smoother in front
         self.block += tone
         if (n + 1) % self.sub:
-            return self.limit(-self.provisional_rate * self.step / 4)
+            return 0.0
         self.sums.append(self.block)
         self.block = np.zeros(len(PAIRS), dtype=complex)
-        if len(self.sums) == self.provisional and n + 1 < self.pull:
-            self.apply_provisional(n)
         if n + 1 < self.pull:
-            return self.limit(-self.provisional_rate * self.step / 4)
+            return 0.0
 
-        # rotation per vector from the lag products, summed over the entries, with the rotation
-        # that the provisional rate took out turned back into the later sub-blocks
+        # rotation per vector from the lag products, summed over the entries
         lag = self.cfg["timing_pull_lag"]
-        sums = np.array(self.sums) * self.provisional_turn()[:, None]
+        sums = np.array(self.sums)
         lagged = np.sum(self.weights[None, :] * sums[lag:] * np.conj(sums[:-lag]))
         self.rate = turns(lagged) / (lag * self.sub)
 
@@ -142,28 +130,90 @@ class Loop:
 
         # phase now, taken as the turn nearest to the predicted one
         now = turns(np.sum(self.weights * self.smooth * np.conj(self.reference)))
-        middle = n + 1 - 2 ** self.cfg["timing_smooth_shift"]
-        predicted = self.rate * middle - self.provisional_rate * max(0, middle - (self.provisional_at or middle))
+        predicted = self.rate * (n + 1 - 2 ** self.cfg["timing_smooth_shift"])
         self.target = now + np.round(predicted - now)
         self.integ = self.limit(-self.rate * self.step / 4)
         return self.integ
 
 
-    def apply_provisional(self, n):
-        # rate from the sub-blocks so far at half the lag, in effect from the vector DELAY on
-        sums = np.array(self.sums)
-        lag = max(1, len(sums) // 2)
-        lagged = np.sum(self.weights[None, :] * sums[lag:] * np.conj(sums[:-lag]))
-        self.provisional_rate = turns(lagged) / (lag * self.sub)
-        self.provisional_at = n + DELAY
+def wrap(value):
+    return (value + 0.5) % 1.0 - 0.5
 
-    def provisional_turn(self):
-        # mean phase that the provisional correction removed from each sub-block
-        if self.provisional_at is None:
-            return np.ones(len(self.sums))
-        vectors = np.arange(len(self.sums) * self.sub).reshape(len(self.sums), self.sub)
-        removed = self.provisional_rate * np.maximum(vectors - self.provisional_at, 0).mean(axis=1)
-        return np.exp(2j * np.pi * removed)
+
+def normalized(entries):
+    # the twin's norm16: every set of entries scaled to the same largest part
+    largest = max(np.max(np.abs(entries.real)), np.max(np.abs(entries.imag)))
+    return entries / largest if largest > 0 else entries
+
+
+class HeldLoop(Loop):
+    # pull-in with a provisional rate part-way through and a residual rate after it, then the
+    # target held at the phase of the handover
+
+    def __init__(self, step, blk):
+        super().__init__(step, blk)
+        lag = int(self.cfg["timing_pull_lag"])
+        self.lag1 = (lag + 1) // 2
+        self.v_p = (self.lag1 + 1) * self.sub + 64
+        self.b_q = -(-self.v_p // self.sub)
+        self.handover = self.pull + 63
+        self.ra = 0.0
+        self.r2 = 0.0
+
+    def product(self, b, a):
+        return np.sum(self.weights * self.sums[b] * np.conj(self.sums[a]))
+
+    def update(self, tone):
+        n = self.vector
+        self.vector += 1
+        shift = self.cfg["timing_smooth_shift"]
+        previous = self.smooth
+        self.smooth = self.smooth * (1 - 2.0 ** -shift) + tone
+        if n < self.pull:
+            self.block += tone
+            if (n + 1) % self.sub == 0:
+                self.sums.append(normalized(self.block))
+                self.block = np.zeros(len(PAIRS), dtype=complex)
+                if len(self.sums) == self.lag1 + 1:
+                    self.ra = turns(self.product(self.lag1, 0)) / (self.lag1 * self.sub)
+                if len(self.sums) == self.cfg["timing_pull_blocks"]:
+                    self.pulled()
+        if n < self.handover:
+            return self.limit(-self.ra * self.step / 4) if n >= self.v_p - DELAY else 0.0
+
+        # vector n is measured on the smoothed matrix before its own tones
+        now = turns(np.sum(self.weights * previous * np.conj(self.reference)))
+        if n == self.handover:
+            middle = n - 2 ** shift
+            predicted = self.ra * min(middle, self.v_p) + self.r2 * middle
+            self.target = predicted + wrap(now - predicted)
+            self.walk_end = n
+            self.integ = self.limit(-self.rate * self.step / 4)
+            return self.integ
+        error = wrap(self.target - now) if n >= self.handover + 16 else 0.0
+        self.errors.append(error)
+        self.integ = self.limit(self.integ + error * self.ki)
+        return self.limit(error * self.kp + self.integ)
+
+    def pulled(self):
+        # residual rate from the sub-blocks wholly after v_p, and the reference at vector 0 from
+        # the sub-blocks turned back by the piecewise phase of the two rates
+        lag = int(self.cfg["timing_pull_lag"])
+        blocks = len(self.sums)
+        residual = sum(self.product(b, b - lag) for b in range(self.b_q + lag, blocks))
+        self.r2 = turns(residual) / (lag * self.sub) if blocks > self.b_q + lag else 0.0
+        self.rate = self.ra + self.r2
+        reference = np.zeros(len(PAIRS), dtype=complex)
+        for b in range(blocks):
+            center = b * self.sub + (self.sub - 1) / 2
+            if (b + 1) * self.sub <= self.v_p:
+                phase = self.rate * center
+            elif b * self.sub >= self.v_p:
+                phase = self.ra * self.v_p + self.r2 * center
+            else:
+                continue
+            reference += self.sums[b] * np.exp(-2j * np.pi * phase)
+        self.reference = normalized(reference)
 
 
 def timing_loop(samples, ratio, blk, trace=None):
@@ -173,12 +223,13 @@ def timing_loop(samples, ratio, blk, trace=None):
     step_word = vn_resampler.clamp_step(ratio)
     s_min = max(step_word - int(blk["timing_clamp"]), vn_resampler.STEP_MIN) >> 25
     step, low, high = step_word / 2.0**28, s_min / 8.0, vn_resampler.STEP_MAX / 2.0**28
-    loop = Loop(step, blk)
+    held = bool(blk.get("timing_hold", 0))
+    loop = (HeldLoop if held else Loop)(step, blk)
     blocks, corrections, starts_all, steps_all = [], [], [], []
     history = np.zeros((4, 3))
 
-    # a held target starts the record half a symbol in, where the walk would have ended
-    position, valid = (step if loop.hold else 0.0), 0
+    # a held target starts the record half a symbol in
+    position, valid = (step if held else 0.0), 0
     while not blocks or np.floor(position) < count:
         starts, steps = [], []
         n = len(starts_all)
@@ -206,6 +257,8 @@ def timing_loop(samples, ratio, blk, trace=None):
         trace.update({"starts": np.array(starts_all), "steps": np.array(steps_all), "rate": loop.rate,
                       "errors": np.array(loop.errors), "pull": loop.pull,
                       "walk_end": loop.walk_end})
+        if held:
+            trace.update({"provisional": loop.ra, "residual": loop.r2, "v_p": loop.v_p, "handover": loop.handover})
     return np.concatenate(blocks, axis=1), valid
 
 
