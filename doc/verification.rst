@@ -1326,9 +1326,11 @@ per case and cached in the build folder.
 ``make acquisition-twin ACQ_CASES=200 ACQ_JOBS=2`` runs the draws of ``make acquisition``
 (``random_case`` of ``vn_targets.py``, unchanged) through the twin and prints, per case, the
 symbol of the lock or the stage, attempt and frequency error of the miss, then the count per
-format and the settings used. ``ACQ_TWIN_SETTINGS`` takes a JSON object of settings that
-replace the defaults. A case counts as locked under the rule of ``make acquisition`` (both
-polarizations locked from a symbol before 100,000 to the record's end). One case takes 5 to 20
+format and the settings used. With ``ACQ_STAGES=1``, the default, each case line is followed by
+the vectors at which stage 0 and each stage of each attempt end (see Held timing and the attempt
+budget). ``ACQ_TWIN_SETTINGS`` takes a JSON object of settings that replace the defaults. A case
+counts as locked under the rule of ``make acquisition`` (both polarizations locked from a symbol
+before 100,000 to the record's end). One case takes 5 to 20
 seconds once its resampler output is cached, and about 13 seconds more the first time.
 
 The fourth-power sum of the frequency estimator weights each pair by its own magnitude to the
@@ -2850,6 +2852,370 @@ therefore a magnitude of 1 - ``alias_skew`` - max(e), which is 0.62 symbol at an
 0.2 and the largest read error above, not the 0.8 symbol of the draws. On draws 0 to 199 every
 one of the 72 polarizations beyond half a symbol (in 65 draws) still read above 0.2, so the right
 skew was among the candidates of every draw. Of the 400 polarizations, 238 had an ambiguous read.
+
+Held timing and the attempt budget
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The block's acquisition changes in five ways: the timing target is held from the handover, the phase
+search clips each error part at 127 instead of 31, an ambiguous skew read is loaded as its nearer
+candidate and never as zero, blind adaptation starts only after the handover of the pull-in, and one
+attempt (the imbalance step of an alias restart, blind, frequency acquisition and decision-directed
+up to the lock timeout) takes at most 5,400 vectors. Stage 0 ends by vector 3,072, so stage 0 and
+four attempts fit in the 25,000 vectors of a record. The twin has a setting for each change. All are
+off in ``DEFAULTS`` and every run below sets them. The blind stage of the twin starts after stage 0,
+at vector 3,072, which lies after the handover at vector 831 in every run below.
+
+.. list-table:: Settings of the twin for the changed acquisition
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Setting
+     - Effect
+   * - ``timing_hold``
+     - 1 runs the timing loop of the resampler specification (Closed timing loop, sections
+       Pull-in, Handover and Tracking) in place of the walk: output sample 0 half a symbol in, a
+       provisional rate from vector v_p, a residual rate from the sub-blocks after v_p, and the
+       target held at the phase of the handover vector h. 0 keeps the walk
+   * - ``timing_pull_blocks``
+     - Sub-blocks of the pull-in in place of the draw's (0 keeps the draw's 8)
+   * - ``bps_limit``
+     - Limit of each error part of the phase search's distances in 1/32 of the level unit, as in
+       the block: ``None`` (unlimited, the default), 31 or 127
+   * - ``blind_interval``, ``blind_delay``
+     - 8 and 32 run the blind stages in the short loop, with the first stage adapting from the
+       blind error mapped back through the butterfly's center taps on ``mimo_acq_taps`` taps
+       when ``cal_hold`` is 0
+   * - ``alias_zero``, ``alias_eye``
+     - ``alias_zero`` 0 loads the nearer candidate (the read skew) first, ``alias_eye`` 0 moves
+       the alias schedule on at every timeout
+
+The twin's loop follows the specification in double precision. Each sub-block sum and the reference
+are scaled to the same largest part where the block applies ``norm16``, and the rates, the phases
+and the target are not rounded. The draws set 8 sub-blocks at a lag of 4, for which no pair of
+sub-blocks lies wholly after v_p = 256, so the residual rate is 0 and the rate is the provisional
+one, a single product at a lag of 2. On draws 7 and 10 that rate was 193 and 275 ppm off. Every run
+below therefore sets the specification's reset value of 12 sub-blocks (``timing_pull_blocks`` 12, h
+= 831), which brought these two draws to 22 and 72 ppm. With 12 sub-blocks draw 10 (+191 ppm)
+drifted by 0.83 symbol before the loop took hold, so its symbol count is 1.09 off the channel's
+ratio, beyond the invariant's one symbol. On draw 0 the timing stays within 0.07 symbol of its
+handover value to the record's end, where the walk moves it by 0.91 symbol. Before the specification
+was available the twin used a provisional rate of its own (from six sub-blocks at half the lag),
+which is not kept, and no result below used it.
+
+``make acquisition-twin`` prints after each case where stage 0 and each stage of each attempt end
+(``ACQ_STAGES=1``, the default), and after the summary the longest stage 0, the lengths of the
+attempts that ended in a restart and those of the last attempts up to their lock timeout against the
+budget of 3,072 and 5,400 vectors. An attempt that has not reached the decision-directed stage at
+the record's end has no length.
+
+.. list-table:: Draws 0 to 39 (20 of each format) with the changed acquisition
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Configuration and oracle
+     - 16-QAM
+     - 64-QAM
+     - Total
+   * - Walk of the timing target (stage-0 defaults), no oracle
+     - 19 of 20
+     - 5 of 20
+     - 24 of 40
+   * - Held timing, no oracle
+     - 16 of 20
+     - 6 of 20
+     - 22 of 40
+   * - Held timing, ``cal``
+     - 18 of 20
+     - 13 of 20
+     - 31 of 40
+   * - Held timing, ``freq``
+     - 16 of 20
+     - 9 of 20
+     - 25 of 40
+   * - Held timing, ``both``
+     - 19 of 20
+     - 13 of 20
+     - 32 of 40
+   * - Held timing, phase-search limit 31, no oracle
+     - 15 of 20
+     - 0 of 20
+     - 15 of 40
+   * - Held timing, phase-search limit 31, ``cal``
+     - 18 of 20
+     - 7 of 20
+     - 25 of 40
+   * - Held timing, phase-search limit 31, ``freq``
+     - 16 of 20
+     - 2 of 20
+     - 18 of 40
+   * - Held timing, phase-search limit 31, ``both``
+     - 18 of 20
+     - 8 of 20
+     - 26 of 40
+   * - Held timing, phase-search limit 127, no oracle
+     - 16 of 20
+     - 6 of 20
+     - 22 of 40
+   * - Held timing, phase-search limit 127, ``cal``
+     - 18 of 20
+     - 13 of 20
+     - 31 of 40
+   * - Held timing, phase-search limit 127, ``freq``
+     - 16 of 20
+     - 9 of 20
+     - 25 of 40
+   * - Held timing, phase-search limit 127, ``both``
+     - 19 of 20
+     - 13 of 20
+     - 32 of 40
+   * - Held timing, limit 127, short loop with the first stage adapting, no oracle
+     - 14 of 20
+     - 0 of 20
+     - 14 of 40
+   * - Held timing, limit 127, short loop with the first stage adapting, ``cal``
+     - 20 of 20
+     - 2 of 20
+     - 22 of 40
+   * - Held timing, limit 127, short loop with the first stage adapting, ``freq``
+     - 14 of 20
+     - 0 of 20
+     - 14 of 40
+   * - Held timing, limit 127, short loop with the first stage adapting, ``both``
+     - 19 of 20
+     - 4 of 20
+     - 23 of 40
+   * - The same, nearer candidate first, no oracle
+     - 19 of 20
+     - 0 of 20
+     - 19 of 40
+   * - The same, nearer candidate first, ``cal``
+     - 20 of 20
+     - 2 of 20
+     - 22 of 40
+   * - The same, nearer candidate first, ``freq``
+     - 20 of 20
+     - 1 of 20
+     - 21 of 40
+   * - The same, nearer candidate first, ``both``
+     - 19 of 20
+     - 4 of 20
+     - 23 of 40
+
+Every row ran ``make acquisition-twin ACQ_CASES=40 ACQ_JOBS=2`` with ``ACQ_ORACLE`` set to the row's
+oracle (empty for none) and ``ACQ_TWIN_SETTINGS`` set to the configuration's object:
+
+.. code-block:: none
+
+   walk          '{"cal": 1}'
+   held timing   '{"cal": 1, "timing_hold": 1, "timing_pull_blocks": 12}'
+   limit 31      '{"cal": 1, "timing_hold": 1, "timing_pull_blocks": 12, "bps_limit": 31}'
+   limit 127     '{"cal": 1, "timing_hold": 1, "timing_pull_blocks": 12, "bps_limit": 127}'
+   short loop    '{"cal": 1, "timing_hold": 1, "timing_pull_blocks": 12, "bps_limit": 127, "blind_interval": 8, "blind_delay": 32, "foe_blocks": 4, "lock_limit": 12, "cma_limit": 220, "guard_updates": 110, "cma_shift": 0, "cma_steps": [[75, 1], [150, 2]], "mimo_shift": 1, "qam64": {"acq_taps": 7, "mimo_acq_taps": 5, "cma_limit": 300, "cma_steps": [[150, 1], [225, 2]], "foe_blocks": 3, "lock_limit": 8, "guard_updates": 150, "dd_shift": 5, "mimo_dd_shift": 6}}'
+   nearer first  '{"cal": 1, "timing_hold": 1, "timing_pull_blocks": 12, "bps_limit": 127, "blind_interval": 8, "blind_delay": 32, "foe_blocks": 4, "lock_limit": 12, "cma_limit": 220, "guard_updates": 110, "cma_shift": 0, "cma_steps": [[75, 1], [150, 2]], "mimo_shift": 1, "qam64": {"acq_taps": 7, "mimo_acq_taps": 5, "cma_limit": 300, "cma_steps": [[150, 1], [225, 2]], "foe_blocks": 3, "lock_limit": 8, "guard_updates": 150, "dd_shift": 5, "mimo_dd_shift": 6}, "alias_zero": 0, "alias_eye": 0}'
+
+For example, the last row ran
+
+.. code-block:: none
+
+   make acquisition-twin ACQ_CASES=40 ACQ_JOBS=2 ACQ_ORACLE=both ACQ_TWIN_SETTINGS='{"cal": 1, "timing_hold": 1, "timing_pull_blocks": 12, "bps_limit": 127, "blind_interval": 8, "blind_delay": 32, "foe_blocks": 4, "lock_limit": 12, "cma_limit": 220, "guard_updates": 110, "cma_shift": 0, "cma_steps": [[75, 1], [150, 2]], "mimo_shift": 1, "qam64": {"acq_taps": 7, "mimo_acq_taps": 5, "cma_limit": 300, "cma_steps": [[150, 1], [225, 2]], "foe_blocks": 3, "lock_limit": 8, "guard_updates": 150, "dd_shift": 5, "mimo_dd_shift": 6}, "alias_zero": 0, "alias_eye": 0}'
+
+The held timing alone (the stage-0 defaults otherwise) locks 22 of the 40 draws against 24 with the
+walk. It loses the 16-QAM draws 8, 28 and 36 and the 64-QAM draws 1, 7 and 29, and gains the 64-QAM
+draws 11, 13, 15 and 39. On the three 16-QAM draws the held timing stays within 0.1 symbol of its
+handover value, and it ends 0.07 to 0.42 symbol from where the walk ends, so the sampling phase
+differs but does not move. The cause of the losses was not traced further. A single attempt of the
+defaults still runs to about vector 37,500 before its lock timeout, far past the budget.
+
+The phase-search limit of 31 costs 64-QAM most of its locks (0 of 20 against 6 without an oracle, 7
+against 13 with the first stage at the channel's inverse), because 64-QAM points beyond the outer
+levels then give the same distance at every test phase. The limit of 127 gives the same lock or miss
+as the unlimited search in every draw of the four runs, so the twin's unlimited default stands for
+the changed block.
+
+The short loop with the budget's limits locks 14 of the 20 16-QAM draws, early, but resolves an
+ambiguous skew read only where the first stage learns it, because zero is loaded for such a read and
+an alias restart needs an open eye (``alias_eye`` 0.5). Loading the nearer candidate first and
+moving the alias schedule on at every timeout (``alias_eye`` 0) brings 16-QAM to 19 of 20, the same
+as the walk with the stage-0 defaults, with its locks from symbol 22,036 (median 28,276) against a
+median of 81,548. The locks came in attempts 1 to 4, so the alias restarts resolved skews that the
+first candidate missed. On draws 0 to 19 with an earlier step schedule, ``alias_eye`` 0.5 locked 6
+of the 10 16-QAM draws and 0 locked 9, so every timeout moves the schedule on.
+
+64-QAM locks no draw without an oracle and at most 4 of 20 with both. Its attempt does not open the
+eye within the budget even with the first stage and the frequency word at the channel's values. Of
+the 64-QAM settings tried on the odd draws 1 to 19 with both oracles, the longer blind stage with 7
+butterfly and 5 MIMO taps (300 short updates) and decision-directed step shifts 5 and 6 did best (4
+of 10, against 0 with the 16-QAM blind settings and 11 and 7 taps).
+
+The stage ends below are those of the configuration with the nearer candidate first on draws 0 to
+39, and the runs on draws 0 to 399 gave the same figures. Stage 0 ended at vector 3,072 in every
+draw, and no attempt took more than 5,400 vectors.
+
+.. list-table:: Stage lengths in vectors with the chosen settings
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Stage
+     - 16-QAM
+     - 64-QAM
+   * - Stage 0
+     - 3,072
+     - 3,072
+   * - Imbalance step of an alias restart
+     - 1,024
+     - 1,024
+   * - Blind (220 and 300 short updates)
+     - 1,840 to 1,855
+     - 2,480 to 2,495
+   * - Frequency acquisition (4 and 3 blocks)
+     - 1,312 to 1,368
+     - 928 to 1,080
+   * - Decision-directed up to the lock timeout (12 and 8 updates)
+     - 1,144
+     - 792
+   * - First attempt
+     - 4,311
+     - 4,215
+   * - Attempt after an alias restart
+     - 5,376
+     - 5,376
+
+The first attempt and three alias restarts end by vector 23,511 (64-QAM 23,415), and a fifth attempt
+starts but cannot reach its timeout. The frequency stage takes more than its blocks because a block
+ends on a multiple of 256 vectors and the decision takes effect 96 vectors after the update that
+makes it.
+
+The chosen settings are those of the short loop with the nearer candidate first, given below as twin
+settings and as block fields. They are the only configuration tried that fits the budget and locks
+16-QAM as well as the present defaults, and they leave 64-QAM far short. The twin's ``DEFAULTS``
+keep the present block's settings, with every new setting off.
+
+.. code-block:: json
+
+   {
+     "cal": 1,
+     "timing_hold": 1,
+     "timing_pull_blocks": 12,
+     "bps_limit": 127,
+     "blind_interval": 8,
+     "blind_delay": 32,
+     "foe_blocks": 4,
+     "lock_limit": 12,
+     "cma_limit": 220,
+     "guard_updates": 110,
+     "cma_shift": 0,
+     "cma_steps": [[75, 1], [150, 2]],
+     "mimo_shift": 1,
+     "qam64": {
+       "acq_taps": 7,
+       "mimo_acq_taps": 5,
+       "cma_limit": 300,
+       "cma_steps": [[150, 1], [225, 2]],
+       "foe_blocks": 3,
+       "lock_limit": 8,
+       "guard_updates": 150,
+       "dd_shift": 5,
+       "mimo_dd_shift": 6
+     },
+     "alias_zero": 0,
+     "alias_eye": 0
+   }
+
+.. list-table:: Block fields of the chosen settings (fields not listed as in the records)
+   :header-rows: 1
+   :widths: 40 18 18 24
+
+   * - Field
+     - 16-QAM
+     - 64-QAM
+     - Twin setting
+   * - ``timing_pull_blocks``
+     - 12
+     - 12
+     - ``timing_pull_blocks``
+   * - ``cal_alias_zero``, ``cal_alias_eye``
+     - 0, 0
+     - 0, 0
+     - ``alias_zero``, ``alias_eye``
+   * - ``acq_blind_interval``, ``acq_blind_delay``
+     - 8, 32
+     - 8, 32
+     - ``blind_interval``, ``blind_delay``
+   * - ``adapt_cma_updates``, ``adapt_guard_updates``
+     - 220, 110
+     - 300, 150
+     - ``cma_limit``, ``guard_updates``
+   * - ``adapt_mu_cma_shift``, ``adapt_mu_mimo_shift``
+     - 0, 1
+     - 0, 1
+     - ``cma_shift``, ``mimo_shift``
+   * - ``adapt_cma_step1_updates``, ``adapt_mu_cma_step1_shift``
+     - 75, 1
+     - 150, 1
+     - ``cma_steps``
+   * - ``adapt_cma_step2_updates``, ``adapt_mu_cma_step2_shift``
+     - 150, 2
+     - 225, 2
+     - ``cma_steps``
+   * - ``acq_foe_blocks``, ``adapt_lock_updates``
+     - 4, 12
+     - 3, 8
+     - ``foe_blocks``, ``lock_limit``
+   * - ``acq_bfly_taps``, ``acq_mimo_taps``
+     - 7, 5
+     - 7, 5
+     - ``acq_taps``, ``mimo_acq_taps``
+   * - ``adapt_mu_dd_shift``, ``adapt_mu_mimo_dd_shift``
+     - 7, 7
+     - 5, 6
+     - ``dd_shift``, ``mimo_dd_shift``
+
+``twin_settings`` of ``vn_targets.py`` maps these fields back to the twin settings above, except for
+the register resolution of ``alias_skew``, ``cal_tone_min`` and ``alias_margin``. The held timing
+and the phase-search limit of 127 have no field. The present commit rule rejects a blind delay of 32
+unless the first stage is held or frozen (REJ_ADAPT_INTERVAL), so these fields need the changed
+engine.
+
+.. list-table:: The chosen settings on 200 draws
+   :header-rows: 1
+   :widths: 34 16 34 16
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
+   * - Draws 0 to 199 locked within 100,000 symbols in the twin
+     - at least 196 of 200
+     - 93 of 200 (16-QAM 91 of 100, 64-QAM 2 of 100), target missed. Locks from symbol 22,036
+       (median 32,420), in attempts 1 to 4 (59, 24, 7 and 3 draws)
+     - ``make acquisition-twin ACQ_CASES=200 ACQ_JOBS=2`` with the settings above in
+       ``ACQ_TWIN_SETTINGS``
+   * - Draws 200 to 399, on which no setting was tuned
+     - at least 196 of 200
+     - 92 of 200 (16-QAM 92 of 100, 64-QAM 0 of 100), target missed. The 16-QAM locks from
+       symbol 22,036 (median 31,372), in attempts 1 to 4 (58, 20, 9 and 5 draws)
+     - The same with ``ACQ_FIRST=200``
+
+On draws 0 to 199 the stage-0 defaults lock 122 (16-QAM 93, 64-QAM 29, Results with stage 0), so the
+chosen settings lose 27 64-QAM draws and 2 16-QAM draws against them. Of the 9 16-QAM misses, four
+(74, 110, 176 and 198) locked both polarizations in the decision-directed stage and later lost the
+lock of one, which the twin's controller does not answer with a restart once the attempt has locked.
+Draw 176 lost the lock of Y at vector 24,985, 15 vectors before the record's end. The other five ran
+through all five attempts. Draw 10, whose skews of -0.72 and +0.69 symbol need the fourth entry of
+the alias schedule, reached it in its fourth attempt without a lock.
+
+On draws 200 to 399 the stage-0 defaults lock 122 (16-QAM 87, 64-QAM 35), so the chosen settings
+gain 5 16-QAM draws and lose all 35 64-QAM draws there. Three of the 8 16-QAM misses (264, 270 and
+320) ended with an open eye (0.38) in the decision-directed stage of an attempt before the fifth, as
+the draws that lost their lock above, which was not checked on these draws. Stage 0 ended at vector
+3,072 in all 400 draws. Of the 930 attempts that ended in a restart none took more than 5,376
+vectors, and of the 227 last attempts that reached the decision-directed stage none would have run
+past 5,384 vectors to its timeout.
+
+The 200-draw runs took 757 seconds (draws 0 to 199, the resampler output of draws 40 to 199 computed
+afresh) and 779 seconds (draws 200 to 399, all afresh) with ``ACQ_JOBS=2``. With the resampler
+output cached a draw takes about 3 seconds per job at the defaults and 5 to 7 with the short loop,
+and computing the held timing's output adds about 4.5.
 
 Timing pull-in study in the twin
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
