@@ -2895,9 +2895,13 @@ and the target are not rounded. The draws set 8 sub-blocks at a lag of 4, for wh
 sub-blocks lies wholly after v_p = 256, so the residual rate is 0 and the rate is the provisional
 one, a single product at a lag of 2. On draws 7 and 10 that rate was 193 and 275 ppm off. Every run
 below therefore sets the specification's reset value of 12 sub-blocks (``timing_pull_blocks`` 12, h
-= 831), which brought these two draws to 22 and 72 ppm. With 12 sub-blocks draw 10 (+191 ppm)
-drifted by 0.83 symbol before the loop took hold, so its symbol count is 1.09 off the channel's
-ratio, beyond the invariant's one symbol. On draw 0 the timing stays within 0.07 symbol of its
+= 831), which brought these two draws to 22 and 72 ppm. The provisional rate stays that single
+product, and its error of up to 275 ppm exceeds the 110 ppm that the specification allows it at 220
+ppm. With 12 sub-blocks, ``python3 dv/model/vn_twin_timing.py --cases 40 --jobs 2 --settings
+'{"timing_hold": 1, "timing_pull_blocks": 12}'`` kept the count within one symbol and the timing
+within half a symbol of the start on 36 of draws 0 to 39. Draws 10 and 37 missed the count (1.09 and
+1.01 symbols off), and the timing of draws 13 and 38 ended more than half a symbol from the start,
+where the walk keeps all 200 draws within. On draw 0 the timing stays within 0.07 symbol of its
 handover value to the record's end, where the walk moves it by 0.91 symbol. Before the specification
 was available the twin used a provisional rate of its own (from six sub-blocks at half the lag),
 which is not kept, and no result below used it.
