@@ -3049,7 +3049,12 @@ of the 10 16-QAM draws and 0 locked 9, so every timeout moves the schedule on.
 eye within the budget even with the first stage and the frequency word at the channel's values. Of
 the 64-QAM settings tried on the odd draws 1 to 19 with both oracles, the longer blind stage with 7
 butterfly and 5 MIMO taps (300 short updates) and decision-directed step shifts 5 and 6 did best (4
-of 10, against 0 with the 16-QAM blind settings and 11 and 7 taps).
+of 10, against 0 with the 16-QAM blind settings and 11 and 7 taps). Longer 64-QAM attempts beyond
+the budget, with the other settings chosen below, locked 1 of the 20 64-QAM draws of 0 to 39 at
+6,455 to 7,680 vectors per attempt (400 short blind updates, 6 frequency blocks, 16
+decision-directed updates) and 4 at 11,000 vectors (800, 8 and 24), against 6 for the single attempt
+of the defaults with held timing. The 64-QAM stages of these longer attempts were not searched
+further.
 
 The stage ends below are those of the configuration with the nearer candidate first on draws 0 to
 39, and the runs on draws 0 to 399 gave the same figures. Stage 0 ended at vector 3,072 in every
