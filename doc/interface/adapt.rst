@@ -819,13 +819,12 @@ nor restarts sends nothing.
 
 **Time budget.** The alias schedule needs up to four attempts, so stage 0 and four attempts
 must fit in a record of 100,000 symbols, which has 25,000 data vectors at 2 samples per symbol.
-At the settings of the accuracy and acquisition records (verification section) stage 0 and the
-pull-in end by vector 3,072 (``b <= 3,072``), and one attempt takes at most 5,400 vectors, so the
-fourth attempt ends by vector 3,072 + 4 * 5,400 = 24,672. The attempt is counted from its restart
-vector w to the vector w of the next restart, with the imbalance rerun of an alias restart, the
-blind and frequency stages and the decision-directed stage up to the lock timeout. With K the
-interval of every stage, N the frequency block length in vectors, ``adapt_rde_updates`` 0 and no
-measure threshold set, it is at most
+That holds when stage 0 and the pull-in end by vector 3,072 (``b <= 3,072``) and one attempt takes
+at most 5,400 vectors, because the fourth attempt then ends by vector 3,072 + 4 * 5,400 = 24,672.
+The attempt is counted from its restart vector w to the vector w of the next restart, with the
+imbalance rerun of an alias restart, the blind and frequency stages and the decision-directed
+stage up to the lock timeout. With K the interval of every stage, N the frequency block length
+in vectors, ``adapt_rde_updates`` 0 and no measure threshold set, it is at most
 
 ``T = N_q (L_q + 31) + (adapt_cma_updates + adapt_lock_updates + 1) K + N (acq_foe_blocks + 1) + 188``
 
@@ -833,7 +832,9 @@ The last term holds the decision delays of 96 vectors of the changes to stages 3
 vectors of alignment that the other terms count twice. The first term is zero for an attempt that
 does not begin with an alias restart.
 
-.. list-table:: Settings of the budget
+The table gives the longest stage limits that fit the budget at an interval of 88 vectors.
+
+.. list-table:: Stage limits within the budget
    :header-rows: 1
    :widths: 46 27 27
 
@@ -862,11 +863,16 @@ does not begin with an alias restart.
      -
      - T = 5,326
 
-The pull-in fields of the records must give ``h <= 3,072``. The guarantee covers the schedule of
-the alias list alone. Combinations that need a fifth attempt lie outside it, among them a
-frequency estimate read from the other edge of the range together with a skew flip (the
-frequency alias restart takes an attempt of its own) and a closed-eye restart on top of a double
-flip. A monitor firing restarts early and therefore shortens an attempt.
+The pull-in fields must give ``h <= 3,072``. The guarantee covers the schedule of the alias
+list alone. Combinations that need a fifth attempt lie outside it, among them a frequency
+estimate read from the other edge of the range together with a skew flip (the frequency alias
+restart takes an attempt of its own) and a closed-eye restart on top of a double flip. A monitor
+firing restarts early and therefore shortens an attempt.
+
+Note that with these limits blind adaptation at an interval of 88 does not open the eye of the
+accuracy records, so the accuracy and acquisition records keep longer limits (verification plan,
+Acquisition), and at their settings one attempt exceeds the budget. The budget needs the blind
+stages on the short loop with the first stage adapting, which the engine does not yet support.
 
 Singularity guard and determinant monitor
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

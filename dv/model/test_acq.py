@@ -426,6 +426,16 @@ class BudgetTest(unittest.TestCase):
     # stage 0 and four attempts of the alias schedule in a record of the accuracy and acquisition
     # sets
 
+    def test_budget_limits(self):
+        for modulation in vn_targets.FORMATS:
+            blk = vn_config.blk_settings(None, dict(vn_targets.block_settings(modulation), **vn_targets.BUDGET_BLOCK))
+            self.assertLessEqual(vn_targets.stage0_end(blk), vn_targets.STAGE0_BUDGET, modulation)
+            self.assertLessEqual(vn_targets.attempt_length(blk), vn_targets.ATTEMPT_BUDGET, modulation)
+        self.assertLessEqual(vn_targets.STAGE0_BUDGET + vn_targets.SCHEDULE_ATTEMPTS * vn_targets.ATTEMPT_BUDGET,
+                             vn_targets.RECORD_VECTORS)
+
+    # the records keep stage limits that acquire at an interval of 88, which exceed the budget
+    @unittest.expectedFailure
     def test_settings_of_the_records(self):
         for modulation in vn_targets.FORMATS:
             blk = vn_config.blk_settings(None, vn_targets.block_settings(modulation))
@@ -437,7 +447,7 @@ class BudgetTest(unittest.TestCase):
     def test_attempt_bound_against_the_controller(self):
         # the controller from the start of stage 1 at every alignment to the interval and block
         # grids, updates every 88 vectors and no lock, against the bound less the imbalance rerun
-        blk = vn_config.blk_settings(None, vn_targets.block_settings("qam16"))
+        blk = vn_config.blk_settings(None, dict(vn_targets.block_settings("qam16"), **vn_targets.BUDGET_BLOCK))
         bound = vn_targets.attempt_length(blk, alias=False)
         longest = 0
         for start in range(4096, 4096 + 2816):

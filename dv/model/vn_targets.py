@@ -65,14 +65,14 @@ def stage0_block(settings, modulation):
 
 BLOCK.update(stage0_block(vn_twin_cal.DEFAULTS, "qam16"))
 
-# stage 0 and four attempts of the alias schedule must fit in a record (time budget of the
-# acquisition controller), which takes six imbalance blocks and short stage limits
-BLOCK.update({"cal_iq_blocks": 6, "adapt_cma_updates": 14, "acq_foe_blocks": 4, "adapt_lock_updates": 18})
+# the longest stage limits within the time budget of the acquisition controller at an interval
+# of 88; the model does not acquire the accuracy records with them, so the records keep theirs
+BUDGET_BLOCK = {"cal_iq_blocks": 6, "adapt_cma_updates": 14, "acq_foe_blocks": 4, "adapt_lock_updates": 18}
 FORMATS = {
     "qam16": {},
-    "qam64": {"acq_bfly_taps": 11, "acq_mimo_taps": 7,
-              "adapt_cma_step1_updates": 7, "adapt_mu_cma_step1_shift": 3,
-              "adapt_cma_step2_updates": 10, "adapt_mu_cma_step2_shift": 4,
+    "qam64": {"acq_bfly_taps": 11, "acq_mimo_taps": 7, "adapt_cma_updates": 200, "acq_foe_blocks": 8,
+              "adapt_cma_step1_updates": 100, "adapt_mu_cma_step1_shift": 3,
+              "adapt_cma_step2_updates": 150, "adapt_mu_cma_step2_shift": 4,
               "adapt_mu_dd_shift": 8, "adapt_mu_mimo_dd_shift": 8,
               "cal_alias_eye": stage0_block(vn_twin_cal.DEFAULTS, "qam64")["cal_alias_eye"]},
 }
