@@ -96,7 +96,9 @@ Built and checked at the top level of both builds against the bit-exact referenc
   of c times the partner's taps and a gain factor nudged from zero-lag moments of the first stage's
   output, a weak-tone status and readouts (CAL_STATUS, CAL_SKEW, CAL_X, CAL_Y). The results are
   stored and reloaded at every restart, and skews read near half a symbol give alias candidates
-  that the restarts try in a fixed order. The first stage can be held through the blind stages.
+  that the restarts try in a fixed order, the first attempt taking the read skew itself. Blind
+  adaptation starts no earlier than the timing loop's handover. The first stage can be held
+  through the blind stages.
   Stage 0 is off at reset, and the acquisition and accuracy records enable it.
 - Short blind loop: the blind stages can run at a delay of 32 vectors and intervals down to 8,
   with the error taken at the butterfly output and a butterfly gradient engine of their own, while
@@ -108,7 +110,9 @@ Built and checked at the top level of both builds against the bit-exact referenc
   quarter of the baud rate away after a timeout near the edge of plus or minus one eighth of the
   baud rate. Open, staged, coarse-only and tracking-only modes.
 - Blind phase search with 8 to 64 test phases (64 at half rate), windows of 9 to 65 symbols,
-  exact squared distances, window history in RAM, unwrap and cycle-slip flags.
+  exact squared distances with each error part limited to 127 (so a 64-QAM symbol beyond the
+  outer levels keeps a distance that grows with its error), 21-bit window sums with their history
+  in RAM, unwrap and cycle-slip flags.
 - Gray demapping of QPSK, 16- and 64-QAM, PRBS 7, 15, 23 and 31 checking with self-synchronization
   over 16 hypotheses, and 48-bit counters. A window passes only with 256 or more one bits among
   its checked bits, and a lock on an all-zero seed is refused, so a constant stream never locks.
@@ -194,6 +198,15 @@ Build products go to `build/`. The tools and the commands for them are described
 ## Known issues
 
 Each line is a target not met, a check not run or a weakness found so far.
+
+- The acquisition, accuracy, layout and synthesis figures below and in the results table were
+  measured before the phase search's error limit rose from 31 to 127 and before stage 0 loaded
+  the nearer skew candidate (the register field ALIAS_ZERO is gone), and have not been repeated.
+  The accuracy and acquisition records keep stage limits that exceed the specification's attempt
+  budget of 5,400 vectors, because within it blind adaptation at an interval of 88 does not
+  acquire the accuracy records (`test_acq.BudgetTest`, an expected failure). The timing walk,
+  the single gradient engine and the stored tone reference for kept coefficients are not yet in
+  the design.
 
 - The acquisition target is not met. The staged acquisition with stage 0 and the alias schedule is
   specified, modelled and built in both builds, with its settings as registers at the twin's
