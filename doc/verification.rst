@@ -2856,7 +2856,11 @@ skew was among the candidates of every draw. Of the 400 polarizations, 238 had a
 Held timing and the attempt budget
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The block's acquisition changes in five ways: the timing target is held from the handover, the phase
+The twin runs below try five changes to the block's acquisition. The raised phase-search limit,
+the nearer candidate and the blind start after the handover are in the block. The held timing
+(with a provisional rate in the pull-in) and the attempt budget at the records' settings are not,
+so the twin's held timing follows a pull-in that the specification does not yet state. The
+changes are: the timing target is held from the handover, the phase
 search clips each error part at 127 instead of 31, an ambiguous skew read is loaded as its nearer
 candidate and never as zero, blind adaptation starts only after the handover of the pull-in, and one
 attempt (the imbalance step of an alias restart, blind, frequency acquisition and decision-directed
