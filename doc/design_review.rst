@@ -13,7 +13,9 @@ model and the RTL. Rows 22 to 24 are faults found later in tests of the landed d
 the plan. Their fixes were first built in the twin and are now in the specification, the model and
 the RTL. Rows 30 to 33 came from a reading of the adaptation engine's RTL and row 34 from a review
 of its restart points. Rows 35 and 36 were found by the fixed-point noise budget, row 37 by a unit
-testbench and row 38 by a review of the widened RTL. The tests are described in the verification
+testbench and row 38 by a review of the widened RTL. Rows 39 to 42 came from a reading of the
+held timing, the single gradient engine and the attempt budget in the plan. Only the fix of row 39
+is in the design so far. The tests are described in the verification
 plan. A top-level test runs under ``make test-<name>-mem`` or ``make test-<name>-stream``, and the
 model measurements under ``make test-model``.
 
@@ -386,3 +388,33 @@ model measurements under ``make test-model``.
        smoother's range on every used vector as before.
      - A run of the detector alone over 2**21 vectors of full-scale band-edge input, outside the
        tree, which fired before the fix. No test in the tree runs a record that long.
+   * - 39
+     - X at +0.62 symbol of I-Q skew reads -0.38 and Y at -0.58 reads +0.42. The alias schedule
+       reaches the locking pair on the fourth attempt, but stage 0 and four attempts of 7,000
+       vectors take 31,072 vectors against the 25,000 of a record. An ambiguous read was moreover
+       loaded as zero skew, so the nearer candidate was never tried.
+     - Acquisition target missed by construction
+     - Stage 0 loads the nearer candidate on the first attempt, never zero. The specification
+       states the attempt budget, the stage limits that fit it and the combinations outside it.
+       The records keep longer limits, because within the budget blind adaptation at an interval
+       of 88 does not acquire the accuracy records, so the budget is not met at their settings.
+     - cal_schedule and cal_nearer, both builds, the budget tests of ``test_acq.py`` (the
+       records' settings an expected failure)
+   * - 40
+     - At K = 8 the first stage adapting on 16 filters of 15 taps adds 240 real increments per
+       interval to the butterfly's 88, more than the retire path takes.
+     - Coefficients no longer bit-exact
+     - Not built. The engine still refuses the short delay while the first stage adapts.
+     - acq_blind_short, both builds (the refusal at commit)
+   * - 41
+     - Without the walk, a record that keeps or loads coefficients starts on another half-sample
+       grid than the one they were adapted on.
+     - Kept and loaded coefficients unusable
+     - Not built, because the timing walk is still in the design.
+     - None yet
+   * - 42
+     - A provisional rate applied in the middle of a pull-in block reads about half the rate and
+       loads the integrator short, so the timing passes half a symbol.
+     - Count invariant broken at the ends of the range
+     - Not built, because the provisional rate is not yet in the design.
+     - None yet
