@@ -93,6 +93,15 @@ class TableTest(unittest.TestCase):
         self.assertEqual(len(values), 129 * 15)
         self.assertTrue(np.array_equal(np.array(values).reshape(129, 15), vn_cal.table()))
 
+    def test_negative_delays_mirror_positive_ones(self):
+        table = vn_cal.table()
+        for d in range(65):
+            self.assertTrue(np.array_equal(table[64 - d], table[64 + d][::-1]))
+
+    def test_row_of_the_specification(self):
+        expected = [-7, 35, -105, 246, -502, 981, -2151, 15595, 3107, -1211, 593, -284, 119, -39, 8]
+        self.assertEqual(list(vn_cal.delay_taps(11)), expected)
+
     def test_zero_delay_is_the_unit_tap(self):
         row = vn_cal.delay_taps(0)
         self.assertEqual(row[7], 1 << 14)
