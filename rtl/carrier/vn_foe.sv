@@ -297,6 +297,15 @@ module vn_foe
   assign foe_est_o    = freq_q;
   assign foe_coarse_o = coarse_q;
 
+  // records entered, for the tracking side
+  vn_foe_record_t record_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) record_q <= '0;
+    else if (clear_i) record_q <= '0;
+    else if (sor) record_q <= record_q + 1'b1;
+  end
+
   // block ends, a clock after the vector from the state it left
   logic indexed1_q;
   logic start1_q;
@@ -337,6 +346,7 @@ module vn_foe
     coarse_tag.epoch      = epoch_q;
     coarse_tag.target     = next_vidx + VIDX_W'(FOE_DELAY - 1);
     coarse_tag.start_word = start_q;
+    block.record          = record_q;
     block.vidx            = next_vidx - VIDX_W'(1);
     block.write           = ripe && track_kind;
     block.shift           = FOE_SHIFT_W'(block_log2) + FOE_SHIFT_W'(cfg_q.track_shift);
@@ -360,7 +370,7 @@ module vn_foe
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .clear_i       (clear_i),
-      .flush_i       (sor),
+      .record_i      (record_q),
       .block_valid_i (block_end),
       .block_i       (block),
       .bps_vec_i     (bps_vec_i),

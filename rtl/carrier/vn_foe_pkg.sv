@@ -11,7 +11,13 @@ package vn_foe_pkg;
   localparam int unsigned FOE_LOG2_MIN = 4;
   localparam int unsigned FOE_SHIFT_W = 6;
 
+  // Records are counted modulo 8 at the unit's input and at the phase-search output. The count
+  // tells an earlier record from a later one while fewer than 7 records lie between the two.
+  localparam int unsigned FOE_RECORD_W = 3;
+  localparam int unsigned FOE_RECORD_SPAN = 7;
+
   typedef logic [FOE_EPOCH_W-1:0] vn_foe_epoch_t;
+  typedef logic [FOE_RECORD_W-1:0] vn_foe_record_t;
 
   // settings of the frequency unit, copied per vector
   typedef struct packed {
@@ -41,6 +47,7 @@ package vn_foe_pkg;
 
   // block end for the tracking side
   typedef struct packed {
+    vn_foe_record_t         record;
     logic [VIDX_W-1:0]      vidx;
     logic                   write;
     logic [FOE_SHIFT_W-1:0] shift;

@@ -11,11 +11,10 @@ module vn_foe_track
     // verilator lint_on SYNCASYNCNET
     input logic clear_i,
 
-    // A record start at the unit's input drops the block ends still held. Records do not
-    // overlap, so the phase search has emitted every vector of the record before.
-    input logic          flush_i,
-    input logic          block_valid_i,
-    input vn_foe_block_t block_i,
+    // records counted at the unit's input
+    input vn_foe_record_t record_i,
+    input logic           block_valid_i,
+    input vn_foe_block_t  block_i,
 
     // only valid, the sideband and the phases are used
     // verilator lint_off UNUSEDSIGNAL
@@ -44,6 +43,7 @@ module vn_foe_track
   logic head_empty;
   logic head_full;
   logic head_pop;
+  logic head_drop;
   logic [COUNT_W-1:0] head_count;
 
   vn_fifo_flop #(
@@ -52,23 +52,45 @@ module vn_foe_track
   ) u_blocks (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .clear_i(clear_i || flush_i),
+      .clear_i(clear_i),
       .push_i (block_valid_i),
       .data_i (block_i),
       .full_o (head_full),
-      .pop_i  (head_pop),
+      .pop_i  (head_pop || head_drop),
       .data_o (head),
       .empty_o(head_empty),
       .count_o(head_count)
   );
 
-  // record vector index at the phase-search output
+  // record and vector index at the phase-search output
   logic [VIDX_W-1:0] vidx;
+  logic [VIDX_W-1:0] out_next;
   logic bps_sor;
   logic indexed;
+  vn_foe_record_t out_record_q;
+  vn_foe_record_t out_record;
+  vn_foe_record_t out_age;
+  vn_foe_record_t head_age;
+  logic head_current;
 
   assign bps_sor = bps_vec_i.valid && bps_vec_i.side.sor;
-  assign head_pop = indexed && !head_empty && head.vidx == vidx;
+  assign out_record = bps_sor ? out_record_q + 1'b1 : out_record_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) out_record_q <= '0;
+    else if (clear_i) out_record_q <= '0;
+    else out_record_q <= out_record;
+  end
+
+  // The previous record's vectors still leave the phase search after the next record's first
+  // block ends are queued. A block end is therefore popped only by its own record's vector, and
+  // it is dropped once a later record reaches the output, because the phase search never emits
+  // the flush vectors that the next record start overtakes.
+  assign out_age      = record_i - out_record;
+  assign head_age     = record_i - head.record;
+  assign head_current = !head_empty && head_age == out_age;
+  assign head_drop    = !head_empty && head_age > out_age;
+  assign head_pop     = indexed && head_current && head.vidx == vidx;
 
   vn_foe_vidx u_vidx (
       .clk_i      (clk_i),
@@ -81,8 +103,8 @@ module vn_foe_track
       .vidx_o     (vidx),
       // verilator lint_off PINCONNECTEMPTY
       .in_record_o(),
-      .next_vidx_o()
       // verilator lint_on PINCONNECTEMPTY
+      .next_vidx_o(out_next)
   );
 
   // unwrap steps, the phase before a record being 0
@@ -249,9 +271,70 @@ module vn_foe_track
     result_o.epoch <= round_block_q.epoch;
   end
 
-  `VN_ASSERT(foe_track_no_missed_block, indexed && !head_empty |-> head.vidx >= vidx)
-  `VN_ASSERT(foe_track_block_room, block_valid_i && !flush_i |-> !head_full)
+  `VN_ASSERT(foe_track_no_missed_block, indexed && head_current |-> head.vidx >= vidx)
+  `VN_ASSERT(foe_track_block_room, block_valid_i |-> !head_full)
+  `VN_ASSERT(foe_track_record_span, out_age < vn_foe_record_t'(FOE_RECORD_SPAN))
   `VN_ASSERT_KNOWN(foe_track_valid_known, result_valid_o)
   `VN_COVER(foe_track_cover_depth, head_count == COUNT_W'(BLOCK_DEPTH - 1))
+  `VN_COVER(foe_track_cover_wait, !head_empty && head_age < out_age)
+  `VN_COVER(foe_track_cover_drop, head_drop)
+
+`ifndef SYNTHESIS
+  // block ends with whole record numbers, checked apart from the tags
+  vn_foe_record_t record_last_q;
+  int unsigned in_count_q, out_count_q;
+  int unsigned in_count, out_count;
+  int unsigned shadow_head;
+  logic [VIDX_W-1:0] reached_q, reached;
+  logic shadow_empty;
+  // verilator lint_off UNUSEDSIGNAL
+  logic shadow_full;
+  logic [COUNT_W-1:0] shadow_count;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign in_count  = in_count_q + int'(vn_foe_record_t'(record_i - record_last_q));
+  assign out_count = out_count_q + int'(bps_sor);
+  assign reached   = bps_sor ? out_next : reached_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_last_q <= '0;
+      in_count_q    <= 0;
+      out_count_q   <= 0;
+      reached_q     <= '0;
+    end else if (clear_i) begin
+      record_last_q <= '0;
+      in_count_q    <= 0;
+      out_count_q   <= 0;
+      reached_q     <= '0;
+    end else begin
+      record_last_q <= record_i;
+      in_count_q    <= in_count;
+      out_count_q   <= out_count;
+      reached_q     <= reached;
+    end
+  end
+
+  vn_fifo_flop #(
+      .WIDTH(32),
+      .DEPTH(BLOCK_DEPTH)
+  ) u_shadow (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(clear_i),
+      .push_i (block_valid_i),
+      .data_i (in_count),
+      .full_o (shadow_full),
+      .pop_i  (head_pop || head_drop),
+      .data_o (shadow_head),
+      .empty_o(shadow_empty),
+      .count_o(shadow_count)
+  );
+
+  // a pop belongs to the output's record, and a drop to the record before it, unreached
+  `VN_ASSERT(foe_track_pop_record, head_pop |-> !shadow_empty && shadow_head == out_count)
+  `VN_ASSERT(foe_track_drop_record,
+             head_drop |-> !shadow_empty && shadow_head + 1 == out_count && head.vidx >= reached)
+`endif
 
 endmodule

@@ -178,9 +178,34 @@ def track_test(rng):
     return stream
 
 
+def records_test(rng):
+    # Records back to back with blocks of 16 vectors. The next record's lead-in slots push the
+    # flush vectors of a short record out of the phase search after its own block end 15 is queued.
+    stream = Stream()
+    stream.modulation(0)
+    for shift in range(4):
+        stream.set_act(mode=3, freq=3000 * shift, log2=4, shift=shift)
+        record(stream, rng, 13, 0, 0.0, leadin=3, flush=8, gaps=0.0, drift=2.5, last_nvalid=6)
+        record(stream, rng, 100, 0, 0.0, leadin=3, flush=8, gaps=0.0, drift=-1.5)
+
+    # flush vector 15 of a record with blocks of 32 vectors is no block end of its own
+    stream.set_act(mode=3, freq=0, log2=5, shift=2)
+    record(stream, rng, 13, 0, 0.0, leadin=3, flush=8, gaps=0.0, drift=2.0)
+    stream.set_act(mode=3, freq=0, log2=4, shift=2)
+    record(stream, rng, 100, 0, 0.0, leadin=3, flush=8, gaps=0.0, drift=-1.0)
+
+    # flush vectors 28 to 30 leave after that block end, and block end 31 never leaves
+    stream.set_act(mode=3, freq=0, log2=0, shift=1)
+    record(stream, rng, 28, 0, 0.0, leadin=3, flush=8, gaps=0.0, drift=3.0)
+    record(stream, rng, 100, 0, 0.0, leadin=3, flush=8, gaps=0.0, drift=-2.0)
+    record(stream, rng, 60, 0, 0.0, leadin=3, flush=8, gaps=0.2, drift=1.0)
+    return stream
+
+
 def main(folder):
     os.makedirs(folder, exist_ok=True)
-    for name, build in (("coarse", coarse_test), ("staged", staged_test), ("track", track_test)):
+    for name, build in (("coarse", coarse_test), ("staged", staged_test), ("track", track_test),
+                        ("records", records_test)):
         build(np.random.default_rng(len(name) * 7919)).write(folder, name)
 
 

@@ -7,7 +7,6 @@ module tb_foe;
   // frequency unit and phase search together, from a vector to the search's output
   localparam int unsigned SEARCH_DELAY = 29;
   localparam int unsigned LOOKAHEAD = 8;
-  localparam int unsigned RECORD_MAX = 4096;
 
   logic                                         clk_i = 1'b0;
   logic                                         rst_ni = 1'b0;
@@ -41,13 +40,12 @@ module tb_foe;
       .foe_coarse_o(foe_coarse)
   );
 
-  // phase search stand-in: record vector n leaves when vector n + 8 has entered, and the
-  // sor vector with the 7 after it push lead-in slots out
+  // phase search stand-in: every vector, lead-in slots included, enters a line of 8 and pushes
+  // out the vector that entered 8 places before it, and a sor vector clears the line to lead-in
+  // slots
   vn_vec_bps_t search_q[SEARCH_DELAY];
   vn_vec_bps_t search_in;
-  vn_side_t record_side[RECORD_MAX];
-  logic [NUM_POL-1:0][VEC_SYMBOLS-1:0][PHASE_W-1:0] record_phase[RECORD_MAX];
-  int record_index = -1;
+  vn_vec_bps_t line[LOOKAHEAD];
 
   always_ff @(posedge clk_i) begin
     search_q[0] <= search_in;
@@ -129,6 +127,7 @@ module tb_foe;
     acq_event = '0;
     vec_in    = '0;
     search_in = '0;
+    for (int d = 0; d < LOOKAHEAD; d++) line[d] = leadin_out();
     repeat (4) @(posedge clk_i);
     rst_ni = 1'b1;
     @(posedge clk_i);
@@ -168,6 +167,7 @@ module tb_foe;
         "V": begin
           vn_vec_ceq_t vec;
           vn_vec_bps_t out;
+          vn_vec_bps_t entry;
           for (int k = 0; k < SIDE_N; k++) void'($fscanf(stim_fd, "%d", side_fields[k]));
           for (int k = 0; k < SYM_N; k++) void'($fscanf(stim_fd, "%d", values[k]));
           for (int k = 0; k < SLOT_N; k++) void'($fscanf(stim_fd, "%d", phases[k]));
@@ -183,20 +183,21 @@ module tb_foe;
           end
 
           // what the phase search emits as this vector enters it
-          out = leadin_out();
+          entry = '0;
+          entry.valid = 1'b1;
+          entry.side = vec.side;
           if (!vec.side.leadin) begin
-            record_index = vec.side.sor ? 0 : record_index + 1;
-            record_side[record_index] = vec.side;
             for (int p = 0; p < NUM_POL; p++) begin
               for (int s = 0; s < VEC_SYMBOLS; s++) begin
-                record_phase[record_index][p][s] = PHASE_W'(phases[p*VEC_SYMBOLS+s] << 8);
+                entry.phase[p][s] = PHASE_W'(phases[p*VEC_SYMBOLS+s] << 8);
               end
             end
-            if (record_index >= LOOKAHEAD) begin
-              out.side  = record_side[record_index-LOOKAHEAD];
-              out.phase = record_phase[record_index-LOOKAHEAD];
-            end
           end
+          out = vec.side.sor ? leadin_out() : line[LOOKAHEAD-1];
+          for (int d = LOOKAHEAD - 1; d > 0; d--) begin
+            line[d] = vec.side.sor ? leadin_out() : line[d-1];
+          end
+          line[0] = entry;
 
           vec_in    = vec;
           search_in = out;
