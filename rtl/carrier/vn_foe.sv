@@ -35,6 +35,7 @@ module vn_foe
   localparam int unsigned HOLD_W = $clog2(FOE_INIT_HOLD + 1);
   localparam logic [HOLD_W-1:0] HOLD_DONE = HOLD_W'(FOE_INIT_HOLD);
   localparam int unsigned EVENT_DEPTH = 4;
+  localparam int unsigned EVENT_LAG = 8;
   localparam int unsigned RESULT_DEPTH = 4;
   localparam int unsigned EVENT_COUNT_W = $clog2(EVENT_DEPTH + 1);
   localparam int unsigned RESULT_COUNT_W = $clog2(RESULT_DEPTH + 1);
@@ -98,6 +99,41 @@ module vn_foe
     end
   end
 
+  // records entered
+  vn_foe_record_t record_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) record_q <= '0;
+    else if (clear_i) record_q <= '0;
+    else if (sor) record_q <= record_q + 1'b1;
+  end
+
+  // record of the controller's events
+  // The controller sends a record's last decisions up to the clock after the next sor leaves the
+  // phase search, long after that sor has entered this unit. Its first decision for the new
+  // record comes 16 clocks or more after that sor leaves, because the first interval ends at
+  // vector 7 or later and an error is formed 8 clocks after its vector leaves. An event is
+  // therefore counted to the record that the phase search emitted EVENT_LAG clocks earlier, and
+  // it is dropped once a later record has begun to enter.
+  logic [EVENT_LAG-1:0] out_sor_q;
+  vn_foe_record_t event_record_q;
+  logic event_push;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_sor_q      <= '0;
+      event_record_q <= '0;
+    end else if (clear_i) begin
+      out_sor_q      <= '0;
+      event_record_q <= '0;
+    end else begin
+      out_sor_q <= {out_sor_q[EVENT_LAG-2:0], bps_vec_i.valid && bps_vec_i.side.sor};
+      if (out_sor_q[EVENT_LAG-1]) event_record_q <= event_record_q + 1'b1;
+    end
+  end
+
+  assign event_push = acq_event_i.valid && event_record_q == record_q;
+
   // controller events, applied at their vector
   // verilator lint_off UNUSEDSIGNAL
   vn_acq_event_t event_head;
@@ -118,7 +154,7 @@ module vn_foe
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .clear_i(clear_i || sor),
-      .push_i (acq_event_i.valid),
+      .push_i (event_push),
       .data_i (acq_event_i),
       .full_o (event_full),
       .pop_i  (event_due),
@@ -296,15 +332,6 @@ module vn_foe
 
   assign foe_est_o    = freq_q;
   assign foe_coarse_o = coarse_q;
-
-  // records entered, for the tracking side
-  vn_foe_record_t record_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) record_q <= '0;
-    else if (clear_i) record_q <= '0;
-    else if (sor) record_q <= record_q + 1'b1;
-  end
 
   // block ends, a clock after the vector from the state it left
   logic indexed1_q;
@@ -486,9 +513,9 @@ module vn_foe
   assign vec_o.sym   = sym_out;
 
   `VN_ASSERT_KNOWN(foe_valid_known, vec_o.valid)
-  `VN_ASSERT(foe_event_in_time,
-             acq_event_i.valid && in_record |-> acq_event_i.vidx >= next_vidx)
-  `VN_ASSERT(foe_event_room, acq_event_i.valid && !sor |-> !event_full)
+  `VN_ASSERT(foe_event_in_time, event_push && in_record |-> acq_event_i.vidx >= next_vidx)
+  `VN_ASSERT(foe_event_room, event_push && !sor |-> !event_full)
+  `VN_ASSERT(foe_event_lag, acq_event_i.valid |-> out_sor_q[EVENT_LAG-1:1] == '0)
   `VN_ASSERT(foe_event_not_missed, indexed && !event_empty |-> event_head.vidx >= vidx)
   `VN_ASSERT(foe_coarse_not_missed,
              indexed && !coarse_empty && coarse_live |-> coarse_head.vidx >= vidx)
@@ -502,6 +529,7 @@ module vn_foe
   `VN_COVER(foe_cover_alias, restart && event_head.timeout && restart_word != plain_word_q)
   `VN_COVER(foe_cover_stale, !coarse_empty && !coarse_live)
   `VN_COVER(foe_cover_events, event_count > EVENT_COUNT_W'(1))
+  `VN_COVER(foe_cover_event_dropped, acq_event_i.valid && !event_push)
   `VN_COVER(foe_cover_coarse_depth, coarse_count > RESULT_COUNT_W'(1))
   `VN_COVER(foe_cover_track_depth, track_count > RESULT_COUNT_W'(1))
   `VN_ASSERT(foe_latency, vec_i.valid && !clear_i ##1 !clear_i [* LATENCY] |-> vec_o.valid)

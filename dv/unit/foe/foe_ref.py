@@ -60,6 +60,7 @@ class FoeRef:
         self.modulation = modulation
         self.cfg = {"mode": 0, "freq": 0, "log2": 0, "shift": 0, "margin": 0}
         self.in_record = False
+        self.records = 0
         self.next = 0
         self.stage = 0
         self.attempt = 0
@@ -75,8 +76,10 @@ class FoeRef:
         self.prior = [0, 0]
         self.span = 0
 
-    def push_event(self, event):
-        self.events.append(event)
+    def push_event(self, event, record):
+        # an event of a record that has ended at the unit's input is dropped
+        if record == self.records:
+            self.events.append(event)
 
     def restart_word(self, timeout):
         c, margin, freq = self.coarse, self.cfg["margin"], self.cfg["freq"]
@@ -101,6 +104,7 @@ class FoeRef:
             self.cfg = dict(act)
         if sor:
             self.events = []
+            self.records += 1
         if init:
             self.hold = 0
         elif sor:

@@ -44,9 +44,10 @@ class Stream:
         if clocks:
             self.lines.append(f"G {clocks}")
 
-    def event(self, vidx, stage, attempt=0, restart=0, timeout=0):
+    def event(self, vidx, stage, attempt=0, restart=0, timeout=0, earlier=False):
+        # earlier marks a decision of the record before the one entering
         self.ref.push_event({"vidx": vidx, "stage": stage, "attempt": attempt, "restart": restart,
-                             "timeout": timeout})
+                             "timeout": timeout}, self.ref.records - int(earlier))
         self.lines.append(f"E {vidx} {stage} {attempt} {restart} {timeout}")
 
     def vector(self, side, sym, phases):
@@ -141,7 +142,7 @@ def staged_test(rng):
     stream.modulation(1)
     stream.set_act(mode=1, freq=0, log2=5, shift=1)
     events = {
-        30: [{"vidx": 40, "stage": 3}],
+        50: [{"vidx": 60, "stage": 3}],
         190: [{"vidx": 200, "stage": 4}],
         400: [{"vidx": 420, "stage": 1, "attempt": 1, "restart": 1, "timeout": 1}],
         480: [{"vidx": 500, "stage": 3, "attempt": 1}],
@@ -153,14 +154,14 @@ def staged_test(rng):
     record(stream, rng, 900, 1, 0.1232, snr_db=22, events=events, commits=commits)
     stream.set_act(mode=1, freq=0, log2=4, shift=0, margin=1 << 30)
     events = {
-        10: [{"vidx": 20, "stage": 3}],
-        60: [{"vidx": 70, "stage": 4}],
-        100: [{"vidx": 110, "stage": 1, "attempt": 1, "restart": 1, "timeout": 0}],
-        120: [{"vidx": 130, "stage": 3, "attempt": 1}],
-        150: [{"vidx": 160, "stage": 4, "attempt": 1}],
-        170: [{"vidx": 180, "stage": 1, "attempt": 2, "restart": 1, "timeout": 1}],
+        50: [{"vidx": 60, "stage": 3}],
+        100: [{"vidx": 110, "stage": 4}],
+        140: [{"vidx": 150, "stage": 1, "attempt": 1, "restart": 1, "timeout": 0}],
+        160: [{"vidx": 170, "stage": 3, "attempt": 1}],
+        190: [{"vidx": 200, "stage": 4, "attempt": 1}],
+        210: [{"vidx": 220, "stage": 1, "attempt": 2, "restart": 1, "timeout": 1}],
     }
-    record(stream, rng, 260, 1, -0.05, snr_db=25, events=events, last_nvalid=3)
+    record(stream, rng, 300, 1, -0.05, snr_db=25, events=events, last_nvalid=3)
     return stream
 
 
@@ -202,10 +203,30 @@ def records_test(rng):
     return stream
 
 
+def events_test(rng):
+    # Each record's last decision reaches the unit after the next record has begun to enter, and
+    # before that record's sor leaves the phase search, as the controller sends it.
+    stream = Stream()
+    stream.modulation(0)
+    stream.set_act(mode=1, freq=0, log2=4, shift=1)
+    events = {80: [{"vidx": 120, "stage": 3}], 200: [{"vidx": 240, "stage": 4}]}
+    record(stream, rng, 300, 0, 0.02, snr_db=20, gaps=0.0, events=events)
+
+    events = {3: [{"vidx": 390, "stage": 1, "attempt": 1, "restart": 1, "earlier": True}],
+              90: [{"vidx": 130, "stage": 3}], 220: [{"vidx": 260, "stage": 4}]}
+    record(stream, rng, 400, 0, -0.03, snr_db=20, gaps=0.0, events=events)
+
+    stream.set_act(mode=1, freq=1 << 20, log2=5, shift=1)
+    events = {5: [{"vidx": 480, "stage": 1, "attempt": 1, "restart": 1, "timeout": 1, "earlier": True}],
+              100: [{"vidx": 140, "stage": 3}], 250: [{"vidx": 290, "stage": 4}]}
+    record(stream, rng, 500, 0, 0.05, snr_db=20, gaps=0.3, events=events)
+    return stream
+
+
 def main(folder):
     os.makedirs(folder, exist_ok=True)
     for name, build in (("coarse", coarse_test), ("staged", staged_test), ("track", track_test),
-                        ("records", records_test)):
+                        ("records", records_test), ("events", events_test)):
         build(np.random.default_rng(len(name) * 7919)).write(folder, name)
 
 
