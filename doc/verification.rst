@@ -709,11 +709,17 @@ the simulator, and the others under Verilator.
        term count must give exactly its number of sums.
    * - ``test-foe``
      - ``vn_foe`` driven with symbols, controller events and a stand-in of the phase search that
-       returns each vector's phases at the pipeline's latency. Three runs (coarse, staged, track)
-       cover modes 0 to 3, stage events, alias and monitor restarts, an initializing commit that
-       drops an event inside its 96 vectors, back-to-back blocks of 16 vectors and the block-length
-       clamp. Every vector's frequency word and FOE_COARSE are compared with a reference of the
-       frequency section written apart from the model (``dv/unit/foe/foe_ref.py``).
+       returns each vector's phases at the pipeline's latency. Like the phase search, the stand-in
+       shifts lead-in slots through its look-ahead line and clears the line at a record start, so
+       a record's last vectors leave after the next record has begun to enter. Five runs (coarse,
+       staged, track, records, events) cover modes 0 to 3, stage events, alias and monitor
+       restarts, an initializing commit that drops an event inside its 96 vectors, back-to-back
+       blocks of 16 vectors and the block-length clamp. They also cover records back to back
+       whose flush vectors leave after the next record's first block end is queued, a block end
+       that the phase search never emits, and controller events of a record that arrive after
+       the next record has begun to enter. Every vector's frequency word and FOE_COARSE are
+       compared with a reference of the frequency section written apart from the model
+       (``dv/unit/foe/foe_ref.py``).
    * - ``test-ingest``
      - ``vn_ingest`` through 40 hardware resets and clears with a random record set on
        ``rec_cfg_i`` and ``s_min_valid_i`` high. Without a record start the estimates stay at
