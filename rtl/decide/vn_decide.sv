@@ -234,12 +234,18 @@ module vn_decide
       out_slip_q  <= '0;
       out_lock_q  <= '0;
       out_ref_q   <= '0;
+    end else if (clear_i) begin
+      out_valid_q <= 1'b0;
+      out_side_q  <= '0;
+      out_slip_q  <= '0;
+      out_lock_q  <= '0;
+      out_ref_q   <= '0;
     end else begin
-      out_valid_q          <= c_valid_q && !clear_i;
+      out_valid_q          <= c_valid_q;
       out_side_q           <= c_side_q;
       out_slip_q           <= c_slip_q;
       out_lock_q           <= lock;
-      out_ref_q.valid      <= c_valid_q && !clear_i;
+      out_ref_q.valid      <= c_valid_q;
       out_ref_q.lock       <= lock;
       out_ref_q.loss       <= loss;
       out_ref_q.hypothesis <= hyp;
