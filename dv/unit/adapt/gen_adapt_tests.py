@@ -107,6 +107,12 @@ class Writer:
                 continue
             if mimo_last is None or vidx + 1 <= mimo_last:
                 self.exp.append(f"mimo {self.record} {vidx} {mimo_hex(value)}")
+        # decisions that reach each filter, with MIMO input vector w + 1 and butterfly input vector w + 2
+        for unit, lead, last in (("mimo", 1, mimo_last), ("bfly", 2, bfly_last)):
+            for vidx, decision in result.decisions[unit]:
+                if last is None or vidx + lead <= last:
+                    self.exp.append(f"{unit}_acq {self.record} {vidx} {decision['stage']} {decision['attempt']} "
+                                    f"{decision['restart']} {decision['initial']}")
         writes = {vidx for vidx, kind, _ in result.events["bfly"] if kind == "wr"}
         for vidx, kind, value in result.events["bfly"]:
             if (bfly_last is not None and vidx + 2 > bfly_last) or (kind == "inc" and not np.any(value)):
@@ -201,8 +207,9 @@ class Writer:
         (outdir / f"{name}.stim").write_text("\n".join(self.stim) + "\n")
         (outdir / f"{name}.exp").write_text("\n".join(self.exp) + "\n")
         print(f"{name}: {sum(1 for line in self.stim if line.startswith('v '))} vectors, "
-              f"{sum(1 for line in self.exp if line[:4] in ('mimo', 'bfly'))} increments, "
-              f"{sum(1 for line in self.exp if line.startswith('wr'))} writes")
+              f"{sum(1 for line in self.exp if line.split()[0] in ('mimo', 'bfly'))} increments, "
+              f"{sum(1 for line in self.exp if line.startswith('wr'))} writes, "
+              f"{sum(1 for line in self.exp if line.split()[0].endswith('_acq'))} decisions")
 
 
 QPSK = {"modulation": "qpsk", "symbols": 3000, "snr_db": 20, "pol_theta": 0.6, "pol_phi": 0.9, "dgd": 0.3,

@@ -180,7 +180,7 @@ module tb_adapt;
   int errors = 0, sent = 0, checked = 0, reads = 0, stats = 0, pulses = 0, fail_pulses = 0;
   bit stim_done = 1'b0;
 
-  string mimo_q[$], bfly_q[$], wr_q[$], stat_q[$], rsp_q[$], cal_q[$];
+  string mimo_q[$], bfly_q[$], wr_q[$], stat_q[$], rsp_q[$], cal_q[$], mimo_acq_q[$], bfly_acq_q[$];
   int rsp_due[$];
   int clock = 0;
   bit trace = 1'b0;
@@ -282,6 +282,8 @@ module tb_adapt;
         "cal": cal_q.push_back(line);
         "bfly": bfly_q.push_back(line);
         "wr": wr_q.push_back(line);
+        "mimo_acq": mimo_acq_q.push_back(line);
+        "bfly_acq": bfly_acq_q.push_back(line);
         "stat": stat_q.push_back(line);
         "rsp": rsp_q.push_back(line);
         default: $fatal(1, "unknown expected line '%s'", line);
@@ -522,6 +524,24 @@ module tb_adapt;
         end
   endfunction
 
+  // A decision reaches a filter with its input vector. The initial state matters only to a restart.
+  function automatic void check_decision(string unit, ref string queue[$], input int rec_seen, input int vidx_seen);
+    int rec, vidx, stage, attempt, restart, initial_state;
+    string word;
+    if (queue.size() == 0) begin
+      error($sformatf("unexpected %s decision at record %0d vector %0d", unit, rec_seen, vidx_seen));
+      return;
+    end
+    void'($sscanf(queue.pop_front(), "%s %d %d %d %d %d %d", word, rec, vidx, stage, attempt, restart,
+                  initial_state));
+    if (rec != rec_seen || vidx != vidx_seen || int'(acq_event.stage) != stage
+        || int'(acq_event.attempt) != attempt || int'(acq_event.restart) != restart
+        || (restart != 0 && int'(acq_event.initial_state) != initial_state))
+      error($sformatf("%s decision at record %0d vector %0d: stage %0d attempt %0d restart %0d initial %0d, expected record %0d vector %0d stage %0d attempt %0d restart %0d initial %0d",
+                      unit, rec_seen, vidx_seen, acq_event.stage, acq_event.attempt, acq_event.restart,
+                      acq_event.initial_state, rec, vidx, stage, attempt, restart, initial_state));
+  endfunction
+
   function automatic void advance(input logic sor, input logic leadin, ref int rec, ref int idx);
     if (sor) begin
       rec++;
@@ -544,6 +564,12 @@ module tb_adapt;
         $display("clock %0d: MIMO input %0d.%0d strobe %0d, butterfly input %0d.%0d strobe %0d write %0d, guard %0d",
                  clock, rec_m, idx_m, mimo_inc_valid, rec_b, idx_b, bfly_inc_valid, bfly_wr_valid, guard);
 
+      if (trace && dut.u_sched.upd_valid_i)
+        $display("clock %0d: update %0d, MIMO input %0d.%0d valid %0d, butterfly input %0d.%0d valid %0d", clock,
+                 dut.u_sched.upd_vidx_i, rec_m, idx_m, rs_vec.valid, rec_b, idx_b, mimo_vec.valid);
+      if (trace && dut.ctl_valid)
+        $display("clock %0d: decision w %0d short %0d restart %0d, MIMO input %0d.%0d, butterfly input %0d.%0d", clock,
+                 dut.ctl_event.vidx, dut.ctl_short, dut.ctl_event.restart, rec_m, idx_m, rec_b, idx_b);
       if ($isunknown({mimo_inc_valid, bfly_inc_valid, bfly_wr_valid, guard, win_rsp.valid}))
         error("unknown strobe");
 
@@ -565,6 +591,17 @@ module tb_adapt;
             if (errors <= 30) first_mimo_difference(mimo_inc, want);
           end
         end
+        checked++;
+      end
+
+      if (mimo_acq_valid) begin
+        if (!rs_vec.valid) error("MIMO decision without an input vector");
+        check_decision("mimo", mimo_acq_q, rec_m, idx_m - 1);
+        checked++;
+      end
+      if (bfly_acq_valid) begin
+        if (!mimo_vec.valid) error("butterfly decision without an input vector");
+        check_decision("bfly", bfly_acq_q, rec_b, idx_b - 2);
         checked++;
       end
 
@@ -647,10 +684,12 @@ module tb_adapt;
 
   initial begin
     wait (stim_done);
-    if (mimo_q.size() + bfly_q.size() + wr_q.size() + stat_q.size() + rsp_q.size() + cal_q.size() != 0)
+    if (mimo_q.size() + bfly_q.size() + wr_q.size() + stat_q.size() + rsp_q.size() + cal_q.size()
+        + mimo_acq_q.size() + bfly_acq_q.size() != 0)
       error($sformatf({"expected events left: %0d MIMO, %0d butterfly, %0d writes, %0d status, ",
-                       "%0d answers, %0d first-stage loads"}, mimo_q.size(), bfly_q.size(),
-                      wr_q.size(), stat_q.size(), rsp_q.size(), cal_q.size()));
+                       "%0d answers, %0d first-stage loads, %0d MIMO and %0d butterfly decisions"},
+                      mimo_q.size(), bfly_q.size(), wr_q.size(), stat_q.size(), rsp_q.size(),
+                      cal_q.size(), mimo_acq_q.size(), bfly_acq_q.size()));
     if (checked == 0) error("no update was checked");
     $display("%s: %0d vectors, %0d updates, %0d reads, %0d status checks, %0d mismatches", stim_name,
              sent, checked, reads, stats, errors);
