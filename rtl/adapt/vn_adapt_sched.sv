@@ -192,7 +192,7 @@ module vn_adapt_sched
       end else begin
         if (upd_valid_i) begin
           bfly_pend_q   <= 1'b1;
-          mirror_pend_q <= upd_i.guarded && !upd_i.empty && !bfly_void;
+          mirror_pend_q <= upd_i.guarded && !upd_i.empty && !(bfly_void && bfly_commit_auto_q);
           bfly_inc_ok_q <= !upd_i.empty && !(bfly_void && bfly_commit_auto_q);
           bfly_acq_ok_q <= !bfly_void;
           bfly_acq_q    <= 1'b0;
@@ -345,6 +345,19 @@ module vn_adapt_sched
       .wr_o       (bfly_wr_o),
       .idle_o     (mirror_idle)
   );
+
+`ifndef SYNTHESIS
+  // whether the mirror holds a capture taken for the pending update
+  logic mirror_taken_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) mirror_taken_q <= 1'b0;
+    else if (clear_i || upd_valid_i || (bf_valid_i && bf_sor_i)) mirror_taken_q <= 1'b0;
+    else if (mirror_hit) mirror_taken_q <= 1'b1;
+  end
+
+  `VN_ASSERT(sched_write_from_capture, bfly_wr_valid_o |-> mirror_taken_q && mirror_idle)
+`endif
 
   `VN_ASSERT_KNOWN(sched_mimo_valid_known, mimo_inc_valid_o)
   `VN_ASSERT_KNOWN(sched_bfly_valid_known, bfly_inc_valid_o)

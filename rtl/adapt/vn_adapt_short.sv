@@ -337,6 +337,7 @@ module vn_adapt_short
     logic                   ok;
     logic                   guarded;
     logic                   mirror;
+    logic                   captured;
     logic                   filled;
     logic [BFLY_TAPS_W-1:0] taps;
   } vn_slot_t;
@@ -375,6 +376,7 @@ module vn_adapt_short
         ok: !head.empty && !void_upd,
         guarded: head.guarded,
         mirror: head.guarded && !head.empty && !void_upd,
+        captured: 1'b0,
         filled: 1'b0,
         taps: head.taps
     };
@@ -407,7 +409,10 @@ module vn_adapt_short
       valid = slot_valid_q;
       slot  = slot_q;
       for (int e = 0; e < ENTRIES; e++) begin
-        if (mirror_hit[e]) slot[e].mirror = 1'b0;
+        if (mirror_hit[e]) begin
+          slot[e].mirror   = 1'b0;
+          slot[e].captured = 1'b1;
+        end
         if (init && commit_auto && slot[e].target != bf_idx_i + 1'b1) slot[e].ok = 1'b0;
         if (done_q && fill == 2'(e)) slot[e].filled = 1'b1;
       end
@@ -476,6 +481,7 @@ module vn_adapt_short
   `VN_ASSERT(short_increments_ready, land |-> slot_q[0].filled)
   `VN_ASSERT(short_mirror_first, land && slot_q[0].ok && slot_q[0].guarded |->
              !slot_q[0].mirror && mirror_idle)
+  `VN_ASSERT(short_write_from_capture, wr_valid_o |-> slot_q[0].captured && mirror_idle)
   `VN_ASSERT(short_hold_after_scan, held |-> !scan_q || chunk_q == CHUNK_W'(CHUNKS - 1))
   `VN_COVER(short_land_c, inc_valid_o)
   `VN_COVER(short_write_c, wr_valid_o)

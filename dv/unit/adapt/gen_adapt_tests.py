@@ -485,11 +485,26 @@ def short_after_long(outdir):
     w.write(outdir, "short_after_long")
 
 
+def guard_commit(outdir):
+    # a forced initializing commit at 128 with host coefficients, after the butterfly has passed
+    # it and before the guarded update of 87 is formed: the guard write at 183 still mirrors the X
+    # filters of vector 175
+    w = Writer(np.random.default_rng(14))
+    guarded = dict(CMA, adapt_guard_updates=1, adapt_guard_rearm=1)
+    case = {"seed": 54, "records": [
+        {"channel": dict(QPSK, symbols=1200), "blk": guarded,
+         "commits": [{"blk": guarded, "coef_load": 1, "host_coef": {"outer": 3000, "seed": 9}, "vidx": 128,
+                      "block_log2": 6}]},
+    ]}
+    w.run(case, busy=1.0)
+    w.write(outdir, "guard_commit")
+
+
 def main():
     outdir = pathlib.Path(sys.argv[1])
     outdir.mkdir(parents=True, exist_ok=True)
     for make in (modes, commit, guard, snapshot, resets, stages, calibration, blind_short, first_commit,
-                 clear_entry, forced_commit, commit_points, short_after_long):
+                 clear_entry, forced_commit, commit_points, short_after_long, guard_commit):
         make(outdir)
 
 
