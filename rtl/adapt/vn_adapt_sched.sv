@@ -95,8 +95,16 @@ module vn_adapt_sched
   logic              mimo_init;
   logic              bfly_init;
   logic              commit_auto;
+  logic              mimo_seen;
+  logic              mimo_seen_auto;
+  logic [VIDX_W-1:0] mimo_seen_idx;
+  logic              bfly_seen;
+  logic              bfly_seen_auto;
+  logic [VIDX_W-1:0] bfly_seen_idx;
   logic              mimo_void;
   logic              bfly_void;
+  logic              mimo_drop;
+  logic              bfly_drop;
 
   assign mimo_hit    = mimo_pend_q && rs_valid_i && !rs_sor_i && rs_idx_i == mimo_target_q;
   assign bfly_hit    = bfly_pend_q && bf_valid_i && !bf_sor_i && bf_idx_i == bfly_target_q;
@@ -111,9 +119,20 @@ module vn_adapt_sched
 
   assign bfly_before = bf_idx_i + 1'b1 == bfly_target_q;
 
-  // an update formed before an initializing commit that the filter has already passed
-  assign mimo_void = mimo_commit_q && upd_vidx_i < mimo_commit_idx_q;
-  assign bfly_void = bfly_commit_q && upd_vidx_i < bfly_commit_idx_q;
+  // An initializing commit at a filter input in the clock of a strobe counts as passed, because
+  // the commit registers take it only at the end of that clock.
+  assign mimo_seen      = mimo_init || mimo_commit_q;
+  assign mimo_seen_auto = mimo_init ? commit_auto : mimo_commit_auto_q;
+  assign mimo_seen_idx  = mimo_init ? rs_idx_i : mimo_commit_idx_q;
+  assign bfly_seen      = bfly_init || bfly_commit_q;
+  assign bfly_seen_auto = bfly_init ? commit_auto : bfly_commit_auto_q;
+  assign bfly_seen_idx  = bfly_init ? bf_idx_i : bfly_commit_idx_q;
+
+  // an update formed before an initializing commit that the filter has passed
+  assign mimo_void = mimo_seen && upd_vidx_i < mimo_seen_idx;
+  assign bfly_void = bfly_seen && upd_vidx_i < bfly_seen_idx;
+  assign mimo_drop = mimo_void && mimo_seen_auto;
+  assign bfly_drop = bfly_void && bfly_seen_auto;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -163,7 +182,7 @@ module vn_adapt_sched
       end else begin
         if (upd_valid_i) begin
           mimo_pend_q <= 1'b1;
-          mimo_inc_ok_q <= !upd_i.mimo_frozen && !upd_i.empty && !(mimo_void && mimo_commit_auto_q);
+          mimo_inc_ok_q <= !upd_i.mimo_frozen && !upd_i.empty && !mimo_drop;
           mimo_acq_ok_q <= !mimo_void;
           mimo_acq_q <= 1'b0;
         end else if (mimo_hit) begin
@@ -192,8 +211,8 @@ module vn_adapt_sched
       end else begin
         if (upd_valid_i) begin
           bfly_pend_q   <= 1'b1;
-          mirror_pend_q <= upd_i.guarded && !upd_i.empty && !(bfly_void && bfly_commit_auto_q);
-          bfly_inc_ok_q <= !upd_i.empty && !(bfly_void && bfly_commit_auto_q);
+          mirror_pend_q <= upd_i.guarded && !upd_i.empty && !bfly_drop;
+          bfly_inc_ok_q <= !upd_i.empty && !bfly_drop;
           bfly_acq_ok_q <= !bfly_void;
           bfly_acq_q    <= 1'b0;
           restart_q     <= 1'b0;
@@ -247,8 +266,17 @@ module vn_adapt_sched
   logic              mimo_dhit;
   logic              bfly_dhit;
   logic              short_acq;
+  logic [VIDX_W-1:0] short_vidx;
+  logic              mimo_dvoid;
+  logic              bfly_dvoid;
 
-  assign short_acq = acq_valid_i && acq_short_i;
+  assign short_acq  = acq_valid_i && acq_short_i;
+  assign short_vidx = acq_vidx_i - VIDX_W'(ADAPT_D);
+
+  // a commit that a filter has passed since the update's last vector drops the decision there
+  assign mimo_dvoid = mimo_seen && short_vidx < mimo_seen_idx;
+  assign bfly_dvoid = bfly_seen && short_vidx < bfly_seen_idx;
+
   assign mimo_dhit = mimo_dpend_q && rs_valid_i && !rs_sor_i && rs_idx_i == mimo_dtarget_q;
   assign bfly_dhit = bfly_dpend_q && bf_valid_i && !bf_sor_i && bf_idx_i == bfly_dtarget_q;
 
@@ -260,9 +288,9 @@ module vn_adapt_sched
       mimo_dpend_q <= 1'b0;
       bfly_dpend_q <= 1'b0;
     end else begin
-      if (short_acq) mimo_dpend_q <= 1'b1;
+      if (short_acq) mimo_dpend_q <= !mimo_dvoid;
       else if (mimo_dhit || (rs_valid_i && (rs_sor_i || mimo_init))) mimo_dpend_q <= 1'b0;
-      if (short_acq) bfly_dpend_q <= 1'b1;
+      if (short_acq) bfly_dpend_q <= !bfly_dvoid;
       else if (bfly_dhit || (bf_valid_i && bf_sor_i)) bfly_dpend_q <= 1'b0;
       else if (bfly_init && bf_idx_i + 1'b1 != bfly_dtarget_q) bfly_dpend_q <= 1'b0;
     end

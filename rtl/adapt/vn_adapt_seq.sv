@@ -329,11 +329,25 @@ module vn_adapt_seq
     endcase
   end
 
+  // The sequencer of the short loop runs ahead of the controller, so an initializing commit can
+  // pass it after an update and before that update's decision. The decision is void and is not
+  // queued.
+  logic [VIDX_W-1:0] init_idx_q;
+  logic              stale;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) init_idx_q <= '0;
+    else if (clear_i) init_idx_q <= '0;
+    else if (vec_valid_i && init) init_idx_q <= vec_idx_i;
+  end
+
+  assign stale = ctl_i.vidx - VIDX_W'(ADAPT_D) < init_idx_q;
+
   // decisions of the controller and ends of stage 0 share the queue, and never come together
   logic        push;
   vn_pending_t pushed;
 
-  assign push = ctl_valid_i || cal_end_valid_i;
+  assign push = (ctl_valid_i && !stale) || cal_end_valid_i;
 
   always_comb begin
     if (ctl_valid_i) begin
@@ -535,7 +549,7 @@ module vn_adapt_seq
       cal_wait_q <= 1'b0;
     end else if (vec_valid_i && init) begin
       cal_wait_q <= stage == STAGE_CAL;
-    end else if (ctl_valid_i && ctl_cal_i) begin
+    end else if (ctl_valid_i && !stale && ctl_cal_i) begin
       cal_wait_q <= 1'b1;
     end else if (cal_end_valid_i) begin
       cal_wait_q <= 1'b0;
@@ -556,6 +570,7 @@ module vn_adapt_seq
              vec_valid_i && queue_valid_q[0] && !init |-> vec_idx_i <= queue_q[0].vidx)
   `VN_ASSERT(seq_decision_ahead, ctl_valid_i && vec_valid_i |-> vec_idx_i < ctl_i.vidx - 1'b1)
   `VN_ASSERT(seq_guard_at_vector, !vec_valid_i && !clear_i |=> $stable(guard_q))
+  `VN_COVER(seq_stale_decision_c, ctl_valid_i && stale)
   `VN_COVER(seq_guarded_update_c, valid_o && dec_o.guarded)
   `VN_COVER(seq_fire_c, fire_o)
   `VN_COVER(seq_empty_update_c, valid_o && dec_o.upd && dec_o.empty)

@@ -352,11 +352,17 @@ module vn_adapt_short
   logic [VIDX_W-1:0] commit_idx_q;
   logic              commit_auto;
   logic              init;
+  logic              seen_auto;
+  logic [VIDX_W-1:0] seen_idx;
   logic              void_upd;
 
   assign commit_auto = blk_pend_i.adapt_mode == ADAPT_AUTO;
   assign init        = bf_valid_i && !bf_sor_i && bf_commit_i && blk_pend_i.coef_load;
-  assign void_upd    = commit_q && commit_auto_q && head.vidx < commit_idx_q;
+
+  // a commit in the clock that opens the slot voids it as well, before the registers take it
+  assign seen_auto   = init ? commit_auto : commit_q && commit_auto_q;
+  assign seen_idx    = init ? bf_idx_i : commit_idx_q;
+  assign void_upd    = seen_auto && head.vidx < seen_idx;
 
   // An update that lands on the output vector just before the commit is taken one input vector
   // after it, and the commit leaves that one alone.

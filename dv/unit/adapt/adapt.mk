@@ -2,7 +2,7 @@
 
 ADAPT_DIR   := $(BUILD)/unit/adapt
 ADAPT_TESTS := modes commit guard snapshot resets stages calibration blind_short first_commit clear_entry \
-  forced_commit commit_points short_after_long guard_commit
+  forced_commit commit_points short_after_long guard_commit commit_strobe
 ADAPT_PKGS  := rtl/pkg/vn_eq_pkg.sv rtl/carrier/vn_carrier_tab_pkg.sv rtl/carrier/vn_foe_pkg.sv \
   rtl/adapt/vn_adapt_pkg.sv rtl/adapt/vn_adapt_cal_tab_pkg.sv
 ADAPT_RTL    = $(ADAPT_PKGS) $(wildcard rtl/common/*.sv rtl/common/macros/*.sv rtl/eq/*.sv) \

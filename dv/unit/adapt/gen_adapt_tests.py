@@ -500,11 +500,40 @@ def guard_commit(outdir):
     w.write(outdir, "guard_commit")
 
 
+def commit_strobe(outdir):
+    # Automatic initializing commits that reach a filter input in the clock of an update's strobe,
+    # vectors back to back. The strobe of the update at 87 comes with MIMO input vector 153 and
+    # butterfly input vector 144, and a short update's slot opens with butterfly input vector
+    # m + 20 (111 and 131). In the last record the commit at 170 passes both filters and the short
+    # loop after the update at 135 and before its restart decision.
+    w = Writer(np.random.default_rng(15))
+    blind = {"prbs_x": "prbs7", "prbs_y": "prbs7"}
+    long_auto = dict(CMA, adapt_mode=4, adapt_cma_updates=1, foe_mode=1, foe_block_log2=6, acq_foe_blocks=2,
+                     adapt_lock_updates=3, acq_attempts=8, acq_initial=[0, 1, 2, 3, 4, 5, 6, 7],
+                     adapt_det_thresh=65535)
+    short = dict(CMA, adapt_mode=4, acq_bfly_taps=31, acq_blind_interval=8, acq_blind_delay=32, adapt_mimo_frozen=1,
+                 adapt_mu_cma_shift=4, adapt_cma_updates=40, foe_mode=1, foe_block_log2=6, acq_foe_blocks=2,
+                 adapt_lock_updates=8, acq_attempts=3, acq_initial=[0, 2, 1], phases=32, bps_window=33,
+                 adapt_det_thresh=30000, adapt_guard_updates=4)
+
+    def commit(blk, vidx):
+        return [{"blk": blk, "coef_load": 1, "host_coef": {"outer": 2000, "seed": 7}, "vidx": vidx, "block_log2": 6}]
+
+    case = {"seed": 55, "records": [
+        {"channel": dict(QPSK, symbols=1600), "rec": blind, "blk": long_auto, "commits": commit(long_auto, 153)},
+        {"channel": dict(QPSK, symbols=1600), "rec": blind, "blk": long_auto, "commits": commit(long_auto, 144)},
+        {"channel": dict(QPSK, symbols=1600), "blk": short, "commits": commit(short, 131)},
+        {"channel": dict(QPSK, symbols=1600), "blk": short, "commits": commit(short, 170)},
+    ]}
+    w.run(case, busy=1.0)
+    w.write(outdir, "commit_strobe")
+
+
 def main():
     outdir = pathlib.Path(sys.argv[1])
     outdir.mkdir(parents=True, exist_ok=True)
     for make in (modes, commit, guard, snapshot, resets, stages, calibration, blind_short, first_commit,
-                 clear_entry, forced_commit, commit_points, short_after_long, guard_commit):
+                 clear_entry, forced_commit, commit_points, short_after_long, guard_commit, commit_strobe):
         make(outdir)
 
 
