@@ -337,6 +337,7 @@ module vn_adapt_short
     logic                   ok;
     logic                   guarded;
     logic                   mirror;
+    logic                   captured;
     logic                   filled;
     logic [BFLY_TAPS_W-1:0] taps;
   } vn_slot_t;
@@ -351,11 +352,17 @@ module vn_adapt_short
   logic [VIDX_W-1:0] commit_idx_q;
   logic              commit_auto;
   logic              init;
+  logic              seen_auto;
+  logic [VIDX_W-1:0] seen_idx;
   logic              void_upd;
 
   assign commit_auto = blk_pend_i.adapt_mode == ADAPT_AUTO;
   assign init        = bf_valid_i && !bf_sor_i && bf_commit_i && blk_pend_i.coef_load;
-  assign void_upd    = commit_q && commit_auto_q && head.vidx < commit_idx_q;
+
+  // a commit in the clock that opens the slot voids it as well, before the registers take it
+  assign seen_auto   = init ? commit_auto : commit_q && commit_auto_q;
+  assign seen_idx    = init ? bf_idx_i : commit_idx_q;
+  assign void_upd    = seen_auto && head.vidx < seen_idx;
 
   // An update that lands on the output vector just before the commit is taken one input vector
   // after it, and the commit leaves that one alone.
@@ -375,6 +382,7 @@ module vn_adapt_short
         ok: !head.empty && !void_upd,
         guarded: head.guarded,
         mirror: head.guarded && !head.empty && !void_upd,
+        captured: 1'b0,
         filled: 1'b0,
         taps: head.taps
     };
@@ -407,7 +415,10 @@ module vn_adapt_short
       valid = slot_valid_q;
       slot  = slot_q;
       for (int e = 0; e < ENTRIES; e++) begin
-        if (mirror_hit[e]) slot[e].mirror = 1'b0;
+        if (mirror_hit[e]) begin
+          slot[e].mirror   = 1'b0;
+          slot[e].captured = 1'b1;
+        end
         if (init && commit_auto && slot[e].target != bf_idx_i + 1'b1) slot[e].ok = 1'b0;
         if (done_q && fill == 2'(e)) slot[e].filled = 1'b1;
       end
@@ -476,6 +487,7 @@ module vn_adapt_short
   `VN_ASSERT(short_increments_ready, land |-> slot_q[0].filled)
   `VN_ASSERT(short_mirror_first, land && slot_q[0].ok && slot_q[0].guarded |->
              !slot_q[0].mirror && mirror_idle)
+  `VN_ASSERT(short_write_from_capture, wr_valid_o |-> slot_q[0].captured && mirror_idle)
   `VN_ASSERT(short_hold_after_scan, held |-> !scan_q || chunk_q == CHUNK_W'(CHUNKS - 1))
   `VN_COVER(short_land_c, inc_valid_o)
   `VN_COVER(short_write_c, wr_valid_o)

@@ -107,6 +107,12 @@ class Writer:
                 continue
             if mimo_last is None or vidx + 1 <= mimo_last:
                 self.exp.append(f"mimo {self.record} {vidx} {mimo_hex(value)}")
+        # decisions that reach each filter, with MIMO input vector w + 1 and butterfly input vector w + 2
+        for unit, lead, last in (("mimo", 1, mimo_last), ("bfly", 2, bfly_last)):
+            for vidx, decision in result.decisions[unit]:
+                if last is None or vidx + lead <= last:
+                    self.exp.append(f"{unit}_acq {self.record} {vidx} {decision['stage']} {decision['attempt']} "
+                                    f"{decision['restart']} {decision['initial']}")
         writes = {vidx for vidx, kind, _ in result.events["bfly"] if kind == "wr"}
         for vidx, kind, value in result.events["bfly"]:
             if (bfly_last is not None and vidx + 2 > bfly_last) or (kind == "inc" and not np.any(value)):
@@ -201,8 +207,9 @@ class Writer:
         (outdir / f"{name}.stim").write_text("\n".join(self.stim) + "\n")
         (outdir / f"{name}.exp").write_text("\n".join(self.exp) + "\n")
         print(f"{name}: {sum(1 for line in self.stim if line.startswith('v '))} vectors, "
-              f"{sum(1 for line in self.exp if line[:4] in ('mimo', 'bfly'))} increments, "
-              f"{sum(1 for line in self.exp if line.startswith('wr'))} writes")
+              f"{sum(1 for line in self.exp if line.split()[0] in ('mimo', 'bfly'))} increments, "
+              f"{sum(1 for line in self.exp if line.startswith('wr'))} writes, "
+              f"{sum(1 for line in self.exp if line.split()[0].endswith('_acq'))} decisions")
 
 
 QPSK = {"modulation": "qpsk", "symbols": 3000, "snr_db": 20, "pol_theta": 0.6, "pol_phi": 0.9, "dgd": 0.3,
@@ -478,11 +485,55 @@ def short_after_long(outdir):
     w.write(outdir, "short_after_long")
 
 
+def guard_commit(outdir):
+    # a forced initializing commit at 128 with host coefficients, after the butterfly has passed
+    # it and before the guarded update of 87 is formed: the guard write at 183 still mirrors the X
+    # filters of vector 175
+    w = Writer(np.random.default_rng(14))
+    guarded = dict(CMA, adapt_guard_updates=1, adapt_guard_rearm=1)
+    case = {"seed": 54, "records": [
+        {"channel": dict(QPSK, symbols=1200), "blk": guarded,
+         "commits": [{"blk": guarded, "coef_load": 1, "host_coef": {"outer": 3000, "seed": 9}, "vidx": 128,
+                      "block_log2": 6}]},
+    ]}
+    w.run(case, busy=1.0)
+    w.write(outdir, "guard_commit")
+
+
+def commit_strobe(outdir):
+    # Automatic initializing commits that reach a filter input in the clock of an update's strobe,
+    # vectors back to back. The strobe of the update at 87 comes with MIMO input vector 153 and
+    # butterfly input vector 144, and a short update's slot opens with butterfly input vector
+    # m + 20 (111 and 131). In the last record the commit at 170 passes both filters and the short
+    # loop after the update at 135 and before its restart decision.
+    w = Writer(np.random.default_rng(15))
+    blind = {"prbs_x": "prbs7", "prbs_y": "prbs7"}
+    long_auto = dict(CMA, adapt_mode=4, adapt_cma_updates=1, foe_mode=1, foe_block_log2=6, acq_foe_blocks=2,
+                     adapt_lock_updates=3, acq_attempts=8, acq_initial=[0, 1, 2, 3, 4, 5, 6, 7],
+                     adapt_det_thresh=65535)
+    short = dict(CMA, adapt_mode=4, acq_bfly_taps=31, acq_blind_interval=8, acq_blind_delay=32, adapt_mimo_frozen=1,
+                 adapt_mu_cma_shift=4, adapt_cma_updates=40, foe_mode=1, foe_block_log2=6, acq_foe_blocks=2,
+                 adapt_lock_updates=8, acq_attempts=3, acq_initial=[0, 2, 1], phases=32, bps_window=33,
+                 adapt_det_thresh=30000, adapt_guard_updates=4)
+
+    def commit(blk, vidx):
+        return [{"blk": blk, "coef_load": 1, "host_coef": {"outer": 2000, "seed": 7}, "vidx": vidx, "block_log2": 6}]
+
+    case = {"seed": 55, "records": [
+        {"channel": dict(QPSK, symbols=1600), "rec": blind, "blk": long_auto, "commits": commit(long_auto, 153)},
+        {"channel": dict(QPSK, symbols=1600), "rec": blind, "blk": long_auto, "commits": commit(long_auto, 144)},
+        {"channel": dict(QPSK, symbols=1600), "blk": short, "commits": commit(short, 131)},
+        {"channel": dict(QPSK, symbols=1600), "blk": short, "commits": commit(short, 170)},
+    ]}
+    w.run(case, busy=1.0)
+    w.write(outdir, "commit_strobe")
+
+
 def main():
     outdir = pathlib.Path(sys.argv[1])
     outdir.mkdir(parents=True, exist_ok=True)
     for make in (modes, commit, guard, snapshot, resets, stages, calibration, blind_short, first_commit,
-                 clear_entry, forced_commit, commit_points, short_after_long):
+                 clear_entry, forced_commit, commit_points, short_after_long, guard_commit, commit_strobe):
         make(outdir)
 
 
