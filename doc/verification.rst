@@ -674,7 +674,15 @@ the simulator, and the others under Verilator.
        automatic initializing commits on consecutive vectors and two vectors apart, enters the
        shortest stage-0 run at a record start and at both commits with vectors back to back, and
        commits a forced mode on the vector where stage 0 ends and on the vector where a stage
-       change takes effect (design review 34).
+       change takes effect (design review 34). Every controller decision must reach each filter
+       at vector w + 1 (MIMO) or w + 2 (butterfly) with the model's stage, attempt and restart.
+       ``guard_commit`` makes a forced initializing commit before a guarded update is formed, whose
+       guard write must mirror the X filters loaded by the commit. ``commit_strobe`` places
+       automatic initializing commits on the clock of an update strobe at the MIMO input and at
+       the butterfly input, on the clock in which a short-loop slot opens, and between a short
+       update and its decision. Both runs failed on the engine before the guard mirror was voided
+       under the rule of the increments and before a commit in the clock of a strobe counted as
+       passed.
    * - ``test-adapt-grad``
      - ``vn_adapt`` alone, from random initial state. The testbench stands in for ``vn_mimo``,
        ``vn_butterfly``, ``vn_foe`` and ``vn_bps`` with their latencies and look-ahead and for the
