@@ -553,6 +553,47 @@ Tests
        first clock after it. CAL_STATUS and CAL_SKEW must read 0, CAL_X and CAL_Y 0x40000000 and
        the stage 1, and the rerun of the case must match the model.
      - Soft reset in mid-calibration
+   * - ``commit_guard_mirror``
+     - both
+     - A forced CMA record with a guard count of 1 and random host coefficients. The commit that
+       loads them is written 100 clocks after the push with blocks of 64 vectors and lands on
+       vector 128, after the guarded update of vector 87 and before its guard write at vector 183,
+       which must mirror the X filters as loaded at vector 128. ``expect_acq`` fixes both vectors.
+     - Guard write after an initializing commit of a forced mode
+   * - ``commit_strobe_restart``
+     - memory
+     - Every judged update of the automatic mode restarts. In six records an initializing commit
+       with blocks of one vector is written one clock later than in the record before and lands
+       on vectors 854 to 859, so that the MIMO input of one of them meets the update strobe of
+       vector 791. Every commit must void the restart at vector 887 (``expect_acq``).
+     - Initializing commit in the clock of an update strobe
+   * - ``commit_strobe_update``
+     - memory
+     - The same sweep over vectors 138 to 157 in 20 short records, which passes the clocks in which
+       the commit reaches the butterfly input and then the MIMO input with the update strobe of
+       the guarded update of vector 87. Every commit must drop that update's increments and guard
+       write at vector 183 in both filters.
+     - Initializing commit in the clock of an update strobe
+   * - ``foe_short_blocks``
+     - both
+     - Frequency tracking with blocks of 16 vectors in records of 13, 100 and 13 data vectors, so
+       that the flush vectors of each record leave the phase search after the next record has
+       queued its first block end.
+     - Frequency blocks of 16 vectors
+   * - ``srst_aided``
+     - both
+     - Twelve soft resets, 400 to 1,280 clocks after the push of a clean QPSK record with vectors
+       back to back, at least one of them with both checkers locked, then the record against the
+       model.
+     - Soft reset with the data-aided reference in use
+   * - ``commit_block_write``
+     - both
+     - Sixteen commits with blocks of 8 vectors in one forced CMA record with vectors back to
+       back, each written one clock later after its predecessor and followed at once by a write
+       of BLOCK_LOG2 6, so that the next block boundary comes closer to the write until one write
+       lands in the clock in which its marker is placed. The markers must lie on blocks of 8
+       vectors and the record must match the model.
+     - BLOCK_LOG2 written while a marker is placed
 
 Every ``adapt_`` test compares the coefficient monitors' logs with the updates of the model and
 replays them: the MIMO and butterfly outputs of every data vector must equal the filters of the

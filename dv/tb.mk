@@ -143,6 +143,17 @@ TB_TESTS_CI += \
   commit_inc:stream:tb_commit_inc:all \
   mem_slow_b:mem:tb_mem_traffic:all \
   stream_empty:stream:tb_stream_empty:all
+TB_TESTS_CI += \
+  commit_guard_mirror:mem:commit_guard_mirror:all \
+  commit_guard_mirror:stream:commit_guard_mirror:all \
+  commit_strobe_restart:mem:commit_strobe_restart:all \
+  commit_strobe_update:mem:commit_strobe_update:all \
+  foe_short_blocks:mem:foe_short_blocks:all \
+  foe_short_blocks:stream:foe_short_blocks:all \
+  srst_aided:mem:srst_aided:all \
+  srst_aided:stream:srst_aided:all \
+  commit_block_write:mem:commit_block_write:all \
+  commit_block_write:stream:commit_block_write:all
 TB_TESTS_LONG = throughput:mem:tb_throughput:none loop_throughput:mem:loop_throughput:none \
   ratio_long:mem:ratio_long:none
 

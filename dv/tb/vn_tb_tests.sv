@@ -263,6 +263,12 @@ package vn_tb_tests_pkg;
         "cal_srst": reset_test(1, 1, 1);
         "acq_rerun": rerun();
         "loop_throughput": throughput();
+        "commit_guard_mirror": timed_commits(GUARD_MIRROR_DELAY, 0);
+        "commit_strobe_restart": timed_commits(RESTART_STROBE_DELAY, 1);
+        "commit_strobe_update": timed_commits(UPDATE_STROBE_DELAY, 1);
+        "foe_short_blocks": data_test(0, 0);
+        "srst_aided": srst_sweep(400, 80, 12);
+        "commit_block_write": timed_commits(BLOCK_WRITE_GAP, 0, 6);
         default: fail($sformatf("no test named %s", env.test_name));
       endcase
     endtask
@@ -1469,6 +1475,136 @@ package vn_tb_tests_pkg;
       env.host.wr(REG_INT_STATUS, '1);
       monitors_on = 1;
       stats_records();
+      env.finish();
+    endtask
+
+    // no stall and a fixed read latency, so that vectors follow one another at a steady clock
+    task automatic back_to_back_vectors();
+      if (env.mem != null) begin
+        env.mem.rd_lat_min = 16;
+        env.mem.rd_lat_max = 16;
+        env.mem.ar_stall_pct = 0;
+        env.mem.r_stall_pct = 0;
+        env.mem.aw_stall_pct = 0;
+        env.mem.w_stall_pct = 0;
+        env.mem.b_stall_pct = 0;
+      end
+      if (env.src != null) env.src.gap_pct = 0;
+      if (env.snk != null) env.snk.stall_pct = 0;
+    endtask
+
+    // clocks from the push to CTRL.COMMIT, and from CTRL.COMMIT to the BLOCK_LOG2 write
+    localparam int unsigned GUARD_MIRROR_DELAY = 100;
+    localparam int unsigned RESTART_STROBE_DELAY = 884;
+    localparam int unsigned UPDATE_STROBE_DELAY = 168;
+    localparam int unsigned BLOCK_WRITE_GAP = 0;
+
+    // commits at set clocks after the push, with vectors back to back
+    task automatic timed_commits(int unsigned delay, int unsigned record_step, int block_after = -1);
+      run_opts_t opt = options();
+      load_case();
+      enable_interrupts();
+      monitors_on = 1;
+      back_to_back_vectors();
+
+      for (int unsigned k = 0; k < env.records.size(); k++) begin
+        cmd_t all[$] = env.records[k].cmds;
+        cmd_t leading[$];
+        cmd_t trailing[$];
+        int push = -1;
+        int first = -1;
+        int unsigned number = 0;
+        longint unsigned pushed;
+        foreach (all[i]) begin
+          if (all[i].kind == CMD_WRITE && all[i].addr == REG_DESC_PUSH) push = i;
+          if (push >= 0 && first < 0 && all[i].kind == CMD_COMMIT) first = i;
+        end
+        if (push < 0) begin
+          fail($sformatf("record %0d: no push in the case", k));
+          break;
+        end
+
+        // the first commit's writes go ahead of the push, so that its CTRL.COMMIT alone is timed
+        for (int i = 0; i < push; i++) leading.push_back(all[i]);
+        for (int i = push + 1; i < first; i++) if (all[i].kind == CMD_WRITE) leading.push_back(all[i]);
+        leading.push_back(all[push]);
+        for (int i = (first < 0 ? push + 1 : first); i < all.size(); i++) trailing.push_back(all[i]);
+        env.records[k].cmds = leading;
+        env.start_record(k, env.case_dir, opt);
+        env.records[k].cmds = all;
+        pushed = env.cycle;
+
+        foreach (trailing[i]) begin
+          case (trailing[i].kind)
+            CMD_WRITE: env.wr(trailing[i].addr, trailing[i].data);
+            CMD_COMMIT: begin
+              if (number == 0 && (delay == 0 || block_after >= 0)) begin
+                env.wait_running(k);
+              end else if (number == 0) begin
+                longint unsigned offset = longint'(delay) + longint'(k) * longint'(record_step);
+                longint unsigned due = pushed + offset;
+                if (env.cycle > due)
+                  fail($sformatf("record %0d: commit due %0d clocks after the push came late", k,
+                                 offset));
+                else env.clocks(32'(due - env.cycle));
+              end
+              // Each further commit is written one clock later, which moves the next block
+              // boundary closer, so that one BLOCK_LOG2 write lands in the clock of its marker.
+              if (block_after >= 0) begin
+                env.clocks(number);
+                env.host.wr(REG_CTRL, 32'h1);
+                env.clocks(delay);
+                env.wr(REG_BLOCK_LOG2, word_t'(block_after));
+              end else begin
+                env.host.wr(REG_CTRL, 32'h1);
+              end
+              env.commit_done(1, k);
+              number++;
+            end
+            CMD_COMMIT_REJECT: fail("case: a refused commit cannot be timed");
+            default: ;
+          endcase
+        end
+        env.wait_done(k);
+      end
+      env.finish();
+    endtask
+
+    // soft resets at a sweep of clocks after the push, then the case against the model
+    task automatic srst_sweep(int unsigned first, int unsigned step, int unsigned resets);
+      run_opts_t opt = options();
+      int unsigned locked = 0;
+      load_case();
+      enable_interrupts();
+      back_to_back_vectors();
+      for (int unsigned n = 0; n < resets; n++) begin
+        word_t count_before;
+        word_t lock_x;
+        word_t lock_y;
+        word_t value;
+        env.rd(REG_REC_COUNT, count_before);
+        env.start_record(0, env.case_dir, opt);
+        env.clocks(first + n * step);
+        env.rd(REG_BER_X, lock_x);
+        env.rd(REG_BER_Y, lock_y);
+        env.host.wr(REG_CTRL, 32'h2);
+        if (lock_x[0] && lock_y[0]) locked++;
+        env.poll(REG_STATUS, 32'h1 << ST_SRST_BUSY, 0, "soft reset", 400_000, 0);
+        env.rd(REG_INT_STATUS, value);
+        if (value[IRQ_REC_DONE])
+          fail($sformatf("soft reset %0d: the record completed before it", n));
+        env.expect_reg(REG_REC_COUNT, count_before, '1, "REC_COUNT after soft reset");
+        env.host.wr(REG_INT_STATUS, '1);
+        if (env.snk != null) check_abort_beat();
+        drop_traffic();
+      end
+
+      // at least one reset must land with both checkers locked
+      $display("%0d of %0d soft resets with both checkers locked", locked, resets);
+      if (locked == 0) fail("no soft reset landed with both checkers locked");
+      enable_interrupts();
+      monitors_on = 1;
+      env.run_records(env.case_dir, opt);
       env.finish();
     endtask
 
