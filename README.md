@@ -391,10 +391,5 @@ Each line is a target not met, a check not run or a weakness found so far.
   the memory build. M11 is killed only by the response time of a refused
   readout word. M27 is waived with the reason given in `dv/mutants/waivers.tsv`. M20 left the
   table because its copy does not elaborate, and M31 was drawn in its place.
-- Six top-level tests fail on the present RTL and are listed in `dv/tests/known_failures.txt`:
-  `commit_guard_mirror` (a guard write after an initializing commit of a forced mode takes
-  unmirrored words), `commit_strobe_restart` and `commit_strobe_update` (an initializing commit
-  that reaches a filter in the clock of an update strobe voids neither the restart load nor the
-  increments), `foe_short_blocks` (with blocks of 16 vectors a record's flush vectors pop the next
-  record's first block end), `srst_aided` (ref_aided_lock_a fires at a soft reset in lock) and
-  `commit_block_write` (rs_commit_block fires when BLOCK_LOG2 is written in the clock of a marker).
+- `commit_block_write` fails in both builds and is listed in `dv/tests/known_failures.txt`:
+  rs_commit_block fires when BLOCK_LOG2 is written in the clock in which a marker is placed.
