@@ -14,8 +14,9 @@ the plan. Their fixes were first built in the twin and are now in the specificat
 the RTL. Rows 30 to 33 came from a reading of the adaptation engine's RTL and row 34 from a review
 of its restart points. Rows 35 and 36 were found by the fixed-point noise budget, row 37 by a unit
 testbench and row 38 by a review of the widened RTL. Rows 39 to 42 came from a reading of the
-held timing, the single gradient engine and the attempt budget in the plan. Only the fix of row 39
-is in the design so far. The tests are described in the verification
+held timing, the single gradient engine and the attempt budget in the plan. The fixes of rows 39
+and 42 are in the design, and those of rows 40 and 41 are not built. Rows 43 to 48 are faults
+found by top-level probes of the landed design with legal settings. The tests are described in the verification
 plan. A top-level test runs under ``make test-<name>-mem`` or ``make test-<name>-stream``, and the
 model measurements under ``make test-model``.
 
@@ -410,11 +411,65 @@ model measurements under ``make test-model``.
      - Without the walk, a record that keeps or loads coefficients starts on another half-sample
        grid than the one they were adapted on.
      - Kept and loaded coefficients unusable
-     - Not built, because the timing walk is still in the design.
+     - Not built. HOLD (BLK_TIMING_TARGET, reset 1) selects the held timing. With HOLD clear a
+       record keeps the former pull-in and the walk to TARGET, which kept and loaded coefficients
+       need until the stored tone reference is built.
      - None yet
    * - 42
      - A provisional rate applied in the middle of a pull-in block reads about half the rate and
        loads the integrator short, so the timing passes half a symbol.
      - Count invariant broken at the ends of the range
-     - Not built, because the provisional rate is not yet in the design.
-     - None yet
+     - With HOLD set, the provisional rate comes from the lag product of sub-blocks a = ceil(g / 2)
+       and 0 and acts from vector v_p = (a + 1) * 2**u + 64, after the last sub-block it reads.
+       The residual rate comes only from sub-blocks that start at or after v_p, the reference
+       and the handover prediction follow the two rates piecewise, and a held record starts half
+       a symbol in. The specification states v_p, the drift and the shortest record for which the
+       count holds. The residual reads up to 35 ppm off at the ends of the range, which the loop
+       takes out after the handover.
+     - pull_count and pull_short (count within one on short records at +172 to +220 ppm), both
+       builds; pull_range_held (rate within 25 ppm), both builds, a known failure; the timing
+       detector and resampler unit testbenches
+   * - 43
+     - A forced CMA record with the guard armed takes an initializing commit with host coefficients
+       on vector 128. The guarded update of vector 87 writes filters 2 and 3 at vector 183 from
+       mirror registers that the commit had cleared and that were never captured.
+     - Wrong coefficients for the rest of the record
+     - The mirror capture of an update older than an initializing commit is voided only where its
+       increments are (a commit of the automatic mode). Assertions fire on a guard write whose
+       mirror was not captured, in the long and the short loop.
+     - commit_guard_mirror, both builds; ``guard_commit`` of ``make test-adapt``
+   * - 44
+     - An automatic initializing commit reaches the MIMO or butterfly input in the clock of an
+       update strobe. The update takes the commit registers of the clock before, so its restart
+       load or its increments and guard write are applied over the commit's coefficients.
+     - Wrong coefficients after a commit
+     - A commit at a filter input in the clock of the strobe counts as passed, in the long loop,
+       the short loop's slot voiding, its sequencer and the short updates' decisions.
+     - commit_strobe_restart and commit_strobe_update (memory build); ``commit_strobe`` of ``make
+       test-adapt``
+   * - 45
+     - With frequency blocks of 16 vectors, the flush vectors of a record leave the phase search
+       after the next record's first block end is queued, and pop it.
+     - Wrong tracking steps, assertion in longer records
+     - Block ends and controller events carry their record, and only a vector of the same record
+       pops them.
+     - foe_short_blocks, both builds; ``records`` and ``events`` of ``make test-foe``
+   * - 46
+     - A soft reset with both PRBS checkers locked clears the valid bit of the decision unit's
+       reference word but loads its aided and level fields, and ``ref_aided_lock_a`` fires.
+     - Assertion on legal input
+     - Every field of the output register is cleared with ``clear_i``.
+     - srst_aided, both builds
+   * - 47
+     - BLOCK_LOG2 is written in the clock in which a commit marker is placed, and
+       ``rs_commit_block`` compares the placed marker with the value of the next clock.
+     - False failure in simulation
+     - The assertion compares with the block size that placed the marker.
+     - commit_block_write, both builds
+   * - 48
+     - With SUB_LOG2 15 the stride between sub-block centres is formed from a 4-bit sum that wraps
+       to 0, so the reference takes r in place of r * 2**16.
+     - Wrong timing reference, 1 to 2 LSB on symbols
+     - The shift amount is formed in 5 bits.
+     - The turning record with sub-blocks of 2**15 vectors of ``make test-resampler`` (timing
+       detector)
