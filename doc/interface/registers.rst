@@ -417,13 +417,14 @@ the 64-QAM values).
        polarizations must lock.
    * - 0x50
      - BLK_TIMING_PULL
-     - 0x26080406
+     - 0x260C0406
      - Bits 3:0 SUB_LOG2 (pull-in sub-block of 2**SUB_LOG2 vectors), bits 11:8 LAG, bits 19:16
        BLOCKS, bits 27:24 SMOOTH_SHIFT, bit 28 DIAGONAL, bit 29 PULL_ENABLE.
    * - 0x54
      - BLK_TIMING_TARGET
-     - 0x00008000
-     - Bits 15:0 TARGET, bits 20:16 RAMP_SHIFT of the timing loop (see Resampler and timing).
+     - 0x80008000
+     - Bits 15:0 TARGET, bits 20:16 RAMP_SHIFT of the timing loop, bit 31 HOLD (timing target
+       held at the handover and output sample 0 half a symbol in, see Resampler and timing).
    * - 0x58
      - BLK_CAL
      - 0x081872A0

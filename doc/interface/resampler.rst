@@ -10,8 +10,9 @@ error, commit and flush marks that every later unit carries along, and it return
 output credits that ingest issues against.
 
 A timing loop tracks the sample clock of the record. At the start of a record it measures the
-clock offset over a pull-in window and loads its integrator with the matching step, and from
-then on a second-order loop holds the timing phase against a reference taken from that window.
+clock offset over a pull-in window, corrects the step with a provisional rate part-way through
+that window and loads its integrator with the step that matches the whole window. From then on a
+second-order loop holds the timing phase against a reference taken from that window.
 Its detector works on the resampler's own output, and its corrections change the step of later
 vectors in vector time (see Closed timing loop). With ``timing_closed`` cleared the step is the
 record's ratio for the whole record.
@@ -133,12 +134,15 @@ samples per symbol). Data vector n uses its own step ``s_n``, which is ``step`` 
 loop is open and is set by the loop otherwise. Output sample ``j = 8n + k`` (k = 0 to 7) sits at
 input position
 
-``p_j = P_n + k * s_n``, with ``P_0 = 0`` and ``P_{n+1} = P_n + 8 * s_n``
+``p_j = P_n + k * s_n``, with ``P_{n+1} = P_n + 8 * s_n``
 
-exactly, in units of 2**-28 samples. Output sample 0 sits on input sample 0, and the NCO
-accumulates without rounding. With the loop open this is ``p_j = j * step``, and a record yields
-``ceil(N / step)`` valid output samples (``ceil(N * 2**28 / ratio)``). Output sample j is valid
-when ``floor(p_j) < N``.
+exactly, in units of 2**-28 samples, and the NCO accumulates without rounding. With
+``timing_hold`` set in the copy of vector 0 (see Loop settings) the record starts half a symbol
+in, ``P_0 = step``, whether the loop is closed or open. With ``timing_hold`` clear ``P_0 = 0``,
+and output sample 0 sits on input sample 0. Output sample j is valid when ``floor(p_j) < N``.
+With the loop open this is ``p_j = (j + 1) * step`` and ``max(ceil(N / step) - 1, 0)`` valid
+output samples with ``timing_hold`` set, and ``p_j = j * step`` and ``ceil(N / step)`` valid
+output samples with it clear (``N / step`` being ``N * 2**28 / ratio``).
 
 In hardware the NCO keeps only the fraction ``P_n mod 1`` and the buffer read pointer keeps the
 integer part. The 8 positions of a vector are formed from that fraction plus ``k * s_n``. The
@@ -183,8 +187,10 @@ Vectors
 
 Data vector n of a record (the record vector index, 0 for the first) holds output samples 8n to
 8n + 7 in ``samp[k][0]`` to ``samp[k][7]``, 13 bits each, with the LSB of the input samples. The
-record's data vectors run from vector 0 up to the last vector with at least one valid sample. An
-empty record (N = 0) has exactly one data vector.
+record's data vectors run from vector 0 up to the last vector with at least one valid sample. A
+record without a valid output sample has exactly one data vector, with ``nvalid`` = 0. Such a
+record is an empty one (N = 0) or, with ``timing_hold`` set, one of at most ``floor(step)``
+samples.
 
 .. list-table:: Sideband of the vectors of one record
    :header-rows: 1
@@ -195,7 +201,8 @@ empty record (N = 0) has exactly one data vector.
    * - Vector 0
      - ``sor`` set.
    * - Last data vector
-     - ``eor`` set, ``nvalid`` the number of valid samples (1 to 8, or 0 for an empty record),
+     - ``eor`` set, ``nvalid`` the number of valid samples (1 to 8, or 0 for a record without a
+       valid output sample),
        ``err`` set when the input ended with ``grp_i.err``. Samples from ``nvalid`` on are 0.
    * - Other data vectors
      - ``nvalid`` = 8.
@@ -217,8 +224,8 @@ Issue rules
 
 A data vector is issued only when the buffer holds every sample it reads and, unless the input
 has ended, also the first sample of the next vector (index ``floor(P_{n+1})``). The end mark
-therefore always falls on a vector that is issued after the input has ended, and the empty-record
-vector is the only data vector with ``nvalid`` = 0. The flush vectors follow the last data
+therefore always falls on a vector that is issued after the input has ended, and the only data
+vector with ``nvalid`` = 0 is that of a record without a valid output sample. The flush vectors follow the last data
 vector directly.
 
 At most one vector is issued per clock. While ``blk_act_i.bps_phases`` or
@@ -308,9 +315,13 @@ delay or I-Q skew only fixes the pattern of magnitudes and phases across the ent
 Each record runs the loop in two phases. During the pull-in the entries of the first P data
 vectors are summed in sub-blocks. The rotation between sub-blocks a lag apart gives the clock
 offset as a rate, the sub-block sums turned back by that rate give a reference matrix for vector
-0, and the integrator is loaded with the step that cancels the rate. From the handover vector on,
-a second-order loop steers the phase of the smoothed matrix against the reference toward a target
-that walks from the phase predicted at the handover to ``timing_target``.
+0, and the integrator is loaded with the step that cancels the rate. A provisional rate from the
+first sub-blocks corrects the step from vector v_p on, well before the pull-in ends, and the rate
+of the whole pull-in is the provisional rate plus a residual rate measured after v_p. From the
+handover vector on, a second-order loop steers the phase of the smoothed matrix against the
+reference toward a target. With ``timing_hold`` set the target is held at the phase of the
+handover vector, so the timing stays where the pull-in left it. With ``timing_hold`` clear the
+target walks from the phase predicted at the handover to ``timing_target``.
 
 All arithmetic is on integers with exact intermediate results. ``floor`` of a division by a power
 of two is an arithmetic right shift, and ``rnd(v) = floor(v + 0.5)``.
@@ -368,16 +379,28 @@ record, so a commit changes them only for the next record and never restarts the
      - none
      - vector 0
      - Weights of the off-diagonal entries set to 0.
+   * - ``timing_hold``
+     - none
+     - vector 0
+     - Target held at the phase of the handover vector, and output sample 0 half a symbol in.
    * - ``timing_target``
      - none
      - vector 0
-     - Final target phase, a full turn (one symbol) being 2**16.
+     - Final target phase, a full turn (one symbol) being 2**16. Not used with ``timing_hold``
+       set.
    * - ``timing_ramp_shift``
      - q
      - vector 0
-     - Walk of the target, 2**-q turn per vector at most. 0 selects the derived value.
+     - Walk of the target, 2**-q turn per vector at most. 0 selects the derived value. Not used
+       with ``timing_hold`` set.
 
 A commit is rejected (REJ_TIMING_PULL) when g is 0 or not below B, or B is above 12.
+
+With ``timing_hold`` set every record starts on its own half-sample grid and holds the timing
+where its own pull-in found it. A record that keeps or loads coefficients (``COEF_KEEP``,
+``COEF_LOAD``) therefore does not return to the sampling phase at which those coefficients were
+adapted, and no step to a stored tone reference is made at the handover. Such records should
+clear ``timing_hold``, which keeps the walk to ``timing_target``.
 
 Tones
 ^^^^^
@@ -460,17 +483,23 @@ Pull-in
 #. Sub-block sums. For b = 0 to B - 1, ``Z_b,e`` is the sum of ``T_e(n)`` over the vectors
    n = ``b * 2**u`` to ``(b + 1) * 2**u - 1``, and ``Zn_b`` is ``norm16`` of the ten entries of
    ``Z_b``. Every sub-block takes its own shift, so the sub-blocks weigh alike in what follows.
-#. Lag sum. ``L = sum over b = g to B - 1 of sum over e of w_e * Zn_b,e * conj(Zn_(b-g),e)``,
-   with the weights of the pull-in fields. Each part fits 41-bit two's complement.
-#. Angle. ``rho = atan(norm16(L.re, L.im))`` with the arctangent below, or 0 when
-   ``timing_pull_enable`` is clear. It is the rotation over ``g * 2**u`` vectors.
-#. Rate. ``r = floor(rho * Qg / 2**u)`` in units of 2**-32 turn per vector, with
-   ``Qg = rnd(65536 / g)`` from this table:
+#. Provisional rate. With ``a = ceil(g / 2)``, once sub-block a is complete,
+   ``La = sum over e of w_e * Zn_a,e * conj(Zn_0,e)``, ``rho_a = atan(norm16(La.re, La.im))``, or
+   0 when ``timing_pull_enable`` is clear, and ``r_a = floor(rho_a * Qa / 2**u)``. ``rho_a`` is the
+   rotation over ``a * 2**u`` vectors, and ``r_a`` is in units of 2**-32 turn per vector. The
+   provisional rate corrects the step from vector ``v_p = (a + 1) * 2**u + 64`` on (see Handover).
+#. Residual rate. Sub-block ``b_q = a + 1 + ceil(64 / 2**u)`` is the first that starts at or after
+   v_p. ``L2 = sum over b = b_q + g to B - 1 of sum over e of w_e * Zn_b,e * conj(Zn_(b-g),e)``,
+   ``rho2 = atan(norm16(L2.re, L2.im))``, or 0 when ``timing_pull_enable`` is clear, and
+   ``r2 = floor(rho2 * Qg / 2**u)``. When ``b_q + g > B - 1`` the sum is empty and ``r2 = 0``.
+   Each part of a lag sum fits 41-bit two's complement.
+#. Rate. ``r = r_a + r2`` in units of 2**-32 turn per vector, which always fits 32-bit two's
+   complement. The scale ``Qx = rnd(65536 / x)`` of a lag of x sub-blocks is taken from this table:
 
    .. list-table::
       :header-rows: 1
 
-      * - g
+      * - x
         - 1
         - 2
         - 3
@@ -486,7 +515,7 @@ Pull-in
         - 13
         - 14
         - 15
-      * - Qg
+      * - Qx
         - 65536
         - 32768
         - 21845
@@ -503,9 +532,16 @@ Pull-in
         - 4681
         - 4369
 
-#. Reference. The centre of sub-block b lies ``c_b = b * 2**u + (2**u - 1) / 2`` vectors after
-   vector 0. For each b, ``A_b = (r * ((2b + 1) * 2**u - 1)) mod 2**33`` is ``r * c_b`` in units
-   of 2**-33 turn, ``K_b = floor((A_b + 2**22) / 2**23) mod 1024``, ``Q = floor(K_b / 256)`` and
+#. Reference. Because the provisional rate acts from vector v_p on, the entries turn by r per
+   vector up to v_p and by r2 per vector after it. The centre of sub-block b lies
+   ``c_b = b * 2**u + (2**u - 1) / 2`` vectors after vector 0, and its phase ``A_b`` is taken in
+   units of 2**-33 turn:
+
+   * ``A_b = (r * ((2b + 1) * 2**u - 1)) mod 2**33`` when ``(b + 1) * 2**u <= v_p``,
+   * ``A_b = (2 * r_a * v_p + r2 * ((2b + 1) * 2**u - 1)) mod 2**33`` when ``b * 2**u >= v_p``,
+   * otherwise the sub-block holds v_p inside it and is left out of Y (``W_b = 0``).
+
+   Then ``K_b = floor((A_b + 2**22) / 2**23) mod 1024``, ``Q = floor(K_b / 256)`` and
    ``m = K_b mod 256``. With ``Cm = C(m)`` and ``Sm = S(m)`` from the frequency unit's table
    (``FOE_COS`` and ``FOE_SIN`` of ``vn_carrier_tab_pkg``), the turn ``W_b``, about
    ``16384 * exp(-2j * pi * K_b / 1024)``, is exactly:
@@ -538,21 +574,30 @@ Handover
 
 The handover vector is ``h = P + 63``. The reference needs about 35 clocks after the last vector
 of the pull-in, and the 64 vectors in between cover them when vectors arrive every clock. Before
-vector h the loop makes no correction, ``I(n) = 0`` and ``c(n) = 0``.
+vector h, ``I(n) = 0``. The correction before vector h is the provisional one:
+
+* ``c(n) = 0`` for ``n < v_p - 32``,
+* ``c(n) = lim(floor(-r_a * step / 2**34))`` for ``v_p - 32 <= n < h`` when ``timing_closed`` is
+  set in the copy of vector n, and 0 when it is clear,
+
+with ``step`` the record's step and ``lim`` as in the loop filter below. This is minus a quarter of
+the provisional rate times the step, and it reaches the NCO from vector v_p on.
 
 At vector h:
 
 * ``now(h)`` is the tracking phase below.
-* ``Pr = r * (h - 2**k)`` is the phase predicted for the smoothed matrix, in units of 2**-32
-  turn, and ``p = floor(Pr / 2**16)``.
+* ``Pr = r_a * min(h - 2**k, v_p) + r2 * (h - 2**k)`` is the phase predicted for the smoothed
+  matrix, in units of 2**-32 turn, and ``p = floor(Pr / 2**16)``. Note that ``h - 2**k`` can be
+  negative.
 * The target takes the whole turns of the prediction and the fraction of the measurement,
   ``G(h) = (p + wrap16(now(h) - p)) * 2**16``, in units of 2**-32 turn, where
   ``wrap16(v) = ((v + 2**15) mod 2**16) - 2**15``.
 * With ``timing_closed`` set in the copy of vector h, ``I(h) = lim(floor(-r * step / 2**34))`` and
-  ``c(h) = I(h)``, with ``step`` the record's step and ``lim`` as in the loop filter below. This is
-  minus a quarter of the rate times the step. With ``timing_closed`` clear both are 0.
+  ``c(h) = I(h)``, with the total rate r. With ``timing_closed`` clear both are 0.
 
-The target G stays within plus or minus 2**39.
+p and the whole turns ``p + wrap16(now(h) - p)`` are 24-bit two's complement numbers, and G and
+``F - G`` are 40-bit ones, each kept modulo its width. None of them wraps unless ``2**k > h``.
+With ``timing_hold`` set the error depends on ``now(h)`` alone, so the prediction has no effect.
 
 Tracking
 ^^^^^^^^
@@ -564,7 +609,8 @@ Tracking
 #. Phase. For n >= h, ``V(n) = sum over e of w_e * Mn_e(n-1) * conj(R_e)`` and
    ``now(n) = atan(norm16(V(n).re, V(n).im))``. Note that vector n is measured on the smoothed
    matrix before its own tones enter it.
-#. Target. G holds ``G(h)`` up to vector h + 15. For n >= h + 16,
+#. Target. With ``timing_hold`` set, ``G(n) = G(h)`` for every n >= h. With ``timing_hold``
+   clear, G holds ``G(h)`` up to vector h + 15, and for n >= h + 16
    ``G(n) = G(n-1) + min(max(F - G(n-1), -2**(32-q)), 2**(32-q))`` with
    ``F = timing_target * 2**16``. When ``timing_ramp_shift`` is 0, q is the smallest integer
    from 1 to 31 with ``C0 * 2**q >= 2 * step``, or 31 when there is none, where C0 is the clamp
@@ -637,7 +683,7 @@ integrator I and the correction c of data vector n > h are:
 * ``timing_closed`` clear: ``I(n) = 0`` and ``c(n) = 0``.
 
 A commit that closes the loop after the handover starts from ``I = 0`` and tracks the target
-where its walk stands.
+as it stands, held or where its walk has taken it.
 
 Step and NCO
 ^^^^^^^^^^^^
@@ -647,7 +693,7 @@ A correction derived from data vector n applies from the issue of vector n + 32 
 * ``s_n = step`` for n = 0 to 31,
 * ``s_{n+32} = min(max(step + c(n), S_min * 2**25), 0x4000_0000)``.
 
-While the loop is open, and in a record too short to reach the handover, ``s_n = step`` and the
+While the loop is open, and in a record of at most v_p data vectors, ``s_n = step`` and the
 resampler behaves exactly as without a loop. The lower limit keeps every retired count at or
 above ``S_min``. It is reached only after a commit that raises the clamp above the value
 ``S_min`` was taken from, or closes a loop that was open at record start (then ``S_min =
@@ -672,57 +718,45 @@ step swings by 150 to 190 ppm rms around offsets of 50 and -120 ppm. On the same
 with 20. While the target walks, the step also carries the walk, up to ``2**-q * step / 4``.
 
 A vector spans four symbols, so a relative offset d turns the entries by ``4 * d`` turn per
-vector. The pull-in reads the rate without ambiguity while ``|rho|`` stays below half a turn,
-which holds for offsets up to ``1 / (8 * g * 2**u)`` (488 ppm with the reset values), twice the
-tracking range. A tone of any strength keeps its resolution through the arithmetic, because every
-sum is normalized before it is multiplied, so the weakest usable tone is set by noise. The
-pull-in is guaranteed while the rate error stays below ``1 / (4 * (h - 2**k))`` turn per vector
-(4.9e-4 turn, or 122 ppm of clock offset, with the reset values), so that the predicted phase at
-the handover lies within a quarter turn of the true one and the loop takes out the remaining
-integrator error without a slip. The tone grows with the excess bandwidth of the pulse. In a
-sweep of the fixed-point pull-in with 20 records per point (16-QAM at 2 samples per symbol, +200
-and -200 ppm, polarization rotation and 0.3 symbol of differential group delay, a third of the
-records with half a symbol of skew between XI and XQ), the worst rate error was:
+vector. The provisional rate is read without ambiguity while ``|rho_a|`` stays below half a turn,
+which holds for offsets up to ``1 / (8 * a * 2**u)`` (977 ppm with the reset values), and the
+residual rate while the error of the provisional one stays below ``1 / (8 * g * 2**u)`` (488 ppm),
+twice the tracking range. A tone of any strength keeps its resolution through the arithmetic,
+because every sum is normalized before it is multiplied, so the weakest usable tone is set by
+noise.
 
-.. list-table::
-   :header-rows: 1
+The step is not corrected before vector v_p, so at a relative offset d the timing drifts by
+``-4 * d * v_p`` symbols against the start of the record. From v_p the provisional correction
+takes out its estimate d_a of the offset, and up to vector h + 32, where the handover's correction
+reaches the NCO, the timing drifts by a further ``-4 * (d - d_a) * (h + 32 - v_p)`` symbols. With
+``timing_hold`` set the loop then holds the timing at the phase measured at the handover. That
+phase is taken on the smoothed matrix, about 2**k vectors behind vector h, and the loop takes out
+the drift of the vectors after it together with the error of the integrator's start value.
 
-   * - Raised-cosine roll-off
-     - 10 dB SNR
-     - 14 dB SNR
-     - 20 dB SNR
-   * - 0.05
-     - 339 ppm
-     - 102 ppm
-     - 80 ppm
-   * - 0.1
-     - 99 ppm
-     - 69 ppm
-     - 46 ppm
-   * - 0.2
-     - 64 ppm
-     - 40 ppm
-     - 23 ppm
-   * - 0.3
-     - 30 ppm
-     - 24 ppm
-     - 14 ppm
+A record with ``timing_hold`` set starts half a symbol in, so the count invariant (symbols out
+equal the samples in divided by the record's true ratio, within one) holds on a record of any
+length while
 
-The weakest tone for which the pull-in is guaranteed is taken as that of a roll-off of 0.1 at 10 dB
-SNR, where the worst error used 81 % of the bound. The double-precision twin of the pull-in keeps
-the count within one symbol on all 200 acquisition draws, with offsets up to 200 ppm and
-per-tributary skews up to 0.4 symbol, so I-Q skews up to 0.8 symbol.
+``|4 * d * v_p + 4 * (d - d_a) * (h + 32 - v_p)| < 1/2``
 
-The loop makes no correction before vector h + 32, so at a relative offset d the timing first
-drifts by ``-4 * d * (h + 32)`` symbols against vector 0. The count invariant (symbols out equal
-the samples in divided by the record's true ratio, within one) holds whenever the timing lies
-between 0 and 1 symbol at the end of the record. At negative offsets the drift is positive and
-below one symbol while ``4 * |d| * (h + 32) < 1`` (412 ppm with the reset values), so the invariant
-holds on every record. At positive offsets the target walks the timing back at ``2**-q`` turn per
-vector, and the invariant holds, with margin for the lag of the loop behind the walk, on records of
-at least ``(h + 32) * (1 + 4 * d * 2**q)`` data vectors. With the reset values at 2 samples per
-symbol and the largest clamp (q = 14) that is 9,360 vectors, or 37,400 symbols, at +220 ppm.
-Shorter records at positive offsets can end with a count that is off by more than one.
+with margin for the jitter of the loop and its overshoot after the handover. With the reset values
+(v_p = 256, h = 831) at 2 samples per symbol and the largest clamp, the drift up to v_p stays
+below 0.25 symbol at both ends of the tracking range (plus and minus 244 ppm), which leaves 103
+ppm for the error of the provisional rate, or 113 ppm at plus and minus 220 ppm. Within that bound
+the count holds at both ends of the range on every record, down to a single data vector, and
+beyond it a record that ends after the drift has passed half a symbol misses the count. The error
+of the provisional rate, a single product of sub-blocks a and 0, has not been measured over tone
+strength and noise in the block. The twin's runs of the held timing on acquisition draws are
+described in the verification plan (Held timing and the attempt budget).
+
+With ``timing_hold`` clear the record starts on input sample 0 and the count holds while the
+timing lies between 0 and 1 symbol at the end of the record. The target walks from the predicted
+phase, which lies within a quarter turn of the true one, so that the walk ends on the intended
+symbol, while the error of the rate r stays below ``1 / (4 * (h - 2**k))`` turn per vector (3.3e-4
+turn, or 81 ppm of clock offset, with the reset values). At negative offsets the drift is positive
+and the count holds while it stays below one symbol. At positive offsets the walk takes the
+timing back at ``2**-q`` turn per vector, so shorter records at positive offsets can end with a
+count that is off by more than one.
 
 Registers
 ^^^^^^^^^
@@ -730,7 +764,7 @@ Registers
 ``timing_step_o`` (TIMING_STEP) shows ``s_n`` of the data vector issued last, and ``step`` from the
 clock after ``rec_start_i`` until the first issue. ``timing_integ_o`` (TIMING_INTEG) shows ``I(n)``
 of the latest update, sign-extended to 32 bits. An update appears within 32 clocks of the issue of
-its vector. ``timing_rate_o`` (TIMING_RATE) shows r, two's complement, from no later than 40 clocks
-after the issue of vector P - 1 until the next record start. The pull-in runs and forms r whether
-the loop is closed or open. All three are 0 after reset or ``clear_i``, and ``timing_integ_o`` and
+its vector. ``timing_rate_o`` (TIMING_RATE) shows the total rate ``r = r_a + r2``, two's
+complement, from no later than 40 clocks after the issue of vector P - 1 until the next record
+start. The pull-in runs and forms r whether the loop is closed or open. All three are 0 after reset or ``clear_i``, and ``timing_integ_o`` and
 ``timing_rate_o`` are 0 from the clock after ``rec_start_i``.
