@@ -370,6 +370,7 @@
 #define VN_EQ_BLK_TIMING_TARGET_MASK       0xFFFFu
 #define VN_EQ_BLK_TIMING_TARGET_RAMP_SHIFT 16
 #define VN_EQ_BLK_TIMING_TARGET_RAMP_MASK  (0x1Fu << 16)
+#define VN_EQ_BLK_TIMING_TARGET_HOLD       (1u << 31)
 
 /* BLK_CAL */
 #define VN_EQ_BLK_CAL_ENABLE            (1u << 0)

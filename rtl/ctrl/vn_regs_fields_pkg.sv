@@ -145,6 +145,7 @@ package vn_regs_fields_pkg;
     cfg.timing_smooth_shift      = TIMING_SMOOTH_RESET;
     cfg.timing_pull_enable       = 1'b1;
     cfg.timing_target            = TIMING_TARGET_RESET;
+    cfg.timing_hold              = 1'b1;
     cfg.cal_tone_log2            = CAL_TONE_LOG2_RESET;
     cfg.cal_tone_blocks          = CAL_TONE_BLOCKS_RESET;
     cfg.cal_iq_log2              = CAL_IQ_LOG2_RESET;
@@ -245,6 +246,7 @@ package vn_regs_fields_pkg;
       5'(BLK_TIMING_TARGET): begin
         value[BLK_TIMING_TARGET_LSB+:16]     = cfg.timing_target;
         value[BLK_TIMING_TARGET_RAMP_LSB+:5] = cfg.timing_ramp_shift;
+        value[BLK_TIMING_TARGET_HOLD]        = cfg.timing_hold;
       end
       5'(BLK_CAL): begin
         value[BLK_CAL_ENABLE]             = cfg.cal_enable;
@@ -357,6 +359,7 @@ package vn_regs_fields_pkg;
       5'(BLK_TIMING_TARGET): begin
         next.timing_target     = value[BLK_TIMING_TARGET_LSB+:16];
         next.timing_ramp_shift = value[BLK_TIMING_TARGET_RAMP_LSB+:5];
+        next.timing_hold       = value[BLK_TIMING_TARGET_HOLD];
       end
       5'(BLK_CAL): begin
         next.cal_enable      = value[BLK_CAL_ENABLE];

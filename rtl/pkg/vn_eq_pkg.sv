@@ -382,6 +382,7 @@ package vn_eq_pkg;
     logic                       timing_pull_enable;
     logic [15:0]                timing_target;
     logic [4:0]                 timing_ramp_shift;
+    logic                       timing_hold;
     logic                       cal_enable;
     logic                       cal_hold;
     logic [3:0]                 cal_tone_log2;

@@ -351,6 +351,7 @@ package vn_eq_regs_pkg;
   // BLK_TIMING_TARGET
   localparam int unsigned BLK_TIMING_TARGET_LSB = 0;
   localparam int unsigned BLK_TIMING_TARGET_RAMP_LSB = 16;
+  localparam int unsigned BLK_TIMING_TARGET_HOLD = 31;
 
   // BLK_STATS
   localparam int unsigned BLK_STATS_HIST_RUN = 0;
@@ -435,7 +436,7 @@ package vn_eq_regs_pkg;
   localparam logic [31:0] FOE_ALIAS_MARGIN_RESET = 32'd42949673;
   localparam logic [3:0] TIMING_PULL_SUB_RESET = 4'd6;
   localparam logic [3:0] TIMING_PULL_LAG_RESET = 4'd4;
-  localparam logic [3:0] TIMING_PULL_BLOCKS_RESET = 4'd8;
+  localparam logic [3:0] TIMING_PULL_BLOCKS_RESET = 4'd12;
   localparam logic [3:0] TIMING_SMOOTH_RESET = 4'd6;
   localparam logic [15:0] TIMING_TARGET_RESET = 16'd32768;
 
