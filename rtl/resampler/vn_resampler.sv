@@ -138,6 +138,7 @@ module vn_resampler
   logic             commit_block;
   logic             commit_hold_q;
   logic             commit_place;
+  logic [BLOCK_LOG2_W-1:0] commit_log2_q;
 
   assign half_rate   = (blk_act_i.bps_phases == BPS_PHASES_64) ||
                        (blk_pend_i.bps_phases == BPS_PHASES_64);
@@ -199,15 +200,18 @@ module vn_resampler
       commit_hold_q   <= 1'b0;
       commit_launch_o <= 1'b0;
       commit_vidx_o   <= '0;
+      commit_log2_q   <= '0;
     end else if (clear_i) begin
       commit_hold_q   <= 1'b0;
       commit_launch_o <= 1'b0;
       commit_vidx_o   <= '0;
+      commit_log2_q   <= '0;
     end else begin
       commit_launch_o <= commit_place;
       if (commit_place) begin
         commit_hold_q <= 1'b1;
         commit_vidx_o <= vidx_q;
+        commit_log2_q <= block_log2_i;
       end else if (!commit_req_i) begin
         commit_hold_q <= 1'b0;
       end
@@ -589,7 +593,7 @@ module vn_resampler
   `VN_ASSERT(rs_err_on_eor, vec_o.valid && vec_o.side.err |-> vec_o.side.eor)
   `VN_ASSERT(
       rs_commit_block,
-      commit_launch_o |-> (commit_vidx_o & ((VIDX_W'(1) << block_log2_i) - VIDX_W'(1))) == '0)
+      commit_launch_o |-> (commit_vidx_o & ((VIDX_W'(1) << commit_log2_q) - VIDX_W'(1))) == '0)
   `VN_ASSERT(rs_tap_base_range,
              place_valid_q |-> offset_q[VEC_SAMPLES-1][RATIO_FRAC+:6] <= 6'(4 * (VEC_SAMPLES - 1)))
   `VN_ASSERT_KNOWN(rs_vec_valid_known, vec_o.valid)
