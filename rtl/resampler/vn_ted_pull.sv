@@ -539,7 +539,7 @@ module vn_ted_pull
       end
       if (rate_step_q[1]) begin
         angle_q <= angle_first;
-        stride_q <= ANGLE_W'(rate_q) << (cfg_q.sub_log2 + 4'd1);
+        stride_q <= ANGLE_W'(rate_q) << (5'(cfg_q.sub_log2) + 5'd1);
         turn_active_q <= 1'b1;
         turn_block_q <= '0;
       end else if (turn_active_q) begin
