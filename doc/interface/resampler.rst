@@ -136,13 +136,12 @@ input position
 
 ``p_j = P_n + k * s_n``, with ``P_{n+1} = P_n + 8 * s_n``
 
-exactly, in units of 2**-28 samples, and the NCO accumulates without rounding. With
-``timing_hold`` set in the copy of vector 0 (see Loop settings) the record starts half a symbol
-in, ``P_0 = step``, whether the loop is closed or open. With ``timing_hold`` clear ``P_0 = 0``,
-and output sample 0 sits on input sample 0. Output sample j is valid when ``floor(p_j) < N``.
-With the loop open this is ``p_j = (j + 1) * step`` and ``max(ceil(N / step) - 1, 0)`` valid
-output samples with ``timing_hold`` set, and ``p_j = j * step`` and ``ceil(N / step)`` valid
-output samples with it clear (``N / step`` being ``N * 2**28 / ratio``).
+exactly, in units of 2**-28 samples, and the NCO accumulates without rounding. A held record,
+one with ``timing_closed`` and ``timing_hold`` both set in the copy of vector 0 (see Loop
+settings), starts half a symbol in, ``P_0 = step``. Every other record starts with ``P_0 = 0``,
+and its output sample 0 sits on input sample 0. Output sample j is valid when
+``floor(p_j) < N``. With the loop open this is ``p_j = j * step``, and a record yields
+``ceil(N / step)`` valid output samples (``ceil(N * 2**28 / ratio)``).
 
 In hardware the NCO keeps only the fraction ``P_n mod 1`` and the buffer read pointer keeps the
 integer part. The 8 positions of a vector are formed from that fraction plus ``k * s_n``. The
@@ -189,8 +188,7 @@ Data vector n of a record (the record vector index, 0 for the first) holds outpu
 8n + 7 in ``samp[k][0]`` to ``samp[k][7]``, 13 bits each, with the LSB of the input samples. The
 record's data vectors run from vector 0 up to the last vector with at least one valid sample. A
 record without a valid output sample has exactly one data vector, with ``nvalid`` = 0. Such a
-record is an empty one (N = 0) or, with ``timing_hold`` set, one of at most ``floor(step)``
-samples.
+record is an empty one (N = 0) or a held record of at most ``floor(step)`` samples.
 
 .. list-table:: Sideband of the vectors of one record
    :header-rows: 1
@@ -216,8 +214,8 @@ A vector can carry ``sor`` and ``eor`` together. ``leadin`` is never set by the 
 is the look-ahead of the chain (MIMO 1, butterfly 2, phase search 8 vectors).
 
 The samples that data vector n retires are those with an index from ``floor(P_n)`` up to
-``floor(P_{n+1}) - 1``. The last data vector retires every sample left, so the retired counts of
-a record add up to N. The retired count of vector n is written r below.
+``floor(P_{n+1}) - 1``, except that vector 0 retires from index 0 whatever ``P_0``. The last data
+vector retires every sample left, so the retired counts of a record add up to N. The retired count of vector n is written r below.
 
 Issue rules
 ~~~~~~~~~~~
@@ -382,7 +380,8 @@ record, so a commit changes them only for the next record and never restarts the
    * - ``timing_hold``
      - none
      - vector 0
-     - Target held at the phase of the handover vector, and output sample 0 half a symbol in.
+     - Target held at the phase of the handover vector, and output sample 0 half a symbol in
+       when ``timing_closed`` is also set.
    * - ``timing_target``
      - none
      - vector 0
@@ -396,8 +395,8 @@ record, so a commit changes them only for the next record and never restarts the
 
 A commit is rejected (REJ_TIMING_PULL) when g is 0 or not below B, or B is above 12.
 
-With ``timing_hold`` set every record starts on its own half-sample grid and holds the timing
-where its own pull-in found it. A record that keeps or loads coefficients (``COEF_KEEP``,
+With ``timing_hold`` set every record whose loop is closed at vector 0 starts on its own
+half-sample grid and holds the timing where its own pull-in found it. A record that keeps or loads coefficients (``COEF_KEEP``,
 ``COEF_LOAD``) therefore does not return to the sampling phase at which those coefficients were
 adapted, and no step to a stored tone reference is made at the handover. Such records should
 clear ``timing_hold``, which keeps the walk to ``timing_target``.
@@ -693,8 +692,8 @@ A correction derived from data vector n applies from the issue of vector n + 32 
 * ``s_n = step`` for n = 0 to 31,
 * ``s_{n+32} = min(max(step + c(n), S_min * 2**25), 0x4000_0000)``.
 
-While the loop is open, and in a record of at most v_p data vectors, ``s_n = step`` and the
-resampler behaves exactly as without a loop. The lower limit keeps every retired count at or
+While the loop is open, and in a record of at most v_p data vectors, ``s_n = step``. An open
+record is then resampled exactly as without a loop. The lower limit keeps every retired count at or
 above ``S_min``. It is reached only after a commit that raises the clamp above the value
 ``S_min`` was taken from, or closes a loop that was open at record start (then ``S_min =
 floor(8 * step)`` and the step cannot fall below ``S_min * 2**25``). ``S_min`` itself never
@@ -733,7 +732,7 @@ reaches the NCO, the timing drifts by a further ``-4 * (d - d_a) * (h + 32 - v_p
 phase is taken on the smoothed matrix, about 2**k vectors behind vector h, and the loop takes out
 the drift of the vectors after it together with the error of the integrator's start value.
 
-A record with ``timing_hold`` set starts half a symbol in, so the count invariant (symbols out
+A held record starts half a symbol in, so the count invariant (symbols out
 equal the samples in divided by the record's true ratio, within one) holds on a record of any
 length while
 
@@ -766,5 +765,7 @@ clock after ``rec_start_i`` until the first issue. ``timing_integ_o`` (TIMING_IN
 of the latest update, sign-extended to 32 bits. An update appears within 32 clocks of the issue of
 its vector. ``timing_rate_o`` (TIMING_RATE) shows the total rate ``r = r_a + r2``, two's
 complement, from no later than 40 clocks after the issue of vector P - 1 until the next record
-start. The pull-in runs and forms r whether the loop is closed or open. All three are 0 after reset or ``clear_i``, and ``timing_integ_o`` and
+start. The pull-in runs and forms r whether the loop is closed or open. While the loop is open no
+provisional correction acts, so r2 measures the whole offset once more and r is then about twice
+the rate of the clock offset, whenever the residual sum is not empty. All three are 0 after reset or ``clear_i``, and ``timing_integ_o`` and
 ``timing_rate_o`` are 0 from the clock after ``rec_start_i``.
