@@ -16,6 +16,7 @@ import vn_twin_timing
 from vn_vectors import Vectors
 
 CASES = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
+PROVISIONAL_START = 3 * 64 + 64
 CHANNEL = {"modulation": "qpsk", "pulse": "rc", "rolloff": 0.3, "symbols": 8000, "sps": 2.0,
            "snr_db": 20, "adc_bits": 8, "pack": 8, "seed": 3}
 
@@ -34,7 +35,7 @@ def timing(closed=1, kp=10, ki=16, clamp=65535):
                                          "timing_ki_shift": ki, "timing_clamp": clamp})
 
 
-def loop_trace(samples, ratio, blk_sets, commit_vidx=()):
+def loop_trace(samples, ratio, blk_sets, commit_vidx=(), loops=None):
     # the resampler output and the phase, target, integrator and correction of every vector from
     # the handover on
     seen = []
@@ -42,6 +43,8 @@ def loop_trace(samples, ratio, blk_sets, commit_vidx=()):
 
     def spy(loop, n, now, cfg):
         correction = original(loop, n, now, cfg)
+        if loops is not None and not loops:
+            loops.append(loop)
         if n >= loop.handover:
             seen.append((n, now, loop.goal, loop.integ, correction))
         return correction
@@ -57,7 +60,7 @@ def loop_trace(samples, ratio, blk_sets, commit_vidx=()):
 def channel_timing(vec, true_ratio):
     # start of every data vector against the channel's own symbol clock, in symbols
     steps = vec.data["step"][vec.side["flush"] == 0].astype(float)
-    starts = np.concatenate([[0.0], np.cumsum(8 * steps)[:-1]]) / 2**28
+    starts = (vec.start + np.concatenate([[0.0], np.cumsum(8 * steps)[:-1]])) / 2**28
     return starts / true_ratio - 4 * np.arange(len(starts))
 
 
@@ -100,9 +103,14 @@ class TimingLoopTest(unittest.TestCase):
     def test_open_loop_path_matches(self):
         # the vector-time path with every set open must give the open-loop record exactly
         samples, ratio = ingest_samples(dict(CHANNEL, symbols=900, ppm=300))
-        open_vec = vn_resampler.process(samples, ratio, [64])
-        sets = [timing(closed=0), timing(closed=0, clamp=100)]
-        vec = vn_resampler.closed_loop(samples, vn_resampler.clamp_step(ratio), [64], False, sets)
+        for hold in (1, 0):
+            sets = [vn_config.blk_settings(timing(closed=0), {"timing_hold": hold}), timing(closed=0, clamp=100)]
+            open_vec = vn_resampler.process(samples, ratio, [64], False, sets)
+            vec = vn_resampler.closed_loop(samples, vn_resampler.clamp_step(ratio), [64], False, sets)
+            self.assertEqual(open_vec.start, 0)
+            self.same_record(vec, open_vec)
+
+    def same_record(self, vec, open_vec):
         self.assertEqual(len(vec), len(open_vec))
         for name in vec.side:
             self.assertTrue(np.array_equal(vec.side[name], open_vec.side[name]), name)
@@ -131,9 +139,8 @@ class TimingLoopTest(unittest.TestCase):
 
     def test_offset_at_the_ends_of_the_range(self):
         # the range is plus or minus the clamp, 244 ppm at 2, 390 ppm at 1.25 and 61 ppm at 8 samples
-        # per symbol, and at 1.25 and 8 the step can only move away from the limit. The records are
-        # long enough for the target to finish its walk, and the twin of the pull-in is the reference
-        # for the count, the rate and the timing at the end.
+        # per symbol, and at 1.25 and 8 the step can only move away from the limit. The twin of the
+        # held loop is the reference for the count, the rate and the timing at the end.
         for sps, ppm, clamp, skew in ((2.0, 220, 65535, None), (2.0, -220, 65535, None),
                                       (1.25, 350, 65535, None), (1.26, -350, 65535, None),
                                       (8.0, -55, 65535, None), (7.99, 55, 65535, None),
@@ -169,7 +176,9 @@ class TimingLoopTest(unittest.TestCase):
             self.assertTrue(np.all(np.abs(vec.data["step"][data] - vec.step) <= clamp), label)
 
     def test_locks_through_dgd_and_rotation(self):
-        # half a symbol of DGD and a rotated polarization state leave the tributary tones usable
+        # half a symbol of DGD and a rotated polarization state leave the tributary tones usable.
+        # The rates must agree with the twin's and stay within the bounds of the specification's
+        # range, 103 ppm for the provisional rate and 81 ppm for the total.
         with open(os.path.join(CASES, "loop_dgd.json")) as handle:
             case = json.load(handle)
         for entry in vn_case.plan(case):
@@ -177,21 +186,29 @@ class TimingLoopTest(unittest.TestCase):
             ingest = vn_ingest.process(data, entry["rec_cfg"], False)
             ppm = float(entry["channel"]["ppm"])
             true_ratio = 2.0 * (1 + ppm * 1e-6)
-            vec, trace = loop_trace(ingest["samples"], entry["rec_cfg"]["ratio"], [entry["blk"]])
+            loops = []
+            vec, trace = loop_trace(ingest["samples"], entry["rec_cfg"]["ratio"], [entry["blk"]], loops=loops)
+            twin = {}
+            vn_twin_timing.timing_loop(ingest["samples"], entry["rec_cfg"]["ratio"], entry["blk"], trace=twin)
             rate_ppm = -vec.timing["rate"] / 2**32 / 4 * 1e6
+            provisional_ppm = -loops[0].provisional / 2**32 / 4 * 1e6
             steps = vec.data["step"][vec.side["flush"] == 0]
             offset = (np.mean(steps[-500:]) / vec.step - 1) * 1e6
             timing = channel_timing(vec, true_ratio)
-            label = (f"record {entry['index']}: pull-in {rate_ppm:.1f} ppm, step offset {offset:.1f} ppm, "
-                     f"timing {timing[-1]:+.3f}")
-            self.assertLess(abs(rate_ppm - ppm), 10.0, label)
+            label = (f"record {entry['index']}: provisional {provisional_ppm:.1f} ppm, pull-in {rate_ppm:.1f} ppm, "
+                     f"step offset {offset:.1f} ppm, timing {timing[-1]:+.3f}")
+            self.assertLess(abs(provisional_ppm + twin["provisional"] / 4 * 1e6), 2.0, label)
+            self.assertLess(abs(rate_ppm + twin["rate"] / 4 * 1e6), 2.0, label)
+            self.assertLess(abs(provisional_ppm - ppm), 103.0, label)
+            self.assertLess(abs(rate_ppm - ppm), 81.0, label)
             self.assertLess(abs(offset - ppm), 40.0, label)
 
-            # no slip: from the handover on the timing stays between its value there and the target,
-            # half a symbol after the start, with a quarter of a symbol to spare
+            # no slip: the record starts half a symbol in, and from the handover on the timing stays
+            # within a quarter of a symbol of its value there
             handover = int(trace[0, 0])
-            low, high = sorted((timing[handover], 0.5))
-            self.assertTrue(np.all((timing[handover:] > low - 0.25) & (timing[handover:] < high + 0.25)), label)
+            self.assertAlmostEqual(timing[0], 0.5, delta=1e-3)
+            self.assertTrue(np.all(np.abs(timing - 0.5) < 0.5), label)
+            self.assertTrue(np.all(np.abs(timing[handover:] - timing[handover]) < 0.25), label)
 
     def test_commit_keeps_s_min(self):
         # a loop closed by commit, or a clamp raised by one, stops at the S_min of the record start
@@ -203,21 +220,25 @@ class TimingLoopTest(unittest.TestCase):
             floor = vec.s_min << 25
             self.assertEqual(vec.s_min, 8 if not first["timing_closed"] else 7)
             self.assertTrue(np.all(vec.data["step"][data] >= floor))
-            self.assertTrue(np.all(vec.data["step"][data][:512 + 63 + 32] == ratio))
+            self.assertTrue(np.all(vec.data["step"][data][:PROVISIONAL_START] == ratio))
             if vec.s_min == 8:
                 self.assertEqual(int(np.min(vec.data["step"][data])), floor)
             self.assertTrue(np.all(vec.data["retired"][data][:-1] >= vec.s_min))
 
     def test_handover_and_correction_delay(self):
-        # no correction before the handover h = 575, the loaded integrator lands 32 vectors after
-        # it and holds for the 15 vectors without an error
-        samples, ratio = ingest_samples(dict(CHANNEL, ppm=200, symbols=3000, timing_offset=0.3))
+        # no correction before v_p = 256, the provisional one up to h + 32 = 863, then the loaded
+        # integrator, which holds for the 15 vectors without an error
+        samples, ratio = ingest_samples(dict(CHANNEL, ppm=200, symbols=4000, timing_offset=0.3))
         blk = timing(kp=4, ki=31)
-        vec, trace = loop_trace(samples, ratio, [blk])
-        handover = 8 * 64 + 63
+        loops = []
+        vec, trace = loop_trace(samples, ratio, [blk], loops=loops)
+        handover = 12 * 64 + 63
         self.assertEqual(int(trace[0, 0]), handover)
         steps = vec.data["step"][vec.side["flush"] == 0]
-        self.assertTrue(np.all(steps[:handover + 32] == ratio))
+        self.assertTrue(np.all(steps[:PROVISIONAL_START] == ratio))
+        provisional = min(max((-loops[0].provisional * ratio) >> 34, -65535), 65535)
+        self.assertGreater(provisional, 0)
+        self.assertTrue(np.all(steps[PROVISIONAL_START:handover + 32] == ratio + provisional))
         loaded = min(max((-vec.timing["rate"] * ratio) >> 34, -65535), 65535)
         self.assertGreater(loaded, 0)
         self.assertTrue(np.all(steps[handover + 32:handover + 48] == ratio + loaded))
@@ -229,7 +250,7 @@ class TimingLoopTest(unittest.TestCase):
     def test_tracking_only(self):
         # with the pull-in disabled the rate is 0, the integrator starts from 0 and the target is
         # the phase at the handover
-        samples, ratio = ingest_samples(dict(CHANNEL, ppm=100, symbols=3000))
+        samples, ratio = ingest_samples(dict(CHANNEL, ppm=100, symbols=4000))
         blk = vn_config.blk_settings(timing(ki=18), {"timing_pull_enable": 0})
         vec, trace = loop_trace(samples, ratio, [blk])
         handover = int(trace[0, 0])
@@ -240,15 +261,224 @@ class TimingLoopTest(unittest.TestCase):
         self.assertGreater(int(np.mean(steps[-200:])), ratio)
 
     def test_open_record_forms_the_rate(self):
-        # the rate is formed with the loop open, once vector P - 1 is not the last
-        samples, ratio = ingest_samples(dict(CHANNEL, ppm=-150, symbols=3000))
+        # the rate is formed with the loop open, once vector P - 1 is not the last. No provisional
+        # correction acts then, so the residual rate reads the whole offset again and the total is
+        # about twice the offset's rate.
+        samples, ratio = ingest_samples(dict(CHANNEL, ppm=-150, symbols=4000))
         open_vec = vn_resampler.process(samples, ratio, (), False, [timing(closed=0)])
         closed = vn_resampler.process(samples, ratio, (), False, [timing()])
-        self.assertNotEqual(open_vec.timing["rate"], 0)
-        self.assertEqual(open_vec.timing["rate"], closed.timing["rate"])
-        # 4,096 samples make 512 vectors, so vector P - 1 = 511 is the last and updates nothing
-        short = vn_resampler.process(samples[:, :8 * 512], ratio, (), False, [timing(closed=0)])
+        offset_rate = 4 * 150e-6 * 2**32
+        self.assertLess(abs(closed.timing["rate"] / offset_rate - 1), 81 / 150)
+        self.assertLess(abs(open_vec.timing["rate"] / (2 * offset_rate) - 1), 81 / 300)
+        # 6,144 samples starting half a symbol in make 768 vectors, so vector P - 1 = 767 is the last
+        # and updates nothing
+        short = vn_resampler.process(samples[:, :8 * 768], ratio, (), False, [timing(closed=0)])
+        self.assertEqual(int(np.sum(short.side["flush"] == 0)), 768)
         self.assertEqual(short.timing["rate"], 0)
+
+
+def rotating_tones(vectors, rate, provisional_start=None, provisional=0.0, seed=0):
+    # tone entries of a fixed matrix turned by rate turn per vector, and after provisional_start
+    # by what a provisional correction of the given rate leaves
+    rng = np.random.default_rng(seed)
+    pattern = rng.uniform(0.3, 1.0, 10) * np.exp(2j * np.pi * rng.uniform(0, 1, 10))
+    n = np.arange(vectors, dtype=float)
+    phase = rate * n
+    if provisional_start is not None:
+        phase = np.where(n < provisional_start, phase, phase - provisional * (n - provisional_start))
+    entries = 2**20 * pattern[None, :] * np.exp(2j * np.pi * phase)[:, None]
+    tones = np.concatenate([np.round(entries.real), np.round(entries.imag)], axis=1).astype(np.int64)
+    return tones, pattern
+
+
+def correlation(left, right):
+    # normalized weighted product of two sets of ten complex entries
+    weights = np.array(vn_resampler.WEIGHTS, dtype=float)
+    total = np.sum(weights * left * np.conj(right))
+    return total / np.sqrt(np.sum(weights * np.abs(left) ** 2) * np.sum(weights * np.abs(right) ** 2))
+
+
+class ProvisionalRateTest(unittest.TestCase):
+    # sub-block length, blocks and lag, with a, v_p, b_q, h and the residual pairs worked out by hand
+    SHAPES = (((6, 12, 4), (2, 256, 4, 831, 4)),
+              ((7, 5, 1), (1, 320, 3, 703, 1)),
+              ((3, 12, 3), (2, 88, 11, 159, 0)),
+              ((6, 8, 4), (2, 256, 4, 575, 0)),
+              ((0, 12, 11), (6, 71, 71, 75, 0)))
+
+    def pulled(self, sub_log2, blocks, lag, rate, seed=0):
+        first = {"timing_pull_sub_log2": sub_log2, "timing_pull_blocks": blocks, "timing_pull_lag": lag}
+        step = 1 << 28
+        loop = vn_resampler.PullIn(step, first)
+        tones, _ = rotating_tones(loop.provisional_start, rate, seed=seed)
+        probe = vn_resampler.PullIn(step, first)
+        probe.detect(0, tones[:(probe.lag_a + 1) << sub_log2])
+        provisional = probe.provisional / 2**32
+        tones, pattern = rotating_tones(loop.pull, rate, loop.provisional_start, provisional, seed)
+        loop.detect(0, tones)
+        return loop, tones, pattern, provisional
+
+    def test_settings_of_the_shapes(self):
+        for (sub_log2, blocks, lag), (a, v_p, b_q, handover, pairs) in self.SHAPES:
+            loop = vn_resampler.PullIn(1 << 28, {"timing_pull_sub_log2": sub_log2, "timing_pull_blocks": blocks,
+                                                 "timing_pull_lag": lag})
+            label = f"u {sub_log2}, B {blocks}, g {lag}"
+            self.assertEqual((loop.lag_a, loop.provisional_start, loop.residual_first, loop.handover),
+                             (a, v_p, b_q, handover), label)
+            self.assertEqual(max(0, blocks - b_q - lag), pairs, label)
+            self.assertLess(v_p - 32, handover, label)
+        defaults = vn_resampler.PullIn(1 << 28, {})
+        self.assertEqual((defaults.pull, defaults.handover, defaults.hold), (768, 831, 1))
+
+    def test_rates_follow_the_rotation(self):
+        # noiseless tones: the provisional rate reads the offset from sub-blocks a and 0, and the
+        # residual rate what the provisional correction leaves
+        for (sub_log2, blocks, lag), (a, _, _, _, pairs) in self.SHAPES:
+            for rate in (3.1e-4, -7.5e-4, 2.0e-5):
+                if abs(rate) * (a << sub_log2) >= 0.5 or abs(rate) * (lag << sub_log2) >= 0.5:
+                    continue
+                loop, _, _, provisional = self.pulled(sub_log2, blocks, lag, rate)
+                label = f"u {sub_log2}, B {blocks}, g {lag}, rate {rate}"
+                tolerance_a = 16 * 65536 / (a << sub_log2)
+                tolerance_2 = 16 * 65536 / (lag << sub_log2)
+                self.assertLess(abs(loop.provisional - rate * 2**32), tolerance_a, label)
+                if pairs:
+                    self.assertLess(abs(loop.residual - (rate - provisional) * 2**32), tolerance_2, label)
+                else:
+                    self.assertEqual(loop.residual, 0, label)
+                self.assertEqual(loop.rate, loop.provisional + loop.residual, label)
+
+    def test_reference_is_the_matrix_at_vector_0(self):
+        # sub-blocks turned back by the piecewise phase add up coherently to the matrix at vector 0,
+        # the one holding v_p being left out
+        for (sub_log2, blocks, lag), _ in self.SHAPES:
+            for rate in (3.1e-4, -1.2e-4):
+                if abs(rate) * (lag << sub_log2) >= 0.5:
+                    continue
+                loop, _, pattern, _ = self.pulled(sub_log2, blocks, lag, rate, seed=5)
+                reference = loop.reference[:10] + 1j * loop.reference[10:]
+                match = correlation(reference, pattern)
+                label = f"u {sub_log2}, B {blocks}, g {lag}, rate {rate}: {match:.4f}"
+                self.assertGreater(abs(match), 0.999, label)
+                self.assertLess(abs(np.angle(match)) / (2 * np.pi), 2**-9, label)
+
+    def test_straddling_sub_block_left_out(self):
+        # with u = 7 sub-block 2 holds v_p = 320; a reference that kept it would differ
+        loop, tones, _, _ = self.pulled(7, 5, 1, 3.1e-4)
+        sums = np.array(loop.sums)
+        rest = np.zeros(20, dtype=np.int64)
+        for b in (0, 1, 3, 4):
+            centre = (2 * b + 1) * 128 - 1
+            if b < 2:
+                phase = (loop.rate * centre) % 2**33
+            else:
+                phase = (2 * loop.provisional * 320 + loop.residual * centre) % 2**33
+            w_re, w_im = vn_resampler.turn_back(((phase + 2**22) >> 23) % 1024)
+            z_re, z_im = sums[b, :10], sums[b, 10:]
+            rest += np.concatenate([z_re * w_re - z_im * w_im, z_re * w_im + z_im * w_re])
+        self.assertTrue(np.array_equal(loop.reference, vn_resampler.norm16(rest)))
+
+    def test_against_the_twin(self):
+        # the twin's held loop on the same tones gives the same two rates and reference
+        blk = vn_config.blk_settings(timing(), {})
+        for (sub_log2, blocks, lag), _ in self.SHAPES[:3]:
+            cfg = dict(blk, timing_pull_sub_log2=sub_log2, timing_pull_blocks=blocks, timing_pull_lag=lag)
+            loop, tones, _, _ = self.pulled(sub_log2, blocks, lag, 2.4e-4, seed=2)
+            twin = vn_twin_timing.HeldLoop(1.0, cfg)
+            for tone in tones:
+                twin.update(tone[:10] + 1j * tone[10:])
+            label = f"u {sub_log2}, B {blocks}, g {lag}"
+            self.assertEqual(twin.v_p, loop.provisional_start, label)
+            self.assertLess(abs(twin.ra * 2**32 - loop.provisional), 16 * 65536 / (loop.lag_a << sub_log2), label)
+            self.assertLess(abs(twin.r2 * 2**32 - loop.residual), 16 * 65536 / (lag << sub_log2), label)
+            reference = loop.reference[:10] + 1j * loop.reference[10:]
+            self.assertGreater(abs(correlation(reference, twin.reference)), 0.9999, label)
+
+
+class HeldTimingTest(unittest.TestCase):
+    def test_held_record_starts_half_a_symbol_in(self):
+        # at step 1.0 output sample j of a held record sits on input sample j + 1 up to the first
+        # correction, and the retired counts still cover the record from sample 0. An open record
+        # starts on sample 0 whatever HOLD.
+        rng = np.random.default_rng(6)
+        for count in (0, 1, 2, 9, 500, 1800):
+            samples = rng.integers(-2048, 2048, (4, count))
+            for closed, hold in ((1, 1), (1, 0), (0, 1)):
+                blk = vn_config.blk_settings(timing(closed=closed), {"timing_hold": hold})
+                vec = vn_resampler.process(samples, 1 << 28, (), False, [blk])
+                start = closed and hold
+                label = (count, closed, hold)
+                data = vec.side["flush"] == 0
+                outputs = int(np.sum(vec.side["nvalid"][data]))
+                self.assertEqual(vec.start, start << 28, label)
+                self.assertEqual(outputs, max(count - start, 0), label)
+                self.assertEqual(int(np.sum(data)), max(1, -(-outputs // 8)), label)
+                values = vec.data["samp"][data].transpose(1, 0, 2).reshape(4, -1)[:, :outputs]
+                self.assertTrue(np.array_equal(values, samples[:, start:]), label)
+                self.assertEqual(int(vec.data["retired"].sum()), count, label)
+                self.assertEqual(int(vec.data["retired"][0]), min(count, 8 + start), label)
+                self.assertTrue(np.all(vec.data["retired"][data][:-1] >= vec.s_min), label)
+
+    def test_fractional_ratio_start(self):
+        # at 3.3 samples per symbol the first position of a held record is the step itself
+        samples, ratio = ingest_samples(dict(CHANNEL, sps=3.3, symbols=600))
+        step = vn_resampler.clamp_step(ratio)
+        vec = vn_resampler.process(samples, ratio, (), False, [timing()])
+        self.assertEqual(vec.start, step)
+        first = vn_resampler.interpolate(samples, np.array([step, step + 3 * step], dtype=np.int64))
+        self.assertTrue(np.array_equal(vec.data["samp"][0][:, [0, 3]], first))
+        count = samples.shape[1]
+        self.assertEqual(int(np.sum(vec.side["nvalid"])), -(-(count << 28) // step) - 1)
+        self.assertEqual(int(vec.data["retired"].sum()), count)
+
+    def test_target_held_from_the_handover(self):
+        # with HOLD the target never moves from the phase of the handover vector; without it the
+        # target walks to TARGET
+        samples, ratio = ingest_samples(dict(CHANNEL, ppm=180, symbols=8000))
+        for hold in (1, 0):
+            blk = vn_config.blk_settings(timing(ki=18), {"timing_hold": hold})
+            vec, trace = loop_trace(samples, ratio, [blk])
+            goals = trace[:, 2]
+            if hold:
+                self.assertTrue(np.all(goals == goals[0]))
+                self.assertEqual(int(goals[0] >> 16) & 0xFFFF, int(trace[0, 1]) & 0xFFFF)
+            else:
+                steps = np.diff(goals[16:])
+                self.assertTrue(np.all(steps == steps[0]))
+                self.assertEqual(abs(int(steps[0])), 1 << (32 - 14))
+                self.assertLess(abs((32768 << 16) - int(goals[-1])), abs((32768 << 16) - int(goals[0])))
+
+    def test_short_records_keep_the_count(self):
+        # the records of the known count limit: 6,000 to 12,000 symbols at +150 to +220 ppm, loop
+        # closed with the pull-in at its reset values
+        blk = timing(kp=11, ki=19)
+        for seed, (ppm, symbols) in enumerate(((150, 6000), (172, 9961), (187, 8281), (195, 6832), (220, 8000),
+                                               (220, 12000), (205, 7000))):
+            channel = dict(CHANNEL, modulation="qam16" if seed % 2 else "qpsk", ppm=ppm, symbols=symbols,
+                           snr_db=18, seed=40 + seed)
+            samples, ratio = ingest_samples(channel)
+            vec = vn_resampler.process(samples, ratio, (), False, [blk])
+            want = samples.shape[1] / (2.0 * (1 + ppm * 1e-6))
+            label = f"{ppm} ppm, {symbols} symbols: count {symbols_of(vec) - want:+.2f}"
+            self.assertLessEqual(abs(symbols_of(vec) - want), 1.0, label)
+            self.assertEqual(int(vec.data["retired"].sum()), samples.shape[1], label)
+
+    def test_target_widths(self):
+        # 2**k above h: the prediction wraps at 24 bits of turns and the walk at 40 bits
+        loop = vn_resampler.PullIn(1 << 28, {"timing_pull_sub_log2": 0, "timing_pull_blocks": 2,
+                                             "timing_pull_lag": 1, "timing_smooth_shift": 15,
+                                             "timing_hold": 0, "timing_target": 0})
+        loop.provisional, loop.residual, loop.rate = -(2**31), 0, -(2**31)
+        cfg = timing()
+        loop.update(loop.handover, 1234, cfg)
+        middle = loop.handover - 2**15
+        turns = (((-(2**31) * min(middle, loop.provisional_start)) >> 16) + 2**23) % 2**24 - 2**23
+        turns = (turns + vn_resampler.wrap16(1234 - turns) + 2**23) % 2**24 - 2**23
+        self.assertEqual(loop.goal, turns << 16)
+        self.assertEqual(loop.goal >> 16 & 0xFFFF, 1234)
+        for n in range(loop.handover + 1, loop.handover + 40):
+            loop.update(n, 1234, cfg)
+            self.assertLess(abs(loop.goal), 2**39)
 
 
 def foe_vectors(symbols, sides=None):
@@ -409,8 +639,9 @@ class TwinTest(unittest.TestCase):
         # figures start after the pull-in (vector 575 and the 32 vectors of the correction delay)
         channel = {"pulse": "rc", "rolloff": 0.3, "symbols": 8192, "pack": 16, "adc_bits": 10,
                    "seed": 7, "linewidth": 1e5 / 64e9}
+        # the walk keeps center taps near the symbol instant over the window, the held start does not
         timing_blk = {"timing_closed": 1, "timing_kp_shift": 10, "timing_ki_shift": 18,
-                      "timing_clamp": 65535}
+                      "timing_clamp": 65535, "timing_hold": 0}
         foe_blk = {"foe_mode": 2, "foe_block_log2": 8, "foe_freq": 1 << 27}
         runs = [("qpsk", 14, {"ppm": 100}, timing_blk), ("qam16", 18, {"ppm": -100}, timing_blk),
                 ("qpsk", 14, {"freq_offset": 0.03125}, foe_blk),

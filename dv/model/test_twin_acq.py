@@ -265,7 +265,7 @@ class TwinTimingHoldTest(unittest.TestCase):
     def setUpClass(cls):
         cls.runs = {}
         filtered = None
-        for name, blk in (("walk", {}), ("held", {"timing_hold": 1}),
+        for name, blk in (("walk", {}), ("held", {"timing_hold": 1, "timing_pull_blocks": 8}),
                           ("residual", {"timing_hold": 1, "timing_pull_blocks": 12})):
             entry = vn_twin_timing.planned(0, blk)
             if filtered is None:

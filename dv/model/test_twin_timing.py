@@ -17,7 +17,7 @@ LOOP = {name: vn_targets.BLOCK[name] for name in ("timing_closed", "timing_kp_sh
                                                    "timing_clamp")}
 
 
-def run(channel):
+def run(channel, hold):
     # channel record through the front end of the twin and the pull-in loop, with the timing of
     # every vector in symbols against the channel's own clock
     channel = vn_channel.settings(dict(BASE, **channel))
@@ -26,7 +26,8 @@ def run(channel):
     cfg = vn_config.rec_settings({"sps": channel["sps"], "modulation": channel["modulation"],
                                   "adc_bits": generated["adc_bits"], "pack": 8})
     filtered = vn_twin.front_end(data, cfg)
-    blk = vn_config.blk_settings(None, LOOP)
+    walk = {} if hold else {"timing_pull_blocks": 8}
+    blk = vn_config.blk_settings(None, dict(LOOP, timing_hold=hold, **walk))
     trace = {}
     _, valid = vn_twin_timing.timing_loop(filtered, cfg["ratio"], blk, trace=trace)
     ratio = channel["sps"] * (1.0 + channel["ppm"] * 1e-6)
@@ -36,16 +37,20 @@ def run(channel):
 
 class PullInTest(unittest.TestCase):
     def check(self, channel):
-        result = run(channel)
-        count_error = result["symbols"] - result["expected"]
-        self.assertLessEqual(abs(count_error), 1.0, f"count off by {count_error:.2f} symbols")
+        # the walk with the twin's 8 sub-blocks ends at the target, and the held loop, which starts
+        # half a symbol in, keeps the timing within half a symbol of its start
+        for hold in (0, 1):
+            result = run(channel, hold)
+            count_error = result["symbols"] - result["expected"]
+            label = f"hold {hold}: count off by {count_error:.2f} symbols"
+            self.assertLessEqual(abs(count_error), 1.0, label)
 
-        # a slip leaves the timing a whole symbol from the target, and the last quarter shows it
-        tail = result["timing"][3 * len(result["timing"]) // 4:]
-        self.assertLess(abs(np.mean(tail) - TARGET), 0.2)
-        self.assertLess(np.ptp(tail), 0.3)
-        self.assertLess(np.std(tail), 0.05)
-        return result
+            # a slip leaves the timing a whole symbol from the target, and the last quarter shows it
+            tail = result["timing"][3 * len(result["timing"]) // 4:]
+            label += f", timing {np.mean(tail):.3f} symbol at the end"
+            self.assertLess(abs(np.mean(tail) - TARGET), 0.5 if hold else 0.2, label)
+            self.assertLess(np.ptp(tail), 0.3, label)
+            self.assertLess(np.std(tail), 0.05, label)
 
     def test_upper_end_with_half_symbol_skew(self):
         # the present loop ends this record one symbol off

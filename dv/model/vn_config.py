@@ -72,12 +72,13 @@ BLK_DEFAULTS = {
     "acq_initial": [0, 1, 2, 3, 4, 0, 1, 2],
     "timing_pull_sub_log2": 6,
     "timing_pull_lag": 4,
-    "timing_pull_blocks": 8,
+    "timing_pull_blocks": 12,
     "timing_smooth_shift": 6,
     "timing_diagonal": 0,
     "timing_pull_enable": 1,
     "timing_target": 32768,
     "timing_ramp_shift": 0,
+    "timing_hold": 1,
     "cal_enable": 0,
     "cal_hold": 0,
     "cal_tone_log2": 10,
@@ -222,7 +223,8 @@ def blk2_words(cfg):
         (0x10, (cfg["timing_pull_sub_log2"] & 0xF) | ((cfg["timing_pull_lag"] & 0xF) << 8)
          | ((cfg["timing_pull_blocks"] & 0xF) << 16) | ((cfg["timing_smooth_shift"] & 0xF) << 24)
          | ((cfg["timing_diagonal"] & 1) << 28) | ((cfg["timing_pull_enable"] & 1) << 29)),
-        (0x14, (cfg["timing_target"] & 0xFFFF) | ((cfg["timing_ramp_shift"] & 0x1F) << 16)),
+        (0x14, (cfg["timing_target"] & 0xFFFF) | ((cfg["timing_ramp_shift"] & 0x1F) << 16)
+         | ((cfg["timing_hold"] & 1) << 31)),
         (0x18, (cfg["cal_enable"] & 1) | ((cfg["cal_hold"] & 1) << 1)
          | ((cfg["cal_tone_log2"] & 0xF) << 4) | ((cfg["cal_tone_blocks"] & 0xF) << 8)
          | ((cfg["cal_iq_log2"] & 0xF) << 12) | ((cfg["cal_iq_blocks"] & 0xF) << 16)

@@ -14,8 +14,16 @@ def clamp_step(ratio):
     return min(max(int(ratio), STEP_MIN), STEP_MAX)
 
 
-def valid_outputs(count, step):
-    return -(-(count << RATIO_FRAC) // step)
+def valid_outputs(count, step, start=0):
+    return max(0, -(-((count << RATIO_FRAC) - start) // step))
+
+
+def start_position(step, blk_sets, commit_vidx=()):
+    # a held record, loop closed and target held from vector 0 on, starts half a symbol in
+    if not blk_sets:
+        return 0
+    first = dict(vn_config.BLK_DEFAULTS, **settings_of(blk_sets, commit_vidx, 0))
+    return step if first["timing_hold"] and first["timing_closed"] else 0
 
 
 def interpolate(samples, positions):
@@ -50,12 +58,13 @@ def process(samples, ratio, commit_vidx=(), input_error=False, blk_sets=None):
     if blk_sets and any(blk["timing_closed"] for blk in blk_sets):
         return closed_loop(samples, step, commit_vidx, input_error, blk_sets)
     rate = open_rate(samples, step, commit_vidx, blk_sets) if blk_sets else 0
-    outputs = valid_outputs(count, step)
+    start = start_position(step, blk_sets, commit_vidx)
+    outputs = valid_outputs(count, step, start)
     data_vectors = max(1, -(-outputs // 8))
     total = data_vectors + FLUSH_VECTORS
 
     j = np.arange(8 * data_vectors, dtype=np.int64)
-    positions = j * step
+    positions = start + j * step
     values = interpolate(samples, positions)
     values[:, j >= outputs] = 0
     samp = np.zeros((total, 4, 8), dtype=np.int64)
@@ -74,12 +83,14 @@ def process(samples, ratio, commit_vidx=(), input_error=False, blk_sets=None):
             raise ValueError(f"commit vector {index} outside the data vectors 0..{data_vectors - 1}")
         side["commit"][index] = 1
 
-    starts = (np.arange(data_vectors + 1, dtype=np.int64) * 8 * step) >> RATIO_FRAC
+    starts = (start + np.arange(data_vectors + 1, dtype=np.int64) * 8 * step) >> RATIO_FRAC
+    starts[0] = 0
     retired = np.diff(starts)
     retired[-1] = count - starts[data_vectors - 1]
     vec.data["retired"] = np.concatenate([retired, np.zeros(FLUSH_VECTORS, dtype=np.int64)])
     vec.s_min = (8 * step) >> RATIO_FRAC
     vec.step = step
+    vec.start = start
     vec.data["step"] = np.where(side["flush"] == 0, step, 0)
     vec.timing = {"step": step, "integ": 0, "rate": rate}
     return vec
@@ -127,6 +138,9 @@ TURN_SIN = np.floor(16384 * np.sin(2 * np.pi * np.arange(256) / 1024) + 0.5).ast
 HANDOVER = 63
 HOLD = 16
 CORRECTION_DELAY = 32
+PROVISIONAL_DELAY = 64
+PHASE_TURNS_W = 24
+TARGET_W = 40
 
 
 def tributary_tones(values, history):
@@ -142,6 +156,10 @@ def tributary_tones(values, history):
 
 def wrap16(value):
     return ((value + (1 << 15)) & 0xFFFF) - (1 << 15)
+
+
+def wrap(value, bits):
+    return ((value + (1 << (bits - 1))) & ((1 << bits) - 1)) - (1 << (bits - 1))
 
 
 def weighted_product(left, right, weights):
@@ -175,6 +193,7 @@ class PullIn:
         self.lag = int(first["timing_pull_lag"])
         self.smooth_shift = int(first["timing_smooth_shift"])
         self.enable = int(first["timing_pull_enable"])
+        self.hold = int(first["timing_hold"])
         self.weights = WEIGHTS[:4] + (0,) * 6 if first["timing_diagonal"] else WEIGHTS
         self.final = int(first["timing_target"]) << 16
         ramp_shift = int(first["timing_ramp_shift"])
@@ -184,27 +203,52 @@ class PullIn:
         self.ramp = 1 << (32 - ramp_shift)
         self.pull = self.blocks << self.sub_log2
         self.handover = self.pull + HANDOVER
+
+        # provisional rate from sub-blocks a and 0, acting from vector v_p, and the first
+        # sub-block of the residual rate
+        self.lag_a = (self.lag + 1) >> 1
+        self.provisional_start = ((self.lag_a + 1) << self.sub_log2) + PROVISIONAL_DELAY
+        self.residual_first = self.lag_a + 1 + -(-PROVISIONAL_DELAY >> self.sub_log2)
         self.smooth = np.zeros(20, dtype=np.int64)
         self.block = np.zeros(20, dtype=np.int64)
         self.sums = []
+        self.provisional = 0
+        self.residual = 0
         self.rate = 0
         self.reference = None
         self.goal = 0
         self.integ = 0
 
-    def form_reference(self):
-        sums = np.array(self.sums)
+    def lag_rate(self, pairs, lag):
         re = im = 0
-        for b in range(self.lag, self.blocks):
-            part = weighted_product(sums[b], sums[b - self.lag], self.weights)
+        for b, c in pairs:
+            part = weighted_product(self.sums[b], self.sums[c], self.weights)
             re, im = re + int(part[0]), im + int(part[1])
         rho = int(angle(re, im)) if self.enable else 0
-        self.rate = (rho * LAG_SCALE[self.lag]) >> self.sub_log2
+        return (rho * LAG_SCALE[lag]) >> self.sub_log2
 
-        # sub-block sums turned back to vector 0 by the rate
+    def form_provisional(self):
+        self.provisional = self.lag_rate([(self.lag_a, 0)], self.lag_a)
+
+    def form_reference(self):
+        sums = np.array(self.sums)
+        first = self.residual_first + self.lag
+        pairs = [(b, b - self.lag) for b in range(first, self.blocks)]
+        self.residual = self.lag_rate(pairs, self.lag) if pairs else 0
+        self.rate = self.provisional + self.residual
+
+        # sub-block sums turned back to vector 0 by the rate up to v_p and the residual after it,
+        # leaving out a sub-block that holds v_p
+        v_p = self.provisional_start
         total = np.zeros(20, dtype=np.int64)
         for b, block in enumerate(sums):
-            phase = (self.rate * ((2 * b + 1) * (1 << self.sub_log2) - 1)) % (1 << 33)
+            centre = (2 * b + 1) * (1 << self.sub_log2) - 1
+            if (b + 1) << self.sub_log2 <= v_p:
+                phase = (self.rate * centre) % (1 << 33)
+            elif b << self.sub_log2 >= v_p:
+                phase = (2 * self.provisional * v_p + self.residual * centre) % (1 << 33)
+            else:
+                continue
             w_re, w_im = turn_back(((phase + (1 << 22)) >> 23) % 1024)
             z_re, z_im = block[:10], block[10:]
             total += np.concatenate([z_re * w_re - z_im * w_im, z_re * w_im + z_im * w_re])
@@ -223,6 +267,8 @@ class PullIn:
                 if (n + 1) % (1 << self.sub_log2) == 0:
                     self.sums.append(norm16(self.block))
                     self.block = np.zeros(20, dtype=np.int64)
+                    if len(self.sums) == self.lag_a + 1:
+                        self.form_provisional()
                 if n + 1 == self.pull:
                     self.form_reference()
         if self.reference is None or first + len(tones) <= self.handover:
@@ -236,16 +282,21 @@ class PullIn:
             return min(max(value, -clamp), clamp)
 
         if n < self.handover:
-            return 0
+            if n < self.provisional_start - CORRECTION_DELAY or not cfg["timing_closed"]:
+                return 0
+            return lim((-self.provisional * self.step) >> 34)
         if n == self.handover:
-            predicted = self.rate * (n - (1 << self.smooth_shift))
-            p = predicted >> 16
-            self.goal = (p + wrap16(now - p)) << 16
+            middle = n - (1 << self.smooth_shift)
+            predicted = self.provisional * min(middle, self.provisional_start) + self.residual * middle
+            p = wrap(predicted >> 16, PHASE_TURNS_W)
+            self.goal = wrap(p + wrap16(now - p), PHASE_TURNS_W) << 16
             self.integ = lim((-self.rate * self.step) >> 34) if cfg["timing_closed"] else 0
             return self.integ
         error = 0
         if n >= self.handover + HOLD:
-            self.goal += min(max(self.final - self.goal, -self.ramp), self.ramp)
+            if not self.hold:
+                step = min(max(wrap(self.final - self.goal, TARGET_W), -self.ramp), self.ramp)
+                self.goal = wrap(self.goal + step, TARGET_W)
             error = wrap16((self.goal >> 16) - now) << 12
         if not cfg["timing_closed"]:
             self.integ = 0
@@ -262,10 +313,11 @@ def open_rate(samples, step, commit_vidx, blk_sets):
     # the pull-in of a record whose loop stays open still forms its rate (TIMING_RATE)
     count = samples.shape[1]
     loop = PullIn(step, settings_of(blk_sets, commit_vidx, 0))
-    vectors = min(loop.pull, max(0, ((count << RATIO_FRAC) - 1) // (8 * step)))
+    start = start_position(step, blk_sets, commit_vidx)
+    vectors = min(loop.pull, max(0, ((count << RATIO_FRAC) - start - 1) // (8 * step)))
     if vectors < loop.pull:
         return 0
-    positions = np.arange(8 * vectors, dtype=np.int64) * step
+    positions = start + np.arange(8 * vectors, dtype=np.int64) * step
     last_sample = min(int(positions[-1] >> RATIO_FRAC) + 3, count)
     values = interpolate(samples[:, :last_sample], positions)
     tones, _ = tributary_tones(values, np.zeros((4, 3), dtype=np.int64))
@@ -280,7 +332,7 @@ def closed_loop(samples, step, commit_vidx, input_error, blk_sets):
     s_min = max(step - margin, STEP_MIN) >> 25
 
     loop = PullIn(step, settings_of(blk_sets, commit_vidx, 0))
-    position = 0
+    position = start_position(step, blk_sets, commit_vidx)
     steps, starts, blocks = [], [], []
     corrections = {}
     history = np.zeros((4, 3), dtype=np.int64)
@@ -348,11 +400,13 @@ def closed_loop(samples, step, commit_vidx, input_error, blk_sets):
         side["commit"][index] = 1
 
     whole = np.concatenate([starts, [starts[-1] + 8 * steps[-1]]]) >> RATIO_FRAC
+    whole[0] = 0
     retired = np.diff(whole)
     retired[-1] = count - whole[data_vectors - 1]
     vec.data["retired"] = np.concatenate([retired, np.zeros(FLUSH_VECTORS, dtype=np.int64)])
     vec.data["step"] = np.concatenate([steps, np.zeros(FLUSH_VECTORS, dtype=np.int64)])
     vec.s_min = s_min
     vec.step = step
+    vec.start = int(starts[0])
     vec.timing = {"step": int(steps[-1]), "integ": int(last_integ), "rate": int(loop.rate)}
     return vec

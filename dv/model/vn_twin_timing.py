@@ -278,7 +278,7 @@ def planned(seed, blk=None):
     case = vn_targets.random_case(seed)
     case["defaults"]["blk"].update(blk)
     entry = vn_case.plan(case)[0]
-    entry["blk"] = dict(entry["blk"], **own)
+    entry["blk"] = dict(entry["blk"], **{"timing_hold": DEFAULTS["timing_hold"], **own})
     return entry
 
 
