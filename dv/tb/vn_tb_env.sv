@@ -58,8 +58,8 @@ package vn_tb_env_pkg;
       32'h0044_4688,
       32'h028F_5C29,
       32'h0000_00C8,
-      32'h2608_0406,
-      32'h0000_8000,
+      32'h260C_0406,
+      32'h8000_8000,
       32'h0818_72A0,
       32'h0667_0033,
       32'h0000_6000
@@ -86,7 +86,7 @@ package vn_tb_env_pkg;
       32'hFFFF_FFFF,
       32'h0000_FFFF,
       32'h3F0F_0F0F,
-      32'h001F_FFFF,
+      32'h801F_FFFF,
       32'hFF7F_FFF3,
       32'hFFFF_00FF,
       32'h0000_FFFF

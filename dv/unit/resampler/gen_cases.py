@@ -20,7 +20,7 @@ RS_SAMP_W = 13
 TONE_W = 31
 AAF_PEAK = 3457
 PULL_FIELDS = ("timing_pull_sub_log2", "timing_pull_blocks", "timing_pull_lag", "timing_smooth_shift",
-               "timing_diagonal", "timing_pull_enable", "timing_target", "timing_ramp_shift")
+               "timing_diagonal", "timing_pull_enable", "timing_target", "timing_ramp_shift", "timing_hold")
 
 
 def ratio_of(samples_per_symbol):
@@ -225,9 +225,20 @@ def main():
                         skew=[0.25, -0.25, 0.0, 0.0])
         write_loop_case(out, rng, 1.25, 350, 7000, 65535, full_groups=True, seed=17, ki=18,
                         pull={"timing_pull_sub_log2": 5, "timing_pull_blocks": 12, "timing_pull_lag": 5,
-                              "timing_smooth_shift": 4, "timing_ramp_shift": 11, "timing_target": 0xC000})
+                              "timing_smooth_shift": 4, "timing_ramp_shift": 11, "timing_target": 0xC000,
+                              "timing_hold": 0})
         write_loop_case(out, rng, 2.0, -150, 7000, 65535, gap_percent=10, seed=18, ki=18,
-                        pull={"timing_diagonal": 1, "timing_pull_lag": 7, "timing_target": 0x1234})
+                        pull={"timing_diagonal": 1, "timing_pull_lag": 7, "timing_target": 0x1234,
+                              "timing_hold": 0})
+
+        # held records too short for a valid sample, a sub-block holding v_p, and the
+        # provisional rate alone, with no sub-block pair after v_p
+        for count in (0, 1, 2, 3):
+            write_case(out, rng, ratio_of(2.0), count, loop={"timing_closed": 1, "timing_clamp": 65535})
+        write_loop_case(out, rng, 2.0, 180, 6000, 65535, full_groups=True, seed=22, ki=19,
+                        pull={"timing_pull_sub_log2": 7, "timing_pull_blocks": 5, "timing_pull_lag": 1})
+        write_loop_case(out, rng, 2.0, -190, 6000, 65535, gap_percent=10, seed=23, ki=19,
+                        pull={"timing_pull_blocks": 8})
         write_loop_case(out, rng, 2.0, 100, 7000, 65535, full_groups=True, seed=19, ki=18,
                         pull={"timing_pull_enable": 0, "timing_pull_sub_log2": 3, "timing_pull_blocks": 2,
                               "timing_pull_lag": 1})

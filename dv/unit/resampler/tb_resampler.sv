@@ -87,6 +87,7 @@ module tb_resampler;
   int                pull_enable;
   int                target;
   int                ramp_shift;
+  int                hold;
   logic [RATIO_W-1:0] expect_rate;
 
   vn_rs_samp_t       samples            [MAX_SAMPLES] [NUM_TRIB];
@@ -308,7 +309,7 @@ module tb_resampler;
     if (tag != "R") $fatal(1, "case file out of step: %s", tag);
     code = $fscanf(
         fd,
-        " %h %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %h %d %d %d %d %d %d %d %d %h",
+        " %h %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %h %d %d %d %d %d %d %d %d %d %h",
         ratio,
         count,
         rec_error,
@@ -334,9 +335,10 @@ module tb_resampler;
         pull_enable,
         target,
         ramp_shift,
+        hold,
         expect_rate
     );
-    if (code != 26) $fatal(1, "bad record line");
+    if (code != 27) $fatal(1, "bad record line");
     if (ratio < 32'h0A00_0000) expect_step = 32'h0A00_0000;
     else if (ratio > 32'h4000_0000) expect_step = 32'h4000_0000;
     else expect_step = ratio;
@@ -469,6 +471,7 @@ module tb_resampler;
     blk_act.timing_pull_enable = pull_enable != 0;
     blk_act.timing_target = 16'(target);
     blk_act.timing_ramp_shift = 5'(ramp_shift);
+    blk_act.timing_hold = hold != 0;
     blk_pend.timing_pull_sub_log2 = blk_act.timing_pull_sub_log2;
     blk_pend.timing_pull_lag = blk_act.timing_pull_lag;
     blk_pend.timing_pull_blocks = blk_act.timing_pull_blocks;
@@ -477,6 +480,7 @@ module tb_resampler;
     blk_pend.timing_pull_enable = blk_act.timing_pull_enable;
     blk_pend.timing_target = blk_act.timing_target;
     blk_pend.timing_ramp_shift = blk_act.timing_ramp_shift;
+    blk_pend.timing_hold = blk_act.timing_hold;
     shown_step = expect_step;
     block_log2 = BLOCK_LOG2_W'(log2_block);
     active = 1'b1;
