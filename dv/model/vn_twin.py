@@ -73,15 +73,14 @@ def antialias(samples, ratio):
     return np.array([np.convolve(row, taps)[vn_aaf.DELAY:vn_aaf.DELAY + count] for row in samples])
 
 
-def resample(samples, ratio, hold=0):
+def resample(samples, ratio):
     # Catmull-Rom at the exact positions, flush samples appended as zeros
     samples = np.asarray(samples, dtype=float)
     count = samples.shape[1]
     step = vn_resampler.clamp_step(ratio)
-    start = step if hold else 0
-    outputs = vn_resampler.valid_outputs(count, step, start)
+    outputs = vn_resampler.valid_outputs(count, step)
     vectors = max(1, -(-outputs // 8))
-    position = start + np.arange(8 * vectors, dtype=np.int64) * step
+    position = np.arange(8 * vectors, dtype=np.int64) * step
     index = position >> vn_resampler.RATIO_FRAC
     frac = (position & ((1 << vn_resampler.RATIO_FRAC) - 1)) / float(1 << vn_resampler.RATIO_FRAC)
     padded = np.concatenate([np.zeros((4, 2)), samples, np.zeros((4, 3))], axis=1)
