@@ -15,6 +15,7 @@ RS_SAMP_W = 13
 TONE_W = 31
 SAMP_HIGH = (1 << (RS_SAMP_W - 1)) - 1
 SAMP_LOW = -(1 << (RS_SAMP_W - 1))
+STEP = 0x2000_0000
 PULL_FIELDS = ("timing_pull_sub_log2", "timing_pull_blocks", "timing_pull_lag", "timing_smooth_shift",
                "timing_diagonal", "timing_pull_enable")
 
@@ -27,8 +28,19 @@ def pairs(count, shifts, flip=1):
     return np.stack([np.resize(np.roll(pattern, shift), count) for shift in shifts])
 
 
+def drift(count, turns):
+    # a band-edge tone on every tributary whose phase moves by the given turns over the record,
+    # so the tone entries turn at a constant rate
+    j = np.arange(count)
+    phases = np.array([0.0, 0.3, 0.55, 0.8])[:, None]
+    wave = np.cos(2 * np.pi * (j / 4 + turns * j / (2 * count) + phases))
+    return np.round(3000 * wave).astype(np.int64)
+
+
 def make_samples(rng, vectors, kind):
     count = 8 * vectors
+    if kind == "drift":
+        return drift(count, 0.5)
     if kind == "random":
         return rng.integers(SAMP_LOW, SAMP_HIGH + 1, size=(4, count))
     if kind == "edge":
@@ -50,13 +62,16 @@ def write_record(out, rng, vectors, kind, *, gap=0, flush=2, sub_log2=3, blocks=
 
     first = {"timing_pull_sub_log2": sub_log2, "timing_pull_blocks": blocks, "timing_pull_lag": lag,
              "timing_smooth_shift": smooth, "timing_diagonal": diagonal, "timing_pull_enable": enable}
-    loop = vn_resampler.PullIn(0x2000_0000, first)
+    loop = vn_resampler.PullIn(STEP, first)
     used = vectors - 1
     phases = loop.detect(0, tones[:used]) if used else np.zeros(0, dtype=np.int64)
     handover = loop.handover
 
+    # the detector gives the provisional correction before the loop filter's clamp
+    correction = (-loop.provisional * STEP) >> 34
     pull = " ".join(str(int(first[name])) for name in PULL_FIELDS)
-    out.write(f"R {vectors} {gap} {flush} {handover} {pull} {int(loop.rate) & 0xFFFF_FFFF:08x}\n")
+    out.write(f"R {vectors} {gap} {flush} {handover} {loop.provisional_start} {pull} "
+              f"{int(loop.rate) & 0xFFFF_FFFF:08x} {correction & 0xFFFF_FFFF:08x}\n")
     for n in range(vectors):
         bits = int(n == 0) | (int(n == vectors - 1) << 1)
         words = " ".join(f"{int(v) & ((1 << RS_SAMP_W) - 1):04x}"
@@ -95,6 +110,17 @@ def main():
                                smooth=15, diagonal=1)
         if int(np.max(np.abs(np.array(loop.sums)))) == 0:
             raise SystemExit("long pull-in formed no sub-block")
+
+        # sub-blocks of 2**15 vectors with the tones turning, so that the second sub-block's
+        # centre lies 2**16 times the rate after the first and the reference depends on it
+        _, loop = write_record(out, rng, 65700, "drift", sub_log2=15, blocks=2, lag=1, smooth=6)
+        if abs(loop.rate) < 1 << 12:
+            raise SystemExit("turning record gives no rate")
+
+        # the reset values, with a residual rate from the sub-blocks after v_p
+        _, loop = write_record(out, rng, 900, "drift", sub_log2=6, blocks=12, lag=4, smooth=6)
+        if loop.residual == 0 or loop.provisional == 0:
+            raise SystemExit("reset-value record forms no residual rate")
 
         # sub-blocks of one vector, so the lag passes run on consecutive clocks
         write_record(out, rng, 120, "random", sub_log2=0, blocks=6, lag=1, smooth=3)

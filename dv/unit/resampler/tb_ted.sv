@@ -28,6 +28,7 @@ module tb_ted;
   logic signed  [       15:0] pull_phase;
   logic signed  [       15:0] pull_target;
   logic signed  [RATIO_W-1:0] pull_load;
+  logic signed  [RATIO_W-1:0] pull_provisional;
   logic signed  [RATIO_W-1:0] pull_rate;
 
   vn_ted u_ted (
@@ -40,22 +41,24 @@ module tb_ted;
   );
 
   vn_ted_pull u_pull (
-      .clk_i     (clk),
-      .rst_ni    (rst_ni),
-      .clear_i   (clear),
-      .blk_pend_i(blk),
-      .blk_act_i (blk),
-      .step_rec_i(RATIO_W'(32'h2000_0000)),
-      .tones_i   (tones),
-      .used_i    (tones_used),
-      .valid_o   (pull_valid),
-      .sor_o     (pull_sor),
-      .commit_o  (pull_commit),
-      .mode_o    (pull_mode),
-      .phase_o   (pull_phase),
-      .target_o  (pull_target),
-      .load_o    (pull_load),
-      .rate_o    (pull_rate)
+      .clk_i        (clk),
+      .rst_ni       (rst_ni),
+      .clear_i      (clear),
+      .blk_pend_i   (blk),
+      .blk_act_i    (blk),
+      .step_rec_i   (RATIO_W'(32'h2000_0000)),
+      .hold_i       (blk.timing_hold),
+      .tones_i      (tones),
+      .used_i       (tones_used),
+      .valid_o      (pull_valid),
+      .sor_o        (pull_sor),
+      .commit_o     (pull_commit),
+      .mode_o       (pull_mode),
+      .phase_o      (pull_phase),
+      .target_o     (pull_target),
+      .load_o       (pull_load),
+      .provisional_o(pull_provisional),
+      .rate_o       (pull_rate)
   );
 
   // current record
@@ -63,6 +66,7 @@ module tb_ted;
   int                 gap;
   int                 flush_vectors;
   int                 handover;
+  int                 provisional_start;
   int                 sub_log2;
   int                 blocks;
   int                 lag;
@@ -70,6 +74,7 @@ module tb_ted;
   int                 diagonal;
   int                 enable;
   logic [RATIO_W-1:0] expect_rate;
+  logic [RATIO_W-1:0] expect_provisional;
 
   logic [        1:0] exp_bits  [];
   samp_set_t          exp_samp  [];
@@ -98,7 +103,8 @@ module tb_ted;
   endfunction
 
   function automatic vn_rs_loop_e mode_of(int n);
-    if (n < handover) return LOOP_NONE;
+    if (n < provisional_start - 32) return LOOP_NONE;
+    if (n < handover) return LOOP_PROVISIONAL;
     if (n == handover) return LOOP_LOAD;
     if (n < handover + 16) return LOOP_HOLD;
     return LOOP_TRACK;
@@ -137,6 +143,11 @@ module tb_ted;
           check(pull_mode == mode_of(n),
                 $sformatf("mode of vector %0d: %0d, expected %0d", n, pull_mode, mode_of(n)));
           check(pull_sor == (n == 0) && !pull_commit, $sformatf("loop marks of vector %0d", n));
+          if (n >= provisional_start - 32) begin
+            check(pull_provisional == expect_provisional,
+                  $sformatf("provisional correction at vector %0d: %h, expected %h", n,
+                            pull_provisional, expect_provisional));
+          end
           if (n >= handover) begin
             check(pull_phase == exp_phase[n],
                   $sformatf("phase of vector %0d: %h, expected %h", n, pull_phase,
@@ -159,9 +170,10 @@ module tb_ted;
     code  = $fscanf(fd, " %s", tag);
     if (code != 1) return;
     if (tag != "R") $fatal(1, "case file out of step: %s", tag);
-    code = $fscanf(fd, " %d %d %d %d %d %d %d %d %d %d %h", vectors, gap, flush_vectors,
-                   handover, sub_log2, blocks, lag, smooth, diagonal, enable, expect_rate);
-    if (code != 11) $fatal(1, "bad record line");
+    code = $fscanf(fd, " %d %d %d %d %d %d %d %d %d %d %d %h %h", vectors, gap, flush_vectors,
+                   handover, provisional_start, sub_log2, blocks, lag, smooth, diagonal, enable,
+                   expect_rate, expect_provisional);
+    if (code != 13) $fatal(1, "bad record line");
     exp_bits   = new[vectors];
     exp_samp   = new[vectors];
     exp_tone   = new[vectors];
@@ -204,6 +216,7 @@ module tb_ted;
     blk.timing_smooth_shift = 4'(smooth);
     blk.timing_diagonal = diagonal != 0;
     blk.timing_pull_enable = enable != 0;
+    blk.timing_hold = 1'b1;
 
     @(negedge clk);
     clear = 1'b1;
