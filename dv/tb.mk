@@ -78,6 +78,9 @@ TB_TESTS_CI += \
   pull_high:stream:pull_range_high:all \
   pull_short:mem:pull_short:all
 TB_TESTS_CI += \
+  pull_count:mem:pull_count:all \
+  pull_count:stream:pull_count:all
+TB_TESTS_CI += \
   adapt_cma:mem:adapt_cma:all \
   adapt_cma:stream:adapt_cma:all \
   adapt_rde:mem:adapt_rde:all \
