@@ -732,17 +732,17 @@ reaches the NCO, the timing drifts by a further ``-4 * (d - d_a) * (h + 32 - v_p
 phase is taken on the smoothed matrix, about 2**k vectors behind vector h, and the loop takes out
 the drift of the vectors after it together with the error of the integrator's start value.
 
-A held record starts half a symbol in, so the count invariant (symbols out
-equal the samples in divided by the record's true ratio, within one) holds on a record of any
-length while
+A held record starts half a symbol in, so the count invariant (symbols out equal the samples in
+divided by the record's true ratio, within one) holds on a record of any length while
 
 ``|4 * d * v_p + 4 * (d - d_a) * (h + 32 - v_p)| < 1/2``
 
 with margin for the jitter of the loop and its overshoot after the handover. With the reset values
-(v_p = 256, h = 831) at 2 samples per symbol and the largest clamp, the drift up to v_p stays
-below 0.25 symbol at both ends of the tracking range (plus and minus 244 ppm), which leaves 103
-ppm for the error of the provisional rate, or 113 ppm at plus and minus 220 ppm. Within that bound
-the count holds at both ends of the range on every record, down to a single data vector, and
+(v_p = 256, h = 831) at 2 samples per symbol and the largest clamp, the drift up to v_p stays below
+0.25 symbol at both ends of the tracking range (plus and minus 244 ppm), which leaves 103 ppm for
+the error of the provisional rate, or 113 ppm at plus and minus 220 ppm. At 1.25 samples per symbol
+the range is 390 ppm, the drift up to v_p reaches 0.40 symbol and only 41 ppm is left. Within that
+bound the count holds at both ends of the range on every record, down to a single data vector, and
 beyond it a record that ends after the drift has passed half a symbol misses the count. The error
 of the provisional rate, a single product of sub-blocks a and 0, has not been measured over tone
 strength and noise in the block. The twin's runs of the held timing on acquisition draws are
