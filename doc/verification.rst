@@ -390,6 +390,14 @@ Tests
      - One record of 8,000 symbols at +220 ppm, shorter than the count needs at that offset. It
        fails its count check and is listed as a known failure.
      - Count invariant on short records
+   * - ``pull_count``
+     - both
+     - Four records of 6,000 to 9,960 symbols at +172 to +220 ppm and 2 samples per symbol, QPSK
+       and 16-QAM, with the loop closed (``timing_kp_shift`` 11, ``timing_ki_shift`` 19, the
+       largest clamp) and the pull-in at its reset values. Every record against the model, and the
+       symbol count within one of samples divided by the channel's true ratio. Three of the records
+       end more than one symbol over with the walk of the target.
+     - Count invariant on short records at positive offsets
 
    * - ``adapt_cma``
      - both
@@ -612,19 +620,27 @@ the simulator, and the others under Verilator.
        close the timing loop (``timing_kp_shift`` 10, ``timing_ki_shift`` 16) against a sample
        clock offset by plus and minus 200 ppm with the largest clamp and by 50 ppm with a clamp of
        16,384 at 2 samples per symbol, and by plus and minus 100 ppm at 3.3 samples per symbol. The
-       model must track each offset to within half of it over the last 200 vectors. TIMING_INTEG
+       loop records hold the target at their reset values, except two that walk it (HOLD clear),
+       and two more take sub-blocks of 128 vectors, one of which holds v_p, and 8 sub-blocks, where
+       the rate is the provisional one alone. Four held records of 0 to 3 samples cover records
+       without a valid output sample. The model must track each offset to within half of it over
+       the last 200 vectors. TIMING_INTEG
        must stay within the clamp and equal the model's after every record. The per-tributary tones
        of every data vector on ``tones_o``, with their marks and the clock they leave, are compared
        with the model's tones.
 
        The second (``tb_ted.sv``, ``gen_ted.py``) drives ``vn_ted`` and ``vn_ted_pull`` alone with
        13-bit samples over the whole range of the type. Every tone with its clock, marks and use
-       flag, every loop event's mode, the phase of every vector from the handover on and the rate
-       are compared with the model. The records cover random, edge and paired samples, cross
-       tones exactly at 16 * 8191**2, a record of 24,000 vectors whose smoother passes 2**44, a
-       record of 65,700 vectors with sub-blocks of 2**15 vectors, ``timing_pull_sub_log2`` 0 with
-       lag 1 and vectors on every clock (design review 37) and six random pull-in records. The
-       generator fails when the tone or smoother bound is not reached.
+       flag, every loop event's mode, the provisional correction from vector v_p - 32 on, the phase
+       of every vector from the handover on and the rate are compared with the model. The records
+       cover random, edge and paired samples, cross tones exactly at 16 * 8191**2, a record of
+       24,000 vectors whose smoother passes 2**44, two records of 65,700 vectors with sub-blocks of
+       2**15 vectors, ``timing_pull_sub_log2`` 0 with lag 1 and vectors on every clock (design
+       review 37), a record at the reset values with a residual rate and six random pull-in
+       records. In one of the long records the tones turn, so that the reference depends on the
+       stride of 2**16 times the rate between the two sub-block centres. The generator fails when
+       the tone or smoother bound is not reached, when the turning record gives no rate or when
+       the reset-value record forms no residual rate.
    * - ``test-aaf``
      - ``vn_aaf`` alone, one stimulus line per clock. The expected groups come from
        ``vn_aaf.py`` of the model, and their clocks from the filter's latency in the
@@ -2857,10 +2873,9 @@ Held timing and the attempt budget
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 The twin runs below try five changes to the block's acquisition. The raised phase-search limit,
-the nearer candidate and the blind start after the handover are in the block. The held timing
-(with a provisional rate in the pull-in) and the attempt budget at the records' settings are not,
-so the twin's held timing follows a pull-in that the specification does not yet state. The
-changes are: the timing target is held from the handover, the phase
+the nearer candidate, the blind start after the handover and the held timing (with a provisional
+rate in the pull-in, HOLD at its reset value) are in the block. The attempt budget at the records'
+settings is not. The changes are: the timing target is held from the handover, the phase
 search clips each error part at 127 instead of 31, an ambiguous skew read is loaded as its nearer
 candidate and never as zero, blind adaptation starts only after the handover of the pull-in, and one
 attempt (the imbalance step of an alias restart, blind, frequency acquisition and decision-directed
@@ -2900,7 +2915,7 @@ sub-blocks lies wholly after v_p = 256, so the residual rate is 0 and the rate i
 one, a single product at a lag of 2. On draws 7 and 10 that rate was 193 and 275 ppm off. Every run
 below therefore sets the specification's reset value of 12 sub-blocks (``timing_pull_blocks`` 12, h
 = 831), which brought these two draws to 22 and 72 ppm. The provisional rate stays that single
-product, and its error of up to 275 ppm exceeds the 110 ppm that the specification allows it at 220
+product, and its error of up to 275 ppm exceeds the 113 ppm that the specification allows it at 220
 ppm. With 12 sub-blocks, ``python3 dv/model/vn_twin_timing.py --cases 40 --jobs 2 --settings
 '{"timing_hold": 1, "timing_pull_blocks": 12}'`` kept the count within one symbol and the timing
 within half a symbol of the start on 36 of draws 0 to 39. Draws 10 and 37 missed the count (1.09 and
