@@ -314,8 +314,8 @@ Tests
      - memory
      - Gains and clamps of both loops changed by commits inside records, a loop closed and one
        opened by commit, the frequency unit switched between open, coarse and tracking modes, and
-       a clamp raised above the one that fixed ``S_min``. Record 2 fails its count check (see Known
-       issues in the README).
+       a clamp raised above the one that fixed ``S_min``. Record 1 fails against the model (see
+       Known issues in the README).
      - Loop settings by commit
    * - ``loop_srst``
      - both
@@ -387,8 +387,9 @@ Tests
      - Tracking range at both ends of the ratio
    * - ``pull_short``
      - memory
-     - One record of 8,000 symbols at +220 ppm, shorter than the count needs at that offset. It
-       fails its count check and is listed as a known failure.
+     - One record of 8,000 symbols at +220 ppm, which the walk of the target left one symbol over,
+       against the model and with the symbol count within one of samples divided by the channel's
+       true ratio.
      - Count invariant on short records
    * - ``pull_count``
      - both
@@ -538,9 +539,8 @@ Tests
      - both
      - Two records drawn as the acquisition draws are, 16-QAM and 64-QAM, with skews read
        directly and through their aliases. The readout must lie within the specification's
-       accuracy of the channel generator's settings. Record 1 (+181 ppm, 14,400 symbols) gives
-       one symbol too many, the short-record count limit of ``pull_short``, so the test is listed
-       as a known failure in both builds.
+       accuracy of the channel generator's settings, and the symbol count of record 1 (+181 ppm,
+       14,400 symbols) within one of samples divided by the channel's true ratio.
      - Design review 27, host readout
    * - ``cal_commit``
      - both

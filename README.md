@@ -70,8 +70,10 @@ Built and checked at the top level of both builds against the bit-exact referenc
 - Resampler: 256-sample buffer per tributary, 32 cubic interpolators with 13-bit outputs, 32-bit
   NCO for 1.25 to 8 samples per symbol, flush vectors and the valid-sample count on the last vector. The timing loop
   forms a band-edge tone per real tributary and the ten entries of their 4x4 tone matrix, pulls in
-  the clock offset at the record start from the angle of lag products of sub-block sums, loads its
-  integrator and a target that walks to half a symbol, and then tracks with a second-order loop on
+  the clock offset at the record start from the angle of lag products of sub-block sums, corrects
+  the step with a provisional rate part-way through, loads its integrator and a target held at the
+  handover phase (a held record starts half a symbol in; with HOLD clear the target walks to half a
+  symbol), and then tracks with a second-order loop on
   the phase of the smoothed matrix against the pull-in reference, with a clamp that also sets the
   output credits and corrections applied 32 vectors later. The tones leave on a port of their own.
 - 4x4 real MIMO filter (1 to 15 taps) and 2x2 complex butterfly (3 to 31 taps, three-multiplier
@@ -255,29 +257,29 @@ Each line is a target not met, a check not run or a weakness found so far.
   needed pairing. The twin follows it as well, but at the defaults no attempt times out within
   the record (every case of both 200-draw sets ends in its first attempt), so no twin run has
   exercised it.
-- The symbol count is not within one of samples divided by the true ratio on short records at
-  positive clock offsets. The loop corrects nothing before vector 607 (handover at the end of the
-  pull-in plus the correction delay), and at the ends of the tracking range the clamp leaves
-  little headroom for the target walk to make up the drift, so at +220 ppm and 2 samples per
-  symbol a record needs about 37,400 symbols. `pull_short-mem` (+220 ppm, 8,000 symbols) and
-  `loop_commit-mem` (record 2, +80 ppm at a clamp of 16,384, 16,000 symbols) fail their count
-  check for this reason and are listed in `dv/tests/known_failures.txt`. Negative offsets keep
-  the count on every record. The positive-offset records of loop_ppm, loop_wrap and loop_dgd were
-  lengthened past the bound, which adds several minutes to CI. A provisional correction during
-  the pull-in would remove the limit but changes the pull-in in the specification, the model and
-  the twin.
-- The model's closed loops fall short of the twin by more than the 0.3 dB that
-  `test_loops.TwinTest` asserts (QPSK at 100 ppm by 0.68 dB, 16-QAM at -100 ppm on Y, 64-QAM
-  from a start word at the offset), and the test stays an expected failure. The causes are
-  found (verification plan, Closed loops against the twin, asserted by `test_twin_loops.py`) and
-  none is the model's arithmetic. The test measures only symbols 4,000 to 4,191. At 100 ppm the
-  specification hands the timing over at P + 63 where the twin hands over at the end of the
-  pull-in, which leaves the model 0.018 symbol further from the symbol instant with center taps,
-  and a twin with the specification's pull-in follows the model within 0.06 dB. At -100 ppm and
-  in the 64-QAM record both chains lose the carrier, because the walking target moves the
-  center-tap eye shut and the coarse estimate misses the offset by 0.003 turn per symbol. The
-  twin's timing loop still follows its own pull-in, so its `timing-twin` and
-  `acquisition-twin` figures do not include the handover at P + 63.
+- With HOLD set, its reset value, the symbol count holds on a record of any length only while the
+  drift up to the handover stays below half a symbol (Resampler and timing, Range). That leaves
+  103 ppm for the error of the provisional rate, a single product of two sub-blocks, at the ends
+  of the tracking range at 2 samples per symbol, and 41 ppm at 1.25 samples per symbol. The error
+  has not been measured in the block. In the twin's held timing it reached 275 ppm, and draws 10
+  and 37 of 0 to 39 missed the count by 1.09 and 1.01 symbols (verification plan, Held timing and
+  the attempt budget). With HOLD clear the target walk keeps the former limit, and short records
+  at positive offsets can end with a count off by more than one.
+- A held record starts half a symbol in and keeps the timing where its pull-in left it, so with
+  center taps its symbols are sampled about half a symbol from the instants that an open record
+  samples. Records that keep or load coefficients should clear HOLD, because no step to a stored
+  tone reference is made at the handover.
+- With the loop open no provisional correction acts, so TIMING_RATE reads about twice the clock
+  offset whenever the residual sum is not empty.
+- `loop_commit-mem` fails on its record 1, whose loop is open at vector 0 and closed by a commit:
+  the RTL starts that record half a symbol in, where the specification starts only a record whose
+  loop is closed at vector 0 there. It is listed in `dv/tests/known_failures.txt`.
+- `test_loops.TwinTest` stays an expected failure. It runs its timing records with HOLD clear,
+  because a held start leaves center taps half a symbol off, and the twin's walk, which has no
+  provisional rate, falls 6 to 13 dB below the model on them. In the 64-QAM record from a start
+  word at the offset both chains lose the carrier, the model 0.75 dB below the twin. The test
+  measures only symbols 4,000 to 4,191. `test_twin_loops.py` checks that the model's held timing
+  follows the twin's held loop within 0.01 symbol.
 - In scratch runs of the model on 64-QAM with a residual frequency of 1.5e-3 to 2e-3 turn per
   symbol, the model's phase search slipped where the twin's held (one record per offset, not in
   the tree). `test_bps_quant` runs with no residual frequency, so it cannot show this. The same
@@ -285,8 +287,8 @@ Each line is a target not met, a check not run or a weakness found so far.
 - The timing detector's sub-block sums (20 adders of 47 bits) keep adding every vector after the
   pull-in, where nothing reads them, which costs power for the whole record. Holding them outside
   the pull-in would save it.
-- The weakest tone for which the pull-in is guaranteed rests on a sweep of 20 records per point.
-  The per-tributary tone port is checked against the model only in the resampler's unit
+- No weakest tone for the pull-in is stated, because the provisional and residual rates have not
+  been swept over tone strength and noise. The per-tributary tone port is checked against the model only in the resampler's unit
   testbench, because no unit of the block reads it yet.
 - On 64-QAM the data-aided reference is covered only by the decision unit's reference logic in
   its top-level tests, because no short 64-QAM record locks.
@@ -328,10 +330,6 @@ Each line is a target not met, a check not run or a weakness found so far.
   no clock offset, rounded up. `cal_readout` checks the read skew on records with clock offsets
   of 169 and 181 ppm as well, where it held. No accuracy is specified for skew and imbalance read from the
   first-stage taps once they adapt.
-- `cal_readout` fails its symbol count on its 64-QAM record (+181 ppm, 14,400 symbols, one symbol
-  over) in both builds, the short-record limit above, so `cal_readout-mem` and
-  `cal_readout-stream` are listed in `dv/tests/known_failures.txt`, and CI would not fail on a
-  readout mismatch of that test either. Its check log still lists every mismatch.
 - The coarse frequency estimate is unambiguous within one eighth of the baud rate of the start
   word. Only a lock timeout with the estimate within the alias margin of that edge starts the
   next attempt from the alias, and only `acq_restart` reaches it in a test.
