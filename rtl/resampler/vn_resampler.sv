@@ -69,6 +69,8 @@ module vn_resampler
   logic                                   in_ended;
   logic                                   in_error;
   vn_rs_samp_t [NUM_TRIB-1:0][WINDOW-1:0] window;
+  vn_rs_samp_t [NUM_TRIB-1:0]             head;
+  logic        [         2:0]             skip;
 
   vn_rs_buffer #(
       .DEPTH (RS_BUF_SAMPLES),
@@ -79,11 +81,13 @@ module vn_resampler
       .clear_i    (restart),
       .grp_i      (grp_i),
       .read_i     (buf_read),
+      .skip_i     (skip),
       .retire_i   (buf_retire),
       .occupancy_o(occupancy),
       .ended_o    (in_ended),
       .error_o    (in_error),
-      .window_o   (window)
+      .window_o   (window),
+      .head_o     (head)
   );
 
   // nco
@@ -101,6 +105,8 @@ module vn_resampler
   logic                  loop_push;
   logic [   RATIO_W-1:0] loop_step;
   logic [   RATIO_W+1:0] loop_step7;
+  logic                  hold_first;
+  logic                  hold_q;
 
   assign start_clamp = blk_act_i.timing_closed ? blk_act_i.timing_clamp : '0;
 
@@ -113,6 +119,7 @@ module vn_resampler
       .start_i      (rec_start_i && !clear_i),
       .ratio_i      (rec_cfg_i.ratio),
       .start_clamp_i(start_clamp),
+      .hold_i       (hold_first),
       .advance_i    (nco_advance),
       .loop_push_i  (loop_push),
       .loop_step_i  (loop_step),
@@ -125,19 +132,20 @@ module vn_resampler
       .step_o       (step),
       .phase_o      (phase),
       .stride_o     (stride),
-      .need_o       (need)
+      .need_o       (need),
+      .skip_o       (skip)
   );
 
   // issue
-  logic             half_rate;
-  logic             rate_ok;
-  logic             issue_data;
-  logic             issue_flush;
-  logic             last;
-  logic [OCC_W-1:0] retire;
-  logic             commit_block;
-  logic             commit_hold_q;
-  logic             commit_place;
+  logic                    half_rate;
+  logic                    rate_ok;
+  logic                    issue_data;
+  logic                    issue_flush;
+  logic                    last;
+  logic [       OCC_W-1:0] retire;
+  logic                    commit_block;
+  logic                    commit_hold_q;
+  logic                    commit_place;
   logic [BLOCK_LOG2_W-1:0] commit_log2_q;
 
   assign half_rate   = (blk_act_i.bps_phases == BPS_PHASES_64) ||
@@ -159,17 +167,23 @@ module vn_resampler
   assign commit_block = (vidx_q & ((VIDX_W'(1) << block_log2_i) - VIDX_W'(1))) == '0;
   assign commit_place = issue_data && commit_req_i && !commit_hold_q && commit_block;
 
+  // hold of the copy of vector 0, which takes the pending set when it carries the marker
+  assign hold_first = (commit_req_i && !commit_hold_q) ? blk_pend_i.timing_hold :
+                                                         blk_act_i.timing_hold;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q      <= REC_IDLE;
       flush_left_q <= '0;
       vidx_q       <= '0;
       issued_q     <= 1'b0;
+      hold_q       <= 1'b0;
     end else if (clear_i) begin
       state_q      <= REC_IDLE;
       flush_left_q <= '0;
       vidx_q       <= '0;
       issued_q     <= 1'b0;
+      hold_q       <= 1'b0;
     end else if (rec_start_i) begin
       state_q      <= REC_DATA;
       flush_left_q <= '0;
@@ -179,6 +193,9 @@ module vn_resampler
       issued_q <= issue_data || issue_flush;
       if (issue_data) begin
         vidx_q <= vidx_q + VIDX_W'(1);
+        if (vidx_q == '0) begin
+          hold_q <= hold_first;
+        end
         if (last) begin
           state_q      <= REC_FLUSH;
           flush_left_q <= 4'(FLUSH_VECTORS);
@@ -271,11 +288,17 @@ module vn_resampler
   typedef struct packed {
     vn_side_t              side;
     logic                  ended;
+    logic                  lead;
     logic [RATIO_FRAC-1:0] phase;
     logic [RATIO_W-1:0]    step;
     logic [OCC_W-1:0]      occupancy;
     logic [5:0]            stride;
   } issue_t;
+
+  // occupancy and stride as seen from the window, which a skip moves
+  logic [OCC_W-1:0] window_occupancy;
+
+  assign window_occupancy = (occupancy > OCC_W'(skip)) ? occupancy - OCC_W'(skip) : '0;
 
   logic   issue_valid_q;
   issue_t issue_q;
@@ -300,10 +323,11 @@ module vn_resampler
       issue_q.side.flush  <= issue_flush;
       issue_q.side.nvalid <= NVALID_W'(VEC_SAMPLES);
       issue_q.ended       <= in_ended;
+      issue_q.lead        <= issue_data && skip != '0;
       issue_q.phase       <= phase;
       issue_q.step        <= step;
-      issue_q.occupancy   <= occupancy;
-      issue_q.stride      <= stride;
+      issue_q.occupancy   <= window_occupancy;
+      issue_q.stride      <= stride - 6'(skip);
     end
   end
 
@@ -313,6 +337,7 @@ module vn_resampler
   typedef struct packed {
     vn_side_t         side;
     logic             ended;
+    logic             lead;
     logic [OCC_W-1:0] occupancy;
     logic [5:0]       stride;
   } place_t;
@@ -341,6 +366,7 @@ module vn_resampler
     if (issue_valid_q) begin
       place_q.side      <= issue_q.side;
       place_q.ended     <= issue_q.ended;
+      place_q.lead      <= issue_q.lead;
       place_q.occupancy <= issue_q.occupancy;
       place_q.stride    <= issue_q.stride;
       offset_q[0]       <= issue_phase;
@@ -388,6 +414,19 @@ module vn_resampler
     end
   end
 
+  // sample ahead of the window: zero at the record start unless the window was skipped in
+  vn_rs_samp_t [NUM_TRIB-1:0] first_tail;
+
+  always_comb begin
+    if (!place_q.side.sor) begin
+      first_tail = tail_q;
+    end else if (place_q.lead) begin
+      first_tail = head;
+    end else begin
+      first_tail = '0;
+    end
+  end
+
   // four taps per output, over the span of indices each slot can reach
   typedef vn_rs_samp_t [NUM_TRIB-1:0][VEC_SAMPLES-1:0][3:0] taps_t;
 
@@ -426,7 +465,7 @@ module vn_resampler
             for (int c = (5 * s) / 8; c <= 4 * s; c++) begin
               if (base == 6'(c)) begin
                 if (c + t == 0) begin
-                  picked = (place_q.side.sor ? '0 : tail_q[k]);
+                  picked = first_tail[k];
                 end else begin
                   picked = window_masked[k][c+t-1];
                 end
@@ -498,6 +537,7 @@ module vn_resampler
   logic signed            [       15:0] pull_phase;
   logic signed            [       15:0] pull_target;
   logic signed            [RATIO_W-1:0] pull_load;
+  logic signed            [RATIO_W-1:0] pull_provisional;
   logic signed            [RATIO_W-1:0] pull_rate;
 
   vn_ted u_ted (
@@ -510,46 +550,49 @@ module vn_resampler
   );
 
   vn_ted_pull u_pull (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .clear_i   (restart),
-      .blk_pend_i(blk_pend_i),
-      .blk_act_i (blk_act_i),
-      .step_rec_i(step_rec),
-      .tones_i   (tones_o),
-      .used_i    (tones_used),
-      .valid_o   (pull_valid),
-      .sor_o     (pull_sor),
-      .commit_o  (pull_commit),
-      .mode_o    (pull_mode),
-      .phase_o   (pull_phase),
-      .target_o  (pull_target),
-      .load_o    (pull_load),
-      .rate_o    (pull_rate)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (restart),
+      .blk_pend_i   (blk_pend_i),
+      .blk_act_i    (blk_act_i),
+      .step_rec_i   (step_rec),
+      .hold_i       (hold_q),
+      .tones_i      (tones_o),
+      .used_i       (tones_used),
+      .valid_o      (pull_valid),
+      .sor_o        (pull_sor),
+      .commit_o     (pull_commit),
+      .mode_o       (pull_mode),
+      .phase_o      (pull_phase),
+      .target_o     (pull_target),
+      .load_o       (pull_load),
+      .provisional_o(pull_provisional),
+      .rate_o       (pull_rate)
   );
 
   assign timing_rate_o = pull_rate;
 
   vn_rs_loop u_loop (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (restart),
-      .blk_pend_i (blk_pend_i),
-      .blk_act_i  (blk_act_i),
-      .step_rec_i (step_rec),
-      .step7_rec_i(step7_rec),
-      .step_low_i (step_low),
-      .valid_i    (pull_valid),
-      .sor_i      (pull_sor),
-      .commit_i   (pull_commit),
-      .mode_i     (pull_mode),
-      .phase_i    (pull_phase),
-      .target_i   (pull_target),
-      .load_i     (pull_load),
-      .push_o     (loop_push),
-      .step_o     (loop_step),
-      .step7_o    (loop_step7),
-      .integ_o    (timing_integ_o)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (restart),
+      .blk_pend_i   (blk_pend_i),
+      .blk_act_i    (blk_act_i),
+      .step_rec_i   (step_rec),
+      .step7_rec_i  (step7_rec),
+      .step_low_i   (step_low),
+      .valid_i      (pull_valid),
+      .sor_i        (pull_sor),
+      .commit_i     (pull_commit),
+      .mode_i       (pull_mode),
+      .phase_i      (pull_phase),
+      .target_i     (pull_target),
+      .load_i       (pull_load),
+      .provisional_i(pull_provisional),
+      .push_o       (loop_push),
+      .step_o       (loop_step),
+      .step7_o      (loop_step7),
+      .integ_o      (timing_integ_o)
   );
 
   // step of the vector issued last

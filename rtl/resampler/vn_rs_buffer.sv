@@ -16,12 +16,14 @@ module vn_rs_buffer
     input vn_grp_t grp_i,
 
     input logic                       read_i,
+    input logic [                2:0] skip_i,
     input logic [$clog2(DEPTH+1)-1:0] retire_i,
 
     output logic        [$clog2(DEPTH+1)-1:0]             occupancy_o,
     output logic                                          ended_o,
     output logic                                          error_o,
-    output vn_rs_samp_t [       NUM_TRIB-1:0][WINDOW-1:0] window_o
+    output vn_rs_samp_t [       NUM_TRIB-1:0][WINDOW-1:0] window_o,
+    output vn_rs_samp_t [       NUM_TRIB-1:0]             head_o
 );
 
   localparam int unsigned BANKS = GRP_SAMPLES;
@@ -125,16 +127,25 @@ module vn_rs_buffer
   assign error_o     = error_q;
 
   // read: each bank gives the two rows the window can touch
+  // A skip moves the window of the first vector of a record and leaves the retired count alone.
+  // Its window then starts within row 0, and the sample ahead of it is taken from that row.
+  logic [PTR_W-1:0] window_ptr;
+  column_t head_q;
+
+  assign window_ptr = rd_ptr_q + PTR_W'(skip_i);
+
   always_ff @(posedge clk_i) begin
     if (read_i) begin
       for (int b = 0; b < BANKS; b++) begin
         for (int t = 0; t < PORTS; t++) begin
           logic [ROW_W-1:0] row;
-          row = rd_ptr_q[PTR_W-1:BANK_W] + ROW_W'(BANK_W'(b) < rd_ptr_q[BANK_W-1:0]) + ROW_W'(t);
+          row = window_ptr[PTR_W-1:BANK_W] + ROW_W'(BANK_W'(b) < window_ptr[BANK_W-1:0]) +
+              ROW_W'(t);
           bank_q[b][t] <= store_q[row][b];
         end
       end
-      bank_offset_q <= rd_ptr_q[BANK_W-1:0];
+      bank_offset_q <= window_ptr[BANK_W-1:0];
+      head_q <= (skip_i == '0) ? '0 : store_q[0][BANK_W'(skip_i-3'd1)];
     end
   end
 
@@ -158,6 +169,7 @@ module vn_rs_buffer
           window_o[k][i] <= bank_q[bank][i/BANKS][k];
         end
       end
+      head_o <= head_q;
     end
   end
 
@@ -185,6 +197,7 @@ module vn_rs_buffer
 
   `VN_ASSERT(rs_buf_occupancy_max, occupancy_q <= OCC_W'(DEPTH))
   `VN_ASSERT(rs_buf_retire_held, read_i |-> retire_i <= occupancy_q)
+  `VN_ASSERT(rs_buf_skip_first, read_i && skip_i != '0 |-> rd_ptr_q == '0 && skip_i <= 3'd4)
   `VN_ASSERT(rs_buf_no_loss, written_q == retired_q + 32'(occupancy_q) + 32'(wr_count_q))
   `VN_ASSERT(rs_buf_pointers, PTR_W'(wr_ptr_q - rd_ptr_q) == PTR_W'(occupancy_q))
   `VN_ASSERT(rs_buf_group_count, grp_i.valid |-> grp_i.count <= GRP_COUNT_W'(GRP_SAMPLES))

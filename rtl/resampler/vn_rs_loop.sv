@@ -27,6 +27,7 @@ module vn_rs_loop
     input logic signed [       15:0] phase_i,
     input logic signed [       15:0] target_i,
     input logic signed [RATIO_W-1:0] load_i,
+    input logic signed [RATIO_W-1:0] provisional_i,
 
     output logic               push_o,
     output logic [RATIO_W-1:0] step_o,
@@ -102,9 +103,10 @@ module vn_rs_loop
   assign integ_step = error_word >>> cfg_d.ki_shift;
   assign prop_d     = error_word >>> cfg_d.kp_shift;
 
+  // the provisional correction takes the place of the proportional term
   always_ff @(posedge clk_i) begin
     inc_q     <= integ_step;
-    prop0_q   <= prop_d;
+    prop0_q   <= (mode_i == LOOP_PROVISIONAL) ? provisional_i : prop_d;
     load0_q   <= load_i;
     mode0_q   <= mode_i;
     closed0_q <= cfg_d.closed;
@@ -118,7 +120,7 @@ module vn_rs_loop
   logic valid1_q;
 
   always_comb begin
-    if (!closed0_q || mode0_q == LOOP_NONE) begin
+    if (!closed0_q || mode0_q == LOOP_NONE || mode0_q == LOOP_PROVISIONAL) begin
       integ_d = '0;
     end else if (mode0_q == LOOP_LOAD) begin
       integ_d = limit(load0_q, clamp0_q);

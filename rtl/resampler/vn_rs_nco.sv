@@ -14,7 +14,8 @@ module vn_rs_nco
 
     input logic               start_i,
     input logic [RATIO_W-1:0] ratio_i,
-    input logic [     15:0]   start_clamp_i,
+    input logic [       15:0] start_clamp_i,
+    input logic               hold_i,
     input logic               advance_i,
 
     input logic               loop_push_i,
@@ -29,7 +30,8 @@ module vn_rs_nco
     output logic [   RATIO_W-1:0] step_o,
     output logic [RATIO_FRAC-1:0] phase_o,
     output logic [           5:0] stride_o,
-    output logic [           5:0] need_o
+    output logic [           5:0] need_o,
+    output logic [           2:0] skip_o
 );
 
   localparam logic [RATIO_W-1:0] RATIO_MIN = RATIO_W'(32'h0A00_0000);
@@ -47,15 +49,15 @@ module vn_rs_nco
   } init_e;
 
   init_e                  init_q;
-  logic [  RATIO_W-1:0]   step_rec_q;
-  logic [  STEP7_W-1:0]   step7_rec_q;
-  logic [          5:0]   s_min_q;
-  logic [  RATIO_W-1:0]   step_q;
-  logic [RATIO_FRAC-1:0]  phase_q;
-  logic [RATIO_FRAC-1:0]  phase_next_q;
-  logic [          5:0]   stride_q;
-  logic [          5:0]   need_q;
-  logic [  COUNT_W-1:0]   count_q;
+  logic  [   RATIO_W-1:0] step_rec_q;
+  logic  [   STEP7_W-1:0] step7_rec_q;
+  logic  [           5:0] s_min_q;
+  logic  [   RATIO_W-1:0] step_q;
+  logic  [RATIO_FRAC-1:0] phase_q;
+  logic  [RATIO_FRAC-1:0] phase_next_q;
+  logic  [           5:0] stride_q;
+  logic  [           5:0] need_q;
+  logic  [   COUNT_W-1:0] count_q;
 
   // record sequence
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -75,7 +77,7 @@ module vn_rs_nco
   assign ready_o = (init_q == INIT_DONE);
 
   // record step and the smallest retired count
-  logic [RATIO_W:0] ratio_less_clamp;
+  logic [  RATIO_W:0] ratio_less_clamp;
   logic [RATIO_W-1:0] low_start;
 
   assign ratio_less_clamp = {1'b0, ratio_i} - (RATIO_W + 1)'(start_clamp_i);
@@ -168,32 +170,58 @@ module vn_rs_nco
   assign step_next  = from_loop ? queue_step : step_rec_q;
   assign step7_next = from_loop ? queue_step7 : step7_rec_q;
 
+  // a held record starts one output sample in, with its own first vector
+  logic [POS_W-1:0] held_end;
+  logic first_q;
+  logic held_first;
+  logic [RATIO_FRAC-1:0] held_phase_q, held_phase_next_q;
+  logic [5:0] held_stride_q, held_need_q;
+  logic [2:0] held_skip_q;
+  logic [RATIO_FRAC-1:0] phase_next;
+
   assign start_end  = POS_W'(step_rec_q) << 3;
   assign start_last = 6'(step7_rec_q >> RATIO_FRAC);
-  assign next_end   = POS_W'(phase_next_q) + (POS_W'(step_next) << 3);
-  assign next_last  = 6'((POS_W'(phase_next_q) + POS_W'(step7_next)) >> RATIO_FRAC);
+  assign next_end   = POS_W'(phase_next) + (POS_W'(step_next) << 3);
+  assign next_last  = 6'((POS_W'(phase_next) + POS_W'(step7_next)) >> RATIO_FRAC);
+
+  assign held_end   = start_end + POS_W'(step_rec_q);
+  assign held_first = first_q && hold_i;
+  assign phase_next = held_first ? held_phase_next_q : phase_next_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      phase_q      <= '0;
-      phase_next_q <= '0;
-      stride_q     <= '0;
-      need_q       <= '0;
-      step_q       <= '0;
-      count_q      <= '0;
+      phase_q           <= '0;
+      phase_next_q      <= '0;
+      stride_q          <= '0;
+      need_q            <= '0;
+      step_q            <= '0;
+      count_q           <= '0;
+      first_q           <= 1'b0;
+      held_phase_q      <= '0;
+      held_phase_next_q <= '0;
+      held_stride_q     <= '0;
+      held_need_q       <= '0;
+      held_skip_q       <= '0;
     end else if (init_q == INIT_MULTIPLE) begin
-      phase_q      <= '0;
-      phase_next_q <= start_end[RATIO_FRAC-1:0];
-      stride_q     <= start_end[RATIO_FRAC+:6];
-      need_q       <= need_of(start_end[RATIO_FRAC+:6], start_last);
-      step_q       <= step_rec_q;
-      count_q      <= '0;
+      phase_q           <= '0;
+      phase_next_q      <= start_end[RATIO_FRAC-1:0];
+      stride_q          <= start_end[RATIO_FRAC+:6];
+      need_q            <= need_of(start_end[RATIO_FRAC+:6], start_last);
+      step_q            <= step_rec_q;
+      count_q           <= '0;
+      first_q           <= 1'b1;
+      held_phase_q      <= step_rec_q[RATIO_FRAC-1:0];
+      held_phase_next_q <= held_end[RATIO_FRAC-1:0];
+      held_stride_q     <= held_end[RATIO_FRAC+:6];
+      held_need_q       <= need_of(held_end[RATIO_FRAC+:6], start_end[RATIO_FRAC+:6]);
+      held_skip_q       <= step_rec_q[RATIO_FRAC+:3];
     end else if (advance_i) begin
-      phase_q      <= phase_next_q;
+      phase_q      <= phase_next;
       phase_next_q <= next_end[RATIO_FRAC-1:0];
       stride_q     <= next_end[RATIO_FRAC+:6];
       need_q       <= need_of(next_end[RATIO_FRAC+:6], next_last);
       step_q       <= step_next;
+      first_q      <= 1'b0;
       if (!from_loop) begin
         count_q <= count_q + COUNT_W'(1);
       end
@@ -201,9 +229,10 @@ module vn_rs_nco
   end
 
   assign step_o   = step_q;
-  assign phase_o  = phase_q;
-  assign stride_o = stride_q;
-  assign need_o   = need_q;
+  assign phase_o  = held_first ? held_phase_q : phase_q;
+  assign stride_o = held_first ? held_stride_q : stride_q;
+  assign need_o   = held_first ? held_need_q : need_q;
+  assign skip_o   = held_first ? held_skip_q : '0;
 
   // checks
   `VN_ASSERT(rs_nco_advance_ready, advance_i |-> ready_o)
@@ -212,7 +241,11 @@ module vn_rs_nco
   `VN_ASSERT(rs_nco_step_range, ready_o |-> step_q >= step_low_o && step_q <= RATIO_MAX)
   `VN_ASSERT(rs_nco_low_range, ready_o |-> step_low_o >= RATIO_MIN && step_low_o <= step_rec_q)
   `VN_ASSERT(rs_nco_stride_range, ready_o |-> stride_q >= 6'd5 && stride_q <= 6'd32)
-  `VN_ASSERT(rs_nco_stride_min, ready_o |-> stride_q >= s_min_o)
+  `VN_ASSERT(rs_nco_stride_min, ready_o |-> stride_o >= s_min_o)
   `VN_ASSERT(rs_nco_need_range, ready_o |-> need_q <= 6'd33 && need_q > stride_q)
+  `VN_ASSERT(
+      rs_nco_held_range,
+      ready_o && first_q |-> held_stride_q >= 6'd5 && held_stride_q <= 6'd36 && held_need_q <= 6'd37 && held_need_q > held_stride_q && held_skip_q <= 3'd4)
+  `VN_ASSERT(rs_nco_held_skip, ready_o && first_q |-> held_stride_q >= 6'(held_skip_q) + 6'd4)
 
 endmodule

@@ -1,8 +1,9 @@
 package vn_rs_pkg;
 
   // what the loop filter does with a vector
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     LOOP_NONE,
+    LOOP_PROVISIONAL,
     LOOP_LOAD,
     LOOP_HOLD,
     LOOP_TRACK
@@ -17,6 +18,7 @@ package vn_rs_pkg;
     logic [3:0]  smooth;
     logic        diagonal;
     logic [15:0] target;
+    logic        hold;
     logic [15:0] clamp;
   } vn_rs_pull_cfg_t;
 

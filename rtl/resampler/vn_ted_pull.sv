@@ -13,10 +13,11 @@ module vn_ted_pull
 
     // only the pull-in fields and the clamp are used
     // verilator lint_off UNUSEDSIGNAL
-    input vn_blk_cfg_t blk_pend_i,
-    input vn_blk_cfg_t blk_act_i,
+    input vn_blk_cfg_t               blk_pend_i,
+    input vn_blk_cfg_t               blk_act_i,
     // verilator lint_on UNUSEDSIGNAL
-    input logic [RATIO_W-1:0] step_rec_i,
+    input logic        [RATIO_W-1:0] step_rec_i,
+    input logic                      hold_i,
 
     input vn_rs_tones_t tones_i,
     input logic         used_i,
@@ -28,6 +29,7 @@ module vn_ted_pull
     output logic signed [       15:0] phase_o,
     output logic signed [       15:0] target_o,
     output logic signed [RATIO_W-1:0] load_o,
+    output logic signed [RATIO_W-1:0] provisional_o,
     output logic signed [RATIO_W-1:0] rate_o
 );
 
@@ -39,6 +41,9 @@ module vn_ted_pull
   localparam int unsigned BLOCKS_MAX = 12;
   localparam int unsigned HANDOVER = 63;
   localparam int unsigned HOLD = 16;
+  localparam int unsigned PROVISIONAL = 64;
+  localparam int unsigned DELAY = 32;
+  localparam int unsigned PREDICT_W = 40;
   localparam int unsigned ANGLE_W = 33;
   localparam int unsigned ATAN_LATENCY = 7;
   // tones to the atan output: four pass stages and the arctangent
@@ -48,6 +53,8 @@ module vn_ted_pull
   typedef logic signed [15:0] half_t;
   typedef logic signed [REF_W-1:0] ref_t;
   typedef logic [INDEX_W-1:0] index_t;
+  // sub-block numbers of the provisional split reach 82 at the shortest sub-blocks
+  typedef logic [6:0] block_t;
 
   typedef enum logic [1:0] {
     PASS_PROJECT,
@@ -103,6 +110,7 @@ module vn_ted_pull
           blk_pend_i.timing_smooth_shift,
           blk_pend_i.timing_diagonal,
           blk_pend_i.timing_target,
+          blk_pend_i.timing_hold,
           blk_pend_i.timing_clamp
       };
       copy_ramp = blk_pend_i.timing_ramp_shift;
@@ -115,43 +123,75 @@ module vn_ted_pull
           blk_act_i.timing_smooth_shift,
           blk_act_i.timing_diagonal,
           blk_act_i.timing_target,
+          blk_act_i.timing_hold,
           blk_act_i.timing_clamp
       };
       copy_ramp = blk_act_i.timing_ramp_shift;
     end
   end
 
-  // vector counts of the pull-in, handover and tracking
+  // vector counts of the pull-in, provisional rate, handover and tracking
   index_t count_q;
   index_t pull_q, handover_q, track_q;
-  logic project_q;
+  index_t provisional_vector_q, provisional_start_q;
+  logic   project_q;
   index_t mask_q;
-  logic signed [INDEX_W:0] lead_q;
+  logic signed [INDEX_W:0] lead_q, lead_first_q;
   index_t pull_d;
   logic [3:0] blocks_used;
+  logic [2:0] first_block;
+  index_t provisional_base;
+  block_t post_block, pre_blocks, residual_block;
+  block_t post_block_q, pre_blocks_q, residual_block_q;
+  logic [2:0] first_block_q;
 
   assign blocks_used = (copy.blocks > 4'(BLOCKS_MAX)) ? 4'(BLOCKS_MAX) : copy.blocks;
   assign pull_d = index_t'(blocks_used) << copy.sub_log2;
 
+  // sub-block of the provisional rate, the first one after its start and the first of the
+  // residual lag sum
+  assign first_block = 3'((5'(copy.lag) + 5'd1) >> 1);
+  assign provisional_base = (index_t'(first_block) + index_t'(1)) << copy.sub_log2;
+
+  always_comb begin
+    block_t edge_blocks;
+    edge_blocks    = (copy.sub_log2 >= 4'd6) ? block_t'(1) : block_t'(7'd64 >> copy.sub_log2);
+    post_block     = block_t'(first_block) + block_t'(1) + edge_blocks;
+    pre_blocks     = (copy.sub_log2 > 4'd6) ? post_block - block_t'(1) : post_block;
+    residual_block = post_block + block_t'(copy.lag);
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cfg_q      <= '0;
-      count_q    <= '0;
-      pull_q     <= '0;
-      handover_q <= '0;
-      track_q    <= '0;
-      mask_q     <= '0;
-      lead_q     <= '0;
-      project_q  <= 1'b0;
+      cfg_q                <= '0;
+      count_q              <= '0;
+      pull_q               <= '0;
+      handover_q           <= '0;
+      track_q              <= '0;
+      provisional_vector_q <= '0;
+      provisional_start_q  <= '0;
+      first_block_q        <= '0;
+      post_block_q         <= '0;
+      pre_blocks_q         <= '0;
+      residual_block_q     <= '0;
+      mask_q               <= '0;
+      lead_q               <= '0;
+      project_q            <= 1'b0;
     end else if (clear_i) begin
-      cfg_q      <= '0;
-      count_q    <= '0;
-      pull_q     <= '0;
-      handover_q <= '0;
-      track_q    <= '0;
-      mask_q     <= '0;
-      lead_q     <= '0;
-      project_q  <= 1'b0;
+      cfg_q                <= '0;
+      count_q              <= '0;
+      pull_q               <= '0;
+      handover_q           <= '0;
+      track_q              <= '0;
+      provisional_vector_q <= '0;
+      provisional_start_q  <= '0;
+      first_block_q        <= '0;
+      post_block_q         <= '0;
+      pre_blocks_q         <= '0;
+      residual_block_q     <= '0;
+      mask_q               <= '0;
+      lead_q               <= '0;
+      project_q            <= 1'b0;
     end else if (event_sor) begin
       cfg_q <= copy;
       cfg_q.blocks <= blocks_used;
@@ -159,6 +199,12 @@ module vn_ted_pull
       pull_q <= pull_d;
       handover_q <= pull_d + index_t'(HANDOVER);
       track_q <= pull_d + index_t'(HANDOVER + HOLD);
+      provisional_vector_q <= provisional_base + index_t'(PROVISIONAL);
+      provisional_start_q <= provisional_base + index_t'(PROVISIONAL - DELAY);
+      first_block_q <= first_block;
+      post_block_q <= post_block;
+      pre_blocks_q <= pre_blocks;
+      residual_block_q <= residual_block;
       mask_q <= (index_t'(1) << copy.sub_log2) - index_t'(1);
       lead_q <= (INDEX_W + 1)'(pull_d + index_t'(HANDOVER)) - ((INDEX_W + 1)'(1) << copy.smooth);
       project_q <= 1'b0;
@@ -189,7 +235,7 @@ module vn_ted_pull
       block     = 4'(count_q >> cfg_q.sub_log2);
       project   = project_q;
       if (count_q < handover_q) begin
-        mode = LOOP_NONE;
+        mode = (count_q >= provisional_start_q) ? LOOP_PROVISIONAL : LOOP_NONE;
       end else if (count_q == handover_q) begin
         mode = LOOP_LOAD;
       end else if (count_q < track_q) begin
@@ -274,17 +320,20 @@ module vn_ted_pull
   logic [3:0] lag_block_q;
   logic turn_active_q;
   logic [3:0] turn_block_q;
+  logic turn_pre_q, turn_post_q;
   logic reference_start_q;
   logic ready_q;
 
   half_t [BLOCKS_MAX-1:0][TONE_ENTRIES-1:0][1:0] store_q;
   half_t [TONE_ENTRIES-1:0][1:0] reference_q;
   ref_t [TONE_ENTRIES-1:0][1:0] turned_q;
-  logic [ANGLE_W-1:0] angle_q, stride_q;
+  logic [ANGLE_W-1:0] pre_angle_q, pre_stride_q, post_angle_q, post_stride_q;
 
   logic pass_start;
   logic pass_normalize;
   logic lag_forward;
+  logic lag_first, lag_residual;
+  logic [3:0] lag_other;
   pass_e pass_kind;
   logic [TONE_ENTRIES-1:0][1:0][SMOOTH_W-1:0] pass_source;
   half_t [TONE_ENTRIES-1:0][1:0] pass_direct, pass_other;
@@ -293,13 +342,18 @@ module vn_ted_pull
   logic signed [TONE_ENTRIES-1:0][3:0][32:0] pass_product;
   logic signed [TREE_W-1:0] pass_sum_re, pass_sum_im;
 
-  // turn of a sub-block from the frequency unit's quarter-wave table
+  // partner of a lag pass: sub-block 0 for the provisional rate, g back for the residual one
+  assign lag_first    = lag_block_q == 4'(first_block_q);
+  assign lag_residual = block_t'(lag_block_q) >= residual_block_q;
+  assign lag_other    = lag_first ? '0 : lag_block_q - cfg_q.lag;
+
+  // turn of a sub-block from the frequency unit's quarter-wave table, none across the split
   half_t [1:0] turn;
 
   always_comb begin
     logic [9:0] index;
     half_t cosine, sine;
-    index  = angle_q[ANGLE_W-1-:10];
+    index  = turn_pre_q ? pre_angle_q[ANGLE_W-1-:10] : post_angle_q[ANGLE_W-1-:10];
     cosine = half_t'(vn_carrier_tab_pkg::FOE_COS[index[7:0]]);
     sine   = half_t'(vn_carrier_tab_pkg::FOE_SIN[index[7:0]]);
     case (index[9:8])
@@ -308,6 +362,9 @@ module vn_ted_pull
       2'd2: turn = '{sine, -cosine};
       default: turn = '{cosine, sine};
     endcase
+    if (!turn_pre_q && !turn_post_q) begin
+      turn = '0;
+    end
   end
 
   always_comb begin
@@ -323,12 +380,12 @@ module vn_ted_pull
       pass_start  = 1'b1;
       pass_kind   = PASS_LAG;
       pass_source = block_q;
-      if (lag_block_q < cfg_q.lag) begin
+      if (!lag_first && !lag_residual) begin
         pass_other = '0;
       end else if (lag_forward) begin
         pass_other = pass_operand;
       end else begin
-        pass_other = store_q[lag_block_q-cfg_q.lag];
+        pass_other = store_q[lag_other];
       end
     end else if (turn_active_q) begin
       pass_start     = 1'b1;
@@ -396,13 +453,12 @@ module vn_ted_pull
     end
   end
 
-  // Take the previous sub-block from the pass while it is still on its way into the store,
-  // because sub-blocks of one vector each, on back-to-back vectors, start their lag passes on
+  // Take the partner from the pass while it is still on its way into the store, because
+  // sub-blocks of one vector each, on back-to-back vectors, start their lag passes on
   // consecutive clocks.
-  assign lag_forward = stage_valid_q[0] && kind_q[0] == PASS_LAG &&
-                       pass_block_q[0] == lag_block_q - cfg_q.lag;
+  assign lag_forward = stage_valid_q[0] && kind_q[0] == PASS_LAG && pass_block_q[0] == lag_other;
 
-  // lag sum
+  // residual lag sum
   logic signed [LAG_W-1:0] lag_re_q, lag_im_q, lag_re_d, lag_im_d;
 
   vn_rs_sum #(
@@ -420,11 +476,15 @@ module vn_ted_pull
       .term_i({LAG_W'(pass_sum_im), lag_im_q}),
       .sum_o (lag_im_d)
   );
+
   logic rate_start_q;
   logic last_lag;
+  logic sum_lag, sum_first;
 
-  assign last_lag = stage_valid_q[3] && kind_q[3] == PASS_LAG &&
-                    pass_block_q[3] == cfg_q.blocks - 4'd1;
+  assign sum_lag = pass_sum_valid && kind_q[3] == PASS_LAG;
+  assign sum_first = sum_lag && pass_block_q[3] == 4'(first_block_q);
+  assign last_lag  = stage_valid_q[3] && kind_q[3] == PASS_LAG &&
+                     pass_block_q[3] == cfg_q.blocks - 4'd1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -449,7 +509,7 @@ module vn_ted_pull
       if (stage_valid_q[0] && kind_q[0] == PASS_LAG) begin
         store_q[pass_block_q[0]] <= pass_operand;
       end
-      if (pass_sum_valid && kind_q[3] == PASS_LAG && pass_block_q[3] >= cfg_q.lag) begin
+      if (sum_lag && block_t'(pass_block_q[3]) >= residual_block_q) begin
         lag_re_q <= lag_re_d;
         lag_im_q <= lag_im_d;
       end
@@ -457,12 +517,12 @@ module vn_ted_pull
     end
   end
 
-  // phase of the lag sum or of the projection on the reference
+  // phase of the provisional product, of the residual lag sum or of the projection
   logic atan_valid;
   logic atan_rate;
   logic signed [LAG_W-1:0] atan_x, atan_y;
   logic signed [15:0] atan_phase;
-  logic [ATAN_LATENCY-1:0] atan_rate_q;
+  logic [ATAN_LATENCY-1:0] atan_rate_q, atan_first_q;
 
   assign atan_rate = rate_start_q;
   assign atan_x = atan_rate ? lag_re_q : LAG_W'(pass_sum_re);
@@ -474,7 +534,7 @@ module vn_ted_pull
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .clear_i(clear_i),
-      .valid_i(atan_rate || (pass_sum_valid && kind_q[3] == PASS_PROJECT)),
+      .valid_i(atan_rate || sum_first || (pass_sum_valid && kind_q[3] == PASS_PROJECT)),
       .x_i    (atan_x),
       .y_i    (atan_y),
       .valid_o(atan_valid),
@@ -483,77 +543,178 @@ module vn_ted_pull
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      atan_rate_q <= '0;
+      atan_rate_q  <= '0;
+      atan_first_q <= '0;
     end else if (clear_i) begin
-      atan_rate_q <= '0;
+      atan_rate_q  <= '0;
+      atan_first_q <= '0;
     end else begin
-      atan_rate_q <= {atan_rate_q[ATAN_LATENCY-2:0], atan_rate};
+      atan_rate_q  <= {atan_rate_q[ATAN_LATENCY-2:0], atan_rate};
+      atan_first_q <= {atan_first_q[ATAN_LATENCY-2:0], sum_first};
     end
   end
 
-  // rate, first sub-block angle and the angle between sub-blocks
-  logic rate_ready;
+  // provisional rate, residual rate and their sum
+  logic first_ready, residual_ready;
+  logic [16:0] first_inverse_q, lag_inverse_q;
   logic signed [32:0] rate_product_q;
-  logic signed [RATIO_W-1:0] rate_q;
-  logic [1:0] rate_step_q;
+  logic product_first_q, product_residual_q;
+  logic first_valid_q, residual_valid_q, rate_valid_q;
+  logic first_done_q;
+  logic signed [RATIO_W-1:0] rate_first_q, rate_residual_q, rate_q;
+  logic signed [RATIO_W:0] rate_sum;
 
-  assign rate_ready = atan_valid && atan_rate_q[ATAN_LATENCY-1];
-
-  // angle of the first sub-block centre, with the half step that rounds the table index and the
-  // one that completes the negated rate
-  logic [ANGLE_W-1:0] angle_first;
-
-  vn_rs_sum #(
-      .N    (3),
-      .WIDTH(ANGLE_W)
-  ) u_angle (
-      .term_i({ANGLE_W'(rate_q) << cfg_q.sub_log2, ~ANGLE_W'(rate_q), (ANGLE_W'(1) << 22) + 1'b1}),
-      .sum_o (angle_first)
-  );
+  assign first_ready    = atan_valid && atan_first_q[ATAN_LATENCY-1];
+  assign residual_ready = atan_valid && atan_rate_q[ATAN_LATENCY-1];
+  assign rate_sum       = (RATIO_W + 1)'(rate_first_q) + (RATIO_W + 1)'(rate_residual_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rate_product_q <= '0;
-      rate_q         <= '0;
-      rate_step_q    <= '0;
-      angle_q        <= '0;
-      stride_q       <= '0;
-      turn_active_q  <= 1'b0;
-      turn_block_q   <= '0;
+      first_inverse_q    <= '0;
+      lag_inverse_q      <= '0;
+      rate_product_q     <= '0;
+      product_first_q    <= 1'b0;
+      product_residual_q <= 1'b0;
+      first_valid_q      <= 1'b0;
+      residual_valid_q   <= 1'b0;
+      rate_valid_q       <= 1'b0;
+      first_done_q       <= 1'b0;
+      rate_first_q       <= '0;
+      rate_residual_q    <= '0;
+      rate_q             <= '0;
     end else if (clear_i) begin
-      rate_product_q <= '0;
-      rate_q         <= '0;
-      rate_step_q    <= '0;
-      angle_q        <= '0;
-      stride_q       <= '0;
-      turn_active_q  <= 1'b0;
-      turn_block_q   <= '0;
+      first_inverse_q    <= '0;
+      lag_inverse_q      <= '0;
+      rate_product_q     <= '0;
+      product_first_q    <= 1'b0;
+      product_residual_q <= 1'b0;
+      first_valid_q      <= 1'b0;
+      residual_valid_q   <= 1'b0;
+      rate_valid_q       <= 1'b0;
+      first_done_q       <= 1'b0;
+      rate_first_q       <= '0;
+      rate_residual_q    <= '0;
+      rate_q             <= '0;
     end else begin
-      rate_step_q <= {rate_step_q[0], rate_ready};
-      if (rate_ready) begin
+      first_done_q       <= first_done_q || first_valid_q;
+      first_inverse_q    <= lag_inverse(4'(first_block_q));
+      lag_inverse_q      <= lag_inverse(cfg_q.lag);
+      product_first_q    <= first_ready;
+      product_residual_q <= residual_ready;
+      first_valid_q      <= product_first_q;
+      residual_valid_q   <= product_residual_q;
+      rate_valid_q       <= residual_valid_q;
+      if (first_ready || residual_ready) begin
         rate_product_q <= 33'(cfg_q.enable ? atan_phase : 16'sd0) *
-            $signed({1'b0, lag_inverse(cfg_q.lag)});
+            $signed({1'b0, first_ready ? first_inverse_q : lag_inverse_q});
       end
-      if (rate_step_q[0]) begin
-        rate_q <= RATIO_W'(rate_product_q >>> cfg_q.sub_log2);
+      if (product_first_q) begin
+        rate_first_q <= RATIO_W'(rate_product_q >>> cfg_q.sub_log2);
       end
-      if (rate_step_q[1]) begin
-        angle_q <= angle_first;
-        stride_q <= ANGLE_W'(rate_q) << (5'(cfg_q.sub_log2) + 5'd1);
-        turn_active_q <= 1'b1;
-        turn_block_q <= '0;
-      end else if (turn_active_q) begin
-        angle_q <= angle_q + stride_q;
-        if (turn_block_q == cfg_q.blocks - 4'd1) begin
-          turn_active_q <= 1'b0;
-        end else begin
-          turn_block_q <= turn_block_q + 4'd1;
-        end
+      if (product_residual_q) begin
+        rate_residual_q <= RATIO_W'(rate_product_q >>> cfg_q.sub_log2);
+      end
+      if (residual_valid_q) begin
+        rate_q <= RATIO_W'(rate_sum);
       end
     end
   end
 
   assign rate_o = rate_q;
+
+  // twice the provisional rate times its start vector, mod 2**33, from the bits of a + 1
+  logic [2:0] first_span;
+  logic [4:0] first_shift;
+  logic [ANGLE_W-1:0] split_angle, split_angle_q;
+
+  assign first_span  = first_block_q + 3'd1;
+  assign first_shift = 5'(cfg_q.sub_log2) + 5'd1;
+
+  vn_rs_sum #(
+      .N    (4),
+      .WIDTH(ANGLE_W)
+  ) u_split (
+      .term_i({
+        first_span[2] ? ANGLE_W'(rate_first_q) << (first_shift + 5'd2) : '0,
+        first_span[1] ? ANGLE_W'(rate_first_q) << (first_shift + 5'd1) : '0,
+        first_span[0] ? ANGLE_W'(rate_first_q) << first_shift : '0,
+        ANGLE_W'(rate_first_q) << 7
+      }),
+      .sum_o(split_angle)
+  );
+
+  // angles of sub-block 0 before and after the split, with the half step that rounds the table
+  // index and the one that completes the negated rate
+  logic [ANGLE_W-1:0] pre_first, post_first;
+
+  vn_rs_sum #(
+      .N    (3),
+      .WIDTH(ANGLE_W)
+  ) u_pre (
+      .term_i({ANGLE_W'(rate_q) << cfg_q.sub_log2, ~ANGLE_W'(rate_q), (ANGLE_W'(1) << 22) + 1'b1}),
+      .sum_o (pre_first)
+  );
+
+  vn_rs_sum #(
+      .N    (4),
+      .WIDTH(ANGLE_W)
+  ) u_post (
+      .term_i({
+        split_angle_q,
+        ANGLE_W'(rate_residual_q) << cfg_q.sub_log2,
+        ~ANGLE_W'(rate_residual_q),
+        (ANGLE_W'(1) << 22) + 1'b1
+      }),
+      .sum_o(post_first)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      split_angle_q <= '0;
+      pre_angle_q   <= '0;
+      pre_stride_q  <= '0;
+      post_angle_q  <= '0;
+      post_stride_q <= '0;
+      turn_active_q <= 1'b0;
+      turn_block_q  <= '0;
+      turn_pre_q    <= 1'b0;
+      turn_post_q   <= 1'b0;
+    end else if (clear_i) begin
+      split_angle_q <= '0;
+      pre_angle_q   <= '0;
+      pre_stride_q  <= '0;
+      post_angle_q  <= '0;
+      post_stride_q <= '0;
+      turn_active_q <= 1'b0;
+      turn_block_q  <= '0;
+      turn_pre_q    <= 1'b0;
+      turn_post_q   <= 1'b0;
+    end else begin
+      if (first_valid_q) begin
+        split_angle_q <= split_angle;
+      end
+      if (rate_valid_q) begin
+        pre_angle_q   <= pre_first;
+        pre_stride_q  <= ANGLE_W'(rate_q) << first_shift;
+        post_angle_q  <= post_first;
+        post_stride_q <= ANGLE_W'(rate_residual_q) << first_shift;
+        turn_active_q <= 1'b1;
+        turn_block_q  <= '0;
+        turn_pre_q    <= pre_blocks_q != '0;
+        turn_post_q   <= post_block_q == '0;
+      end else if (turn_active_q) begin
+        pre_angle_q  <= pre_angle_q + pre_stride_q;
+        post_angle_q <= post_angle_q + post_stride_q;
+        if (turn_block_q == cfg_q.blocks - 4'd1) begin
+          turn_active_q <= 1'b0;
+        end else begin
+          turn_block_q <= turn_block_q + 4'd1;
+          turn_pre_q   <= block_t'(turn_block_q) + block_t'(1) < pre_blocks_q;
+          turn_post_q  <= block_t'(turn_block_q) + block_t'(1) >= post_block_q;
+        end
+      end
+    end
+  end
 
   // turned sub-blocks summed per entry, then normalized into the reference
   ref_t [TONE_ENTRIES-1:0][1:0] turned_d;
@@ -602,24 +763,51 @@ module vn_ted_pull
     end
   end
 
-  // integrator load and predicted phase
-  logic load_valid, predict_valid;
-  logic signed [65:0] load_product, predict_product;
-  logic signed [RATIO_W-1:0] load_q;
-  logic signed [23:0] predict_q;
+  // provisional correction and integrator load, both from the negated step, then the phase
+  // predicted for the handover
+  logic load_valid, load_start;
+  logic [3:0] load_first_q;
+  logic signed [65:0] load_product;
+  logic signed [RATIO_W-1:0] load_q, provisional_q;
+  logic load_ready_q, provisional_ready_q;
+
+  assign load_start = first_valid_q || rate_valid_q;
 
   vn_rs_mult #(
-      .A_W(RATIO_W + 1),
+      .A_W(RATIO_W),
       .B_W(RATIO_W + 1)
   ) u_load (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .clear_i  (clear_i),
-      .valid_i  (rate_step_q[1]),
-      .a_i      (-(RATIO_W + 1)'(rate_q)),
-      .b_i      ((RATIO_W + 1)'({1'b0, step_rec_i})),
+      .valid_i  (load_start),
+      .a_i      (rate_valid_q ? rate_q : rate_first_q),
+      .b_i      (-$signed({1'b0, step_rec_i})),
       .valid_o  (load_valid),
       .product_o(load_product)
+  );
+
+  logic predict_valid, predict_first_valid;
+  // only the low bits of the two products reach the prediction, which is taken mod 2**40
+  // verilator lint_off UNUSEDSIGNAL
+  logic signed [65:0] predict_first_product, predict_product;
+  // verilator lint_on UNUSEDSIGNAL
+  logic signed [PREDICT_W-1:0] predict_sum;
+  logic signed [23:0] predict_q;
+  logic predict_ready_q;
+
+  vn_rs_mult #(
+      .A_W(RATIO_W),
+      .B_W(INDEX_W + 1)
+  ) u_predict_first (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .clear_i  (clear_i),
+      .valid_i  (rate_valid_q),
+      .a_i      (rate_first_q),
+      .b_i      (lead_first_q),
+      .valid_o  (predict_first_valid),
+      .product_o(predict_first_product)
   );
 
   vn_rs_mult #(
@@ -629,26 +817,50 @@ module vn_ted_pull
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .clear_i  (clear_i),
-      .valid_i  (rate_step_q[1]),
-      .a_i      (rate_q),
+      .valid_i  (rate_valid_q),
+      .a_i      (rate_residual_q),
       .b_i      (lead_q),
       .valid_o  (predict_valid),
       .product_o(predict_product)
   );
 
+  assign predict_sum = PREDICT_W'(predict_first_product) + PREDICT_W'(predict_product);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      load_q    <= '0;
-      predict_q <= '0;
+      lead_first_q        <= '0;
+      load_first_q        <= '0;
+      load_q              <= '0;
+      provisional_q       <= '0;
+      load_ready_q        <= 1'b0;
+      provisional_ready_q <= 1'b0;
+      predict_q           <= '0;
+      predict_ready_q     <= 1'b0;
     end else if (clear_i) begin
-      load_q    <= '0;
-      predict_q <= '0;
+      lead_first_q        <= '0;
+      load_first_q        <= '0;
+      load_q              <= '0;
+      provisional_q       <= '0;
+      load_ready_q        <= 1'b0;
+      provisional_ready_q <= 1'b0;
+      predict_q           <= '0;
+      predict_ready_q     <= 1'b0;
     end else begin
-      if (load_valid) begin
-        load_q <= RATIO_W'(load_product >>> 34);
+      lead_first_q <= (lead_q < $signed(
+          {1'b0, provisional_vector_q}
+      )) ? lead_q : {1'b0, provisional_vector_q};
+      load_first_q <= {load_first_q[2:0], first_valid_q};
+      if (load_valid && load_first_q[3]) begin
+        provisional_q       <= RATIO_W'(load_product >>> 34);
+        provisional_ready_q <= 1'b1;
+      end
+      if (load_valid && !load_first_q[3]) begin
+        load_q       <= RATIO_W'(load_product >>> 34);
+        load_ready_q <= 1'b1;
       end
       if (predict_valid) begin
-        predict_q <= 24'(predict_product >>> 16);
+        predict_q       <= 24'(predict_sum >>> 16);
+        predict_ready_q <= 1'b1;
       end
     end
   end
@@ -687,6 +899,7 @@ module vn_ted_pull
       .ramp_i    (copy_ramp),
       .clamp_i   (cfg_q.clamp),
       .final_i   (cfg_q.target),
+      .hold_i    (cfg_q.hold),
       .step_rec_i(step_rec_i),
       .predict_i (predict_q),
       .hand_i    (hand_event),
@@ -704,13 +917,30 @@ module vn_ted_pull
   assign target_o = target;
   assign load_o   = load_q;
 
+  assign provisional_o = provisional_q;
+
   // checks
   `VN_ASSERT(pull_project_index,
              event_used && !tones_i.sor |-> project_q == (count_q >= handover_q))
   `VN_ASSERT(pull_pass_one, $onehot0({event_used && project, lag_pending_q, turn_active_q,
                                       reference_start_q}))
   `VN_ASSERT(pull_reference_ready, event_used && project |-> ready_q)
-  `VN_ASSERT(pull_phase_aligned, tag_out.valid && tag_out.mode != LOOP_NONE |-> atan_valid)
+  `VN_ASSERT(pull_phase_aligned,
+             tag_out.valid && tag_out.mode inside {LOOP_LOAD, LOOP_HOLD, LOOP_TRACK} |-> atan_valid)
+  `VN_ASSERT(pull_provisional_ready,
+             tag_out.valid && tag_out.mode == LOOP_PROVISIONAL |-> provisional_ready_q)
+  `VN_ASSERT(pull_load_ready, hand_event |-> load_ready_q && predict_ready_q)
+  `VN_ASSERT(pull_hold_copy, event_used && !tones_i.sor |-> cfg_q.hold == hold_i)
+  `VN_ASSERT(pull_first_before_residual, residual_valid_q |-> first_done_q)
+  `VN_ASSERT(pull_predict_pair, predict_valid == predict_first_valid)
+  `VN_ASSERT(pull_first_alone, sum_first |-> !rate_start_q)
+  `VN_ASSERT(pull_load_one, !(first_valid_q && rate_valid_q))
+  `VN_ASSERT(pull_rate_sum_range, residual_valid_q |-> rate_sum[RATIO_W] == rate_sum[RATIO_W-1])
+  `VN_ASSERT(pull_lag_other,
+             lag_pending_q && (lag_first || lag_residual) |-> lag_other < lag_block_q)
+  `VN_ASSERT(
+      pull_first_block,
+      event_used && !tones_i.sor |-> first_block_q >= 3'd1 && first_block_q <= 3'd6 && block_t'(first_block_q) < block_t'(cfg_q.blocks))
   `VN_ASSERT(pull_target_ready, track_event |-> !target_busy)
   `VN_ASSERT(pull_rate_alone, rate_start_q |-> !(pass_sum_valid && kind_q[3] == PASS_PROJECT))
   `VN_ASSERT(pull_blocks_range, cfg_q.blocks <= 4'(BLOCKS_MAX))

@@ -14,6 +14,7 @@ module vn_ted_target
     input logic        [        4:0] ramp_i,
     input logic        [       15:0] clamp_i,
     input logic        [       15:0] final_i,
+    input logic                      hold_i,
     input logic        [RATIO_W-1:0] step_rec_i,
     input logic signed [       23:0] predict_i,
 
@@ -55,7 +56,7 @@ module vn_ted_target
     end
   end
 
-  // phase of the handover with the turns of the prediction, then the walk to its end
+  // phase of the handover with the turns of the prediction, then the walk to its end or none
   // The next steps up and down are formed ahead, so that a tracked vector only selects one and
   // the walk keeps up with one vector per clock.
   logic signed [15:0] wrap_q;
@@ -81,6 +82,9 @@ module vn_ted_target
     end else if (down_q) begin
       place_now    = down_place_q;
       distance_now = down_distance_q;
+    end else if (hold_i) begin
+      place_now    = place_q;
+      distance_now = '0;
     end else begin
       place_now    = final_place;
       distance_now = '0;
@@ -158,7 +162,7 @@ module vn_ted_target
       end
       if (hand_step_q[1]) begin
         place_q    <= target_t'({turns_q, 16'd0});
-        distance_q <= final_place - target_t'({turns_q, 16'd0});
+        distance_q <= hold_i ? '0 : final_place - target_t'({turns_q, 16'd0});
       end
       if (hand_step_q[2] || track_i) begin
         up_place_q      <= up_place_d;
@@ -176,8 +180,10 @@ module vn_ted_target
 
   `VN_ASSERT(target_one_event, !(hand_i && track_i))
   `VN_ASSERT(target_walk_step, track_i && (up_q || down_q) |-> place_now != final_place)
+  `VN_ASSERT(target_held, track_i && hold_i |-> !up_q && !down_q && place_now == place_q)
   `VN_ASSERT_KNOWN(target_known, track_i ? target_o : '0)
   `VN_COVER(target_cover_walk, track_i && (up_q || down_q))
-  `VN_COVER(target_cover_landed, track_i && !up_q && !down_q)
+  `VN_COVER(target_cover_landed, track_i && !up_q && !down_q && !hold_i)
+  `VN_COVER(target_cover_held, track_i && hold_i)
 
 endmodule
