@@ -106,6 +106,7 @@ module vn_resampler
   logic [   RATIO_W-1:0] loop_step;
   logic [   RATIO_W+1:0] loop_step7;
   logic                  hold_first;
+  logic                  held_start;
   logic                  hold_q;
 
   assign start_clamp = blk_act_i.timing_closed ? blk_act_i.timing_clamp : '0;
@@ -119,7 +120,7 @@ module vn_resampler
       .start_i      (rec_start_i && !clear_i),
       .ratio_i      (rec_cfg_i.ratio),
       .start_clamp_i(start_clamp),
-      .hold_i       (hold_first),
+      .hold_i       (held_start),
       .advance_i    (nco_advance),
       .loop_push_i  (loop_push),
       .loop_step_i  (loop_step),
@@ -167,9 +168,16 @@ module vn_resampler
   assign commit_block = (vidx_q & ((VIDX_W'(1) << block_log2_i) - VIDX_W'(1))) == '0;
   assign commit_place = issue_data && commit_req_i && !commit_hold_q && commit_block;
 
-  // hold of the copy of vector 0, which takes the pending set when it carries the marker
-  assign hold_first = (commit_req_i && !commit_hold_q) ? blk_pend_i.timing_hold :
-                                                         blk_act_i.timing_hold;
+  // hold and held start of the copy of vector 0, the pending set when it carries the marker
+  always_comb begin
+    if (commit_req_i && !commit_hold_q) begin
+      hold_first = blk_pend_i.timing_hold;
+      held_start = blk_pend_i.timing_hold && blk_pend_i.timing_closed;
+    end else begin
+      hold_first = blk_act_i.timing_hold;
+      held_start = blk_act_i.timing_hold && blk_act_i.timing_closed;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
