@@ -271,6 +271,12 @@ Each line is a target not met, a check not run or a weakness found so far.
   tone reference is made at the handover.
 - With the loop open no provisional correction acts, so TIMING_RATE reads about twice the clock
   offset whenever the residual sum is not empty.
+- The rate r = r_a + r2 misses the offset by up to 34 ppm on the clean QPSK records of
+  `pull_range` at plus and minus 220 ppm (185.6 and -190.0 ppm read), where the case allows 25
+  ppm, in the model, the RTL and the twin's held loop alike. The residual rate comes out against
+  the error that the provisional rate left (-18.4 ppm where 15.9 ppm was left at +220 ppm), and
+  the cause is not found. `pull_range-mem` and `pull_range-stream` are listed in
+  `dv/tests/known_failures.txt`.
 - `loop_commit-mem` fails on its record 1, whose loop is open at vector 0 and closed by a commit:
   the RTL starts that record half a symbol in, where the specification starts only a record whose
   loop is closed at vector 0 there. It is listed in `dv/tests/known_failures.txt`.
