@@ -629,6 +629,7 @@ module vn_resampler
   `VN_ASSERT(rs_half_rate, half_rate && issued_q |-> !issue_data && !issue_flush)
   `VN_ASSERT(rs_retire_min, issue_data && !last |-> retire >= OCC_W'(s_min))
   `VN_ASSERT(rs_empty_only_first, issue_data && last && occupancy == '0 |-> vidx_q == '0)
+  `VN_ASSERT(rs_skip_first, issue_data && skip != '0 |-> vidx_q == '0 && state_q == REC_DATA)
   `VN_ASSERT(rs_credit_pending_max, credit_pending_q <= OCC_W'(RS_BUF_SAMPLES))
   `VN_ASSERT(
       rs_slot_prefix,
@@ -656,5 +657,6 @@ module vn_resampler
   `VN_COVER(rs_cover_err, vec_o.valid && vec_o.side.err)
   `VN_COVER(rs_cover_half_rate, half_rate && issue_data)
   `VN_COVER(rs_cover_commit_sor, vec_o.valid && vec_o.side.commit && vec_o.side.sor)
+  `VN_COVER(rs_cover_held_start, issue_data && skip != '0)
 
 endmodule

@@ -128,11 +128,12 @@ module vn_rs_buffer
 
   // read: each bank gives the two rows the window can touch
   // A skip moves the window of the first vector of a record and leaves the retired count alone.
-  // Its window then starts within row 0, and the sample ahead of it is taken from that row.
+  // It comes only with a read pointer of 0, so an OR adds it, and the sample ahead of the window
+  // is taken from row 0.
   logic [PTR_W-1:0] window_ptr;
   column_t head_q;
 
-  assign window_ptr = rd_ptr_q + PTR_W'(skip_i);
+  assign window_ptr = rd_ptr_q | PTR_W'(skip_i);
 
   always_ff @(posedge clk_i) begin
     if (read_i) begin

@@ -622,36 +622,49 @@ module vn_ted_pull
 
   assign rate_o = rate_q;
 
-  // twice the provisional rate times its start vector, mod 2**33, from the bits of a + 1
-  logic [2:0] first_span;
-  logic [4:0] first_shift;
-  logic [ANGLE_W-1:0] split_angle, split_angle_q;
+  // shift amounts of the angles, settled long before the rates
+  logic [2:0] first_span_q;
+  logic [2:0][4:0] split_shift_q;
 
-  assign first_span  = first_block_q + 3'd1;
-  assign first_shift = 5'(cfg_q.sub_log2) + 5'd1;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_span_q  <= '0;
+      split_shift_q <= '0;
+    end else if (clear_i) begin
+      first_span_q  <= '0;
+      split_shift_q <= '0;
+    end else begin
+      first_span_q <= first_block_q + 3'd1;
+      for (int j = 0; j < 3; j++) begin
+        split_shift_q[j] <= 5'(cfg_q.sub_log2) + 5'(j + 1);
+      end
+    end
+  end
+
+  // twice the provisional rate times its start vector, mod 2**33, from the bits of a + 1
+  logic split_valid_q, split_done_q;
+  logic [3:0][ANGLE_W-1:0] split_term_q;
+  logic [ANGLE_W-1:0] split_angle, split_angle_q;
 
   vn_rs_sum #(
       .N    (4),
       .WIDTH(ANGLE_W)
   ) u_split (
-      .term_i({
-        first_span[2] ? ANGLE_W'(rate_first_q) << (first_shift + 5'd2) : '0,
-        first_span[1] ? ANGLE_W'(rate_first_q) << (first_shift + 5'd1) : '0,
-        first_span[0] ? ANGLE_W'(rate_first_q) << first_shift : '0,
-        ANGLE_W'(rate_first_q) << 7
-      }),
-      .sum_o(split_angle)
+      .term_i(split_term_q),
+      .sum_o (split_angle)
   );
 
   // angles of sub-block 0 before and after the split, with the half step that rounds the table
   // index and the one that completes the negated rate
+  logic angle_start_q;
+  logic [ANGLE_W-1:0] pre_shifted_q, pre_stride_first_q, post_shifted_q, post_stride_first_q;
   logic [ANGLE_W-1:0] pre_first, post_first;
 
   vn_rs_sum #(
       .N    (3),
       .WIDTH(ANGLE_W)
   ) u_pre (
-      .term_i({ANGLE_W'(rate_q) << cfg_q.sub_log2, ~ANGLE_W'(rate_q), (ANGLE_W'(1) << 22) + 1'b1}),
+      .term_i({pre_shifted_q, ~ANGLE_W'(rate_q), (ANGLE_W'(1) << 22) + 1'b1}),
       .sum_o (pre_first)
   );
 
@@ -660,44 +673,72 @@ module vn_ted_pull
       .WIDTH(ANGLE_W)
   ) u_post (
       .term_i({
-        split_angle_q,
-        ANGLE_W'(rate_residual_q) << cfg_q.sub_log2,
-        ~ANGLE_W'(rate_residual_q),
-        (ANGLE_W'(1) << 22) + 1'b1
+        split_angle_q, post_shifted_q, ~ANGLE_W'(rate_residual_q), (ANGLE_W'(1) << 22) + 1'b1
       }),
       .sum_o(post_first)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      split_angle_q <= '0;
-      pre_angle_q   <= '0;
-      pre_stride_q  <= '0;
-      post_angle_q  <= '0;
-      post_stride_q <= '0;
-      turn_active_q <= 1'b0;
-      turn_block_q  <= '0;
-      turn_pre_q    <= 1'b0;
-      turn_post_q   <= 1'b0;
+      split_valid_q       <= 1'b0;
+      split_done_q        <= 1'b0;
+      split_term_q        <= '0;
+      split_angle_q       <= '0;
+      angle_start_q       <= 1'b0;
+      pre_shifted_q       <= '0;
+      pre_stride_first_q  <= '0;
+      post_shifted_q      <= '0;
+      post_stride_first_q <= '0;
+      pre_angle_q         <= '0;
+      pre_stride_q        <= '0;
+      post_angle_q        <= '0;
+      post_stride_q       <= '0;
+      turn_active_q       <= 1'b0;
+      turn_block_q        <= '0;
+      turn_pre_q          <= 1'b0;
+      turn_post_q         <= 1'b0;
     end else if (clear_i) begin
-      split_angle_q <= '0;
-      pre_angle_q   <= '0;
-      pre_stride_q  <= '0;
-      post_angle_q  <= '0;
-      post_stride_q <= '0;
-      turn_active_q <= 1'b0;
-      turn_block_q  <= '0;
-      turn_pre_q    <= 1'b0;
-      turn_post_q   <= 1'b0;
+      split_valid_q       <= 1'b0;
+      split_done_q        <= 1'b0;
+      split_term_q        <= '0;
+      split_angle_q       <= '0;
+      angle_start_q       <= 1'b0;
+      pre_shifted_q       <= '0;
+      pre_stride_first_q  <= '0;
+      post_shifted_q      <= '0;
+      post_stride_first_q <= '0;
+      pre_angle_q         <= '0;
+      pre_stride_q        <= '0;
+      post_angle_q        <= '0;
+      post_stride_q       <= '0;
+      turn_active_q       <= 1'b0;
+      turn_block_q        <= '0;
+      turn_pre_q          <= 1'b0;
+      turn_post_q         <= 1'b0;
     end else begin
+      split_valid_q <= first_valid_q;
+      split_done_q  <= split_done_q || split_valid_q;
+      angle_start_q <= rate_valid_q;
       if (first_valid_q) begin
+        for (int j = 0; j < 3; j++) begin
+          split_term_q[j] <= first_span_q[j] ? ANGLE_W'(rate_first_q) << split_shift_q[j] : '0;
+        end
+        split_term_q[3] <= ANGLE_W'(rate_first_q) << 7;
+      end
+      if (split_valid_q) begin
         split_angle_q <= split_angle;
       end
       if (rate_valid_q) begin
+        pre_shifted_q <= ANGLE_W'(rate_q) << cfg_q.sub_log2;
+        pre_stride_first_q <= ANGLE_W'(rate_q) << split_shift_q[0];
+        post_shifted_q <= ANGLE_W'(rate_residual_q) << cfg_q.sub_log2;
+        post_stride_first_q <= ANGLE_W'(rate_residual_q) << split_shift_q[0];
+      end
+      if (angle_start_q) begin
         pre_angle_q   <= pre_first;
-        pre_stride_q  <= ANGLE_W'(rate_q) << first_shift;
+        pre_stride_q  <= pre_stride_first_q;
         post_angle_q  <= post_first;
-        post_stride_q <= ANGLE_W'(rate_residual_q) << first_shift;
+        post_stride_q <= post_stride_first_q;
         turn_active_q <= 1'b1;
         turn_block_q  <= '0;
         turn_pre_q    <= pre_blocks_q != '0;
@@ -773,6 +814,16 @@ module vn_ted_pull
 
   assign load_start = first_valid_q || rate_valid_q;
 
+  logic signed [RATIO_W:0] step_negated_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_negated_q <= '0;
+    end else begin
+      step_negated_q <= -$signed({1'b0, step_rec_i});
+    end
+  end
+
   vn_rs_mult #(
       .A_W(RATIO_W),
       .B_W(RATIO_W + 1)
@@ -782,7 +833,7 @@ module vn_ted_pull
       .clear_i  (clear_i),
       .valid_i  (load_start),
       .a_i      (rate_valid_q ? rate_q : rate_first_q),
-      .b_i      (-$signed({1'b0, step_rec_i})),
+      .b_i      (step_negated_q),
       .valid_o  (load_valid),
       .product_o(load_product)
   );
@@ -935,6 +986,7 @@ module vn_ted_pull
   `VN_ASSERT(pull_predict_pair, predict_valid == predict_first_valid)
   `VN_ASSERT(pull_first_alone, sum_first |-> !rate_start_q)
   `VN_ASSERT(pull_load_one, !(first_valid_q && rate_valid_q))
+  `VN_ASSERT(pull_split_ready, angle_start_q |-> split_done_q)
   `VN_ASSERT(pull_rate_sum_range, residual_valid_q |-> rate_sum[RATIO_W] == rate_sum[RATIO_W-1])
   `VN_ASSERT(pull_lag_other,
              lag_pending_q && (lag_first || lag_residual) |-> lag_other < lag_block_q)
@@ -952,5 +1004,8 @@ module vn_ted_pull
   `VN_ASSERT_KNOWN(pull_valid_known, valid_o)
   `VN_COVER(pull_cover_load, hand_event)
   `VN_COVER(pull_cover_track, track_event)
+  `VN_COVER(pull_cover_provisional, tag_out.valid && tag_out.mode == LOOP_PROVISIONAL)
+  `VN_COVER(pull_cover_split, turn_active_q && !turn_pre_q && !turn_post_q)
+  `VN_COVER(pull_cover_residual, sum_lag && block_t'(pass_block_q[3]) >= residual_block_q)
 
 endmodule
