@@ -314,8 +314,7 @@ Tests
      - memory
      - Gains and clamps of both loops changed by commits inside records, a loop closed and one
        opened by commit, the frequency unit switched between open, coarse and tracking modes, and
-       a clamp raised above the one that fixed ``S_min``. Record 1 fails against the model (see
-       Known issues in the README).
+       a clamp raised above the one that fixed ``S_min``.
      - Loop settings by commit
    * - ``loop_srst``
      - both

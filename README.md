@@ -277,9 +277,6 @@ Each line is a target not met, a check not run or a weakness found so far.
   the error that the provisional rate left (-18.4 ppm where 15.9 ppm was left at +220 ppm), and
   the cause is not found. `pull_range-mem` and `pull_range-stream` are listed in
   `dv/tests/known_failures.txt`.
-- `loop_commit-mem` fails on its record 1, whose loop is open at vector 0 and closed by a commit:
-  the RTL starts that record half a symbol in, where the specification starts only a record whose
-  loop is closed at vector 0 there. It is listed in `dv/tests/known_failures.txt`.
 - `test_loops.TwinTest` stays an expected failure. It runs its timing records with HOLD clear,
   because a held start leaves center taps half a symbol off, and the twin's walk, which has no
   provisional rate, falls 6 to 13 dB below the model on them. In the 64-QAM record from a start
