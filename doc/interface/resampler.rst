@@ -313,13 +313,14 @@ delay or I-Q skew only fixes the pattern of magnitudes and phases across the ent
 Each record runs the loop in two phases. During the pull-in the entries of the first P data
 vectors are summed in sub-blocks. The rotation between sub-blocks a lag apart gives the clock
 offset as a rate, the sub-block sums turned back by that rate give a reference matrix for vector
-0, and the integrator is loaded with the step that cancels the rate. A provisional rate from the
-first sub-blocks corrects the step from vector v_p on, well before the pull-in ends, and the rate
-of the whole pull-in is the provisional rate plus a residual rate measured after v_p. From the
-handover vector on, a second-order loop steers the phase of the smoothed matrix against the
-reference toward a target. With ``timing_hold`` set the target is held at the phase of the
-handover vector, so the timing stays where the pull-in left it. With ``timing_hold`` clear the
-target walks from the phase predicted at the handover to ``timing_target``.
+0, and the integrator is loaded with the step that cancels the rate. From the handover vector on,
+a second-order loop steers the phase of the smoothed matrix against the reference toward a
+target. ``timing_hold`` selects one of two pull-ins. With the bit set, a provisional rate from the
+first sub-blocks corrects the step from vector v_p on, well before the pull-in ends, the rate of
+the whole pull-in is the provisional rate plus a residual rate measured after v_p, and the target
+is held at the phase of the handover vector, so the timing stays where the pull-in left it. With
+the bit clear, the rate is measured over the whole pull-in, nothing is corrected before the
+handover, and the target walks from the phase predicted at the handover to ``timing_target``.
 
 All arithmetic is on integers with exact intermediate results. ``floor`` of a division by a power
 of two is an arithmetic right shift, and ``rnd(v) = floor(v + 0.5)``.
@@ -380,8 +381,9 @@ record, so a commit changes them only for the next record and never restarts the
    * - ``timing_hold``
      - none
      - vector 0
-     - Target held at the phase of the handover vector, and output sample 0 half a symbol in
-       when ``timing_closed`` is also set.
+     - Provisional and residual rates, target held at the phase of the handover vector, and
+       output sample 0 half a symbol in when ``timing_closed`` is also set. With the bit clear
+       the pull-in has no provisional rate and the target walks.
    * - ``timing_target``
      - none
      - vector 0
@@ -482,13 +484,17 @@ Pull-in
 #. Sub-block sums. For b = 0 to B - 1, ``Z_b,e`` is the sum of ``T_e(n)`` over the vectors
    n = ``b * 2**u`` to ``(b + 1) * 2**u - 1``, and ``Zn_b`` is ``norm16`` of the ten entries of
    ``Z_b``. Every sub-block takes its own shift, so the sub-blocks weigh alike in what follows.
-#. Provisional rate. With ``a = ceil(g / 2)``, once sub-block a is complete,
+#. Provisional rate. With ``timing_hold`` clear, ``r_a = 0``, ``b_q = 0`` in the step below and
+   every sub-block counts as lying before v_p, so no provisional correction acts, r is the lag
+   sum over b = g to B - 1 and the handover predicts ``Pr = r * (h - 2**k)``. With
+   ``timing_hold`` set and ``a = ceil(g / 2)``, once sub-block a is complete,
    ``La = sum over e of w_e * Zn_a,e * conj(Zn_0,e)``, ``rho_a = atan(norm16(La.re, La.im))``, or
    0 when ``timing_pull_enable`` is clear, and ``r_a = floor(rho_a * Qa / 2**u)``. ``rho_a`` is the
    rotation over ``a * 2**u`` vectors, and ``r_a`` is in units of 2**-32 turn per vector. The
    provisional rate corrects the step from vector ``v_p = (a + 1) * 2**u + 64`` on (see Handover).
-#. Residual rate. Sub-block ``b_q = a + 1 + ceil(64 / 2**u)`` is the first that starts at or after
-   v_p. ``L2 = sum over b = b_q + g to B - 1 of sum over e of w_e * Zn_b,e * conj(Zn_(b-g),e)``,
+#. Residual rate. With ``timing_hold`` set, sub-block ``b_q = a + 1 + ceil(64 / 2**u)`` is the
+   first that starts at or after v_p.
+   ``L2 = sum over b = b_q + g to B - 1 of sum over e of w_e * Zn_b,e * conj(Zn_(b-g),e)``,
    ``rho2 = atan(norm16(L2.re, L2.im))``, or 0 when ``timing_pull_enable`` is clear, and
    ``r2 = floor(rho2 * Qg / 2**u)``. When ``b_q + g > B - 1`` the sum is empty and ``r2 = 0``.
    Each part of a lag sum fits 41-bit two's complement.
@@ -748,14 +754,19 @@ of the provisional rate, a single product of sub-blocks a and 0, has not been me
 strength and noise in the block. The twin's runs of the held timing on acquisition draws are
 described in the verification plan (Held timing and the attempt budget).
 
-With ``timing_hold`` clear the record starts on input sample 0 and the count holds while the
-timing lies between 0 and 1 symbol at the end of the record. The target walks from the predicted
-phase, which lies within a quarter turn of the true one, so that the walk ends on the intended
-symbol, while the error of the rate r stays below ``1 / (4 * (h - 2**k))`` turn per vector (3.3e-4
-turn, or 81 ppm of clock offset, with the reset values). At negative offsets the drift is positive
-and the count holds while it stays below one symbol. At positive offsets the walk takes the
-timing back at ``2**-q`` turn per vector, so shorter records at positive offsets can end with a
-count that is off by more than one.
+With ``timing_hold`` clear the loop corrects nothing before vector h + 32, so the timing first
+drifts by ``-4 * d * (h + 32)`` symbols, and the record starts on input sample 0. The count holds
+while the timing lies between 0 and 1 symbol at the end of the record. The target walks from the
+predicted phase, which lies within a quarter turn of the true one, so that the walk ends on the
+intended symbol, while the error of the rate r stays below ``1 / (4 * (h - 2**k))`` turn per
+vector (3.3e-4 turn, or 81 ppm of clock offset, with the reset values). At negative offsets the
+drift is positive and below one symbol while ``4 * |d| * (h + 32) < 1`` (290 ppm with the reset
+values), so the count holds on every record. At positive offsets the walk takes the timing back
+at ``2**-q`` turn per vector, and the count holds, with margin for the lag of the loop behind the
+walk, on records of at least ``(h + 32) * (1 + 4 * d * 2**q)`` data vectors. With the reset
+values at 2 samples per symbol and the largest clamp (q = 14) that is 13,306 vectors, or 53,200
+symbols, at +220 ppm. Shorter records at positive offsets can end with a count that is off by
+more than one.
 
 Registers
 ^^^^^^^^^
@@ -765,7 +776,7 @@ clock after ``rec_start_i`` until the first issue. ``timing_integ_o`` (TIMING_IN
 of the latest update, sign-extended to 32 bits. An update appears within 32 clocks of the issue of
 its vector. ``timing_rate_o`` (TIMING_RATE) shows the total rate ``r = r_a + r2``, two's
 complement, from no later than 40 clocks after the issue of vector P - 1 until the next record
-start. The pull-in runs and forms r whether the loop is closed or open. While the loop is open no
-provisional correction acts, so r2 measures the whole offset once more and r is then about twice
-the rate of the clock offset, whenever the residual sum is not empty. All three are 0 after reset or ``clear_i``, and ``timing_integ_o`` and
+start. The pull-in runs and forms r whether the loop is closed or open. With ``timing_hold`` set
+and the loop open no provisional correction acts, so r2 measures the whole offset once more and r
+is then about twice the rate of the clock offset, whenever the residual sum is not empty. All three are 0 after reset or ``clear_i``, and ``timing_integ_o`` and
 ``timing_rate_o`` are 0 from the clock after ``rec_start_i``.
