@@ -205,10 +205,15 @@ class PullIn:
         self.handover = self.pull + HANDOVER
 
         # provisional rate from sub-blocks a and 0, acting from vector v_p, and the first
-        # sub-block of the residual rate
+        # sub-block of the residual rate. Without HOLD the rate is the lag sum over the whole
+        # pull-in and every sub-block lies before v_p.
         self.lag_a = (self.lag + 1) >> 1
-        self.provisional_start = ((self.lag_a + 1) << self.sub_log2) + PROVISIONAL_DELAY
-        self.residual_first = self.lag_a + 1 + -(-PROVISIONAL_DELAY >> self.sub_log2)
+        if self.hold:
+            self.provisional_start = ((self.lag_a + 1) << self.sub_log2) + PROVISIONAL_DELAY
+            self.residual_first = self.lag_a + 1 + -(-PROVISIONAL_DELAY >> self.sub_log2)
+        else:
+            self.provisional_start = self.pull
+            self.residual_first = 0
         self.smooth = np.zeros(20, dtype=np.int64)
         self.block = np.zeros(20, dtype=np.int64)
         self.sums = []
@@ -267,7 +272,7 @@ class PullIn:
                 if (n + 1) % (1 << self.sub_log2) == 0:
                     self.sums.append(norm16(self.block))
                     self.block = np.zeros(20, dtype=np.int64)
-                    if len(self.sums) == self.lag_a + 1:
+                    if self.hold and len(self.sums) == self.lag_a + 1:
                         self.form_provisional()
                 if n + 1 == self.pull:
                     self.form_reference()
