@@ -79,7 +79,9 @@ TB_TESTS_CI += \
   pull_short:mem:pull_short:all
 TB_TESTS_CI += \
   pull_count:mem:pull_count:all \
-  pull_count:stream:pull_count:all
+  pull_count:stream:pull_count:all \
+  pull_range_held:mem:pull_range_held:all \
+  pull_range_held:stream:pull_range_held:all
 TB_TESTS_CI += \
   adapt_cma:mem:adapt_cma:all \
   adapt_cma:stream:adapt_cma:all \

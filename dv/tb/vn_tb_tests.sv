@@ -263,7 +263,7 @@ package vn_tb_tests_pkg;
         "cal_srst": reset_test(1, 1, 1);
         "acq_rerun": rerun();
         "loop_throughput": throughput();
-        "pull_count": loop_test();
+        "pull_count", "pull_range_held": loop_test();
         default: fail($sformatf("no test named %s", env.test_name));
       endcase
     endtask

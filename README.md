@@ -271,12 +271,14 @@ Each line is a target not met, a check not run or a weakness found so far.
   tone reference is made at the handover.
 - With the loop open no provisional correction acts, so TIMING_RATE reads about twice the clock
   offset whenever the residual sum is not empty.
-- The rate r = r_a + r2 misses the offset by up to 34 ppm on the clean QPSK records of
-  `pull_range` at plus and minus 220 ppm (185.6 and -190.0 ppm read), where the case allows 25
-  ppm, in the model, the RTL and the twin's held loop alike. The residual rate comes out against
-  the error that the provisional rate left (-18.4 ppm where 15.9 ppm was left at +220 ppm), and
-  the cause is not found. `pull_range-mem` and `pull_range-stream` are listed in
-  `dv/tests/known_failures.txt`.
+- With HOLD set the rate r = r_a + r2 misses the offset by up to 34 ppm on the clean QPSK
+  records of `pull_range_held` at plus and minus 220 ppm (185.6 and -190.0 ppm read), where the
+  case allows 25 ppm, in the model, the RTL and the twin's held loop alike. The residual rate
+  comes out against the error that the provisional rate left (-18.4 ppm where 15.9 ppm was left
+  at +220 ppm), and the cause is not found. `pull_range_held-mem` and `pull_range_held-stream`
+  are listed in `dv/tests/known_failures.txt`.
+- `pull_range` (HOLD clear) differs from the model in both builds, because the RTL still applies
+  the provisional rate with HOLD clear. Both are listed in `dv/tests/known_failures.txt`.
 - `test_loops.TwinTest` stays an expected failure. It runs its timing records with HOLD clear,
   because a held start leaves center taps half a symbol off, and the twin's walk, which has no
   provisional rate, falls 6 to 13 dB below the model on them. In the 64-QAM record from a start
