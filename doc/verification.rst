@@ -373,12 +373,18 @@ Tests
      - Design review 1
    * - ``pull_range``
      - both
-     - Timing pull-in at 2 samples per symbol against +220 ppm (40,000 symbols) and -220 ppm
-       (8,000), each also with half a symbol of I-Q skew in one polarization. Every record against
-       the model, the symbol count within one of samples divided by the channel's true ratio, and
-       TIMING_RATE within 25 ppm of the channel's clock offset, both from the channel and not
-       from the model.
+     - Timing pull-in with HOLD clear at 2 samples per symbol against +220 ppm (40,000 symbols)
+       and -220 ppm (8,000), each also with half a symbol of I-Q skew in one polarization. Every
+       record against the model, the symbol count within one of samples divided by the channel's
+       true ratio, and TIMING_RATE within 25 ppm of the channel's clock offset, both from the
+       channel and not from the model.
      - Design review 20, tracking range
+   * - ``pull_range_held``
+     - both
+     - The records and checks of ``pull_range`` with HOLD at its reset value. Records 0 and 1 read
+       185.6 and -190.0 ppm in the model and miss the rate check, so the test is listed as a known
+       failure (see Held timing and the attempt budget).
+     - Held pull-in, tracking range
    * - ``pull_low``, ``pull_high``
      - both
      - The same checks at 1.25 and 1.26 samples per symbol and plus and minus 350 ppm, and at 8 and
@@ -2923,6 +2929,22 @@ where the walk keeps all 200 draws within. On draw 0 the timing stays within 0.0
 handover value to the record's end, where the walk moves it by 0.91 symbol. Before the specification
 was available the twin used a provisional rate of its own (from six sub-blocks at half the lag),
 which is not kept, and no result below used it.
+
+On the clean QPSK records of ``pull_range_held`` the residual rate reads against the error that
+the provisional rate left. At +220 ppm r_a reads 204.1 ppm and r2 -18.4 ppm where 15.9 ppm was
+left, and at -220 ppm -187.4 and -2.7 ppm where -32.6 ppm was left, so r misses by 34.4 and 30.0
+ppm in the model, the RTL and the twin's held loop alike (188.1 and -193.7 ppm there). The timing
+of these records drifts after v_p by exactly the offset less r_a, so the correction itself is
+right. Over ten records (``pull_range_held`` 0 to 3, ``pull_count`` 0 to 3, ``loop_ppm`` 0 and 1)
+the error of r2 lies between -12 and -35 ppm at positive offsets and between +10 and +34 ppm at
+negative ones, while the lag sum over the whole pull-in reads within 8.3 ppm of the offset on the
+same records with the loop open. With r_a forced in the model to the exact offset, r2 of the first
+two records reads -38.0 and +32.8 ppm, with r_a at half the offset +3.5 and -2.8 ppm, and with r_a
+at 0 -4.9 and +7.5 ppm. Residual lags of 2, 6 and 7 sub-blocks leave errors of one sign too, at
+most 22 ppm with lag 7. A likely cause, not tested, is the delay error of the cubic interpolator
+at the band edge: at 2 samples per symbol the step is 1.0 before v_p, so every output sample sits
+on an input sample, and the provisional correction moves the step off 1.0, after which the
+fraction sweeps and the interpolator's delay changes with it.
 
 ``make acquisition-twin`` prints after each case where stage 0 and each stage of each attempt end
 (``ACQ_STAGES=1``, the default), and after the summary the longest stage 0, the lengths of the
