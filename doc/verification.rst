@@ -2901,7 +2901,8 @@ at vector 3,072, which lies after the handover at vector 831 in every run below.
        provisional rate from vector v_p, a residual rate from the sub-blocks after v_p, and the
        target held at the phase of the handover vector h. 0 keeps the walk
    * - ``timing_pull_blocks``
-     - Sub-blocks of the pull-in in place of the draw's (0 keeps the draw's 8)
+     - Sub-blocks of the pull-in in place of the draw's (0 keeps the draw's reset value, 12 since
+       the reset value changed from 8)
    * - ``bps_limit``
      - Limit of each error part of the phase search's distances in 1/32 of the level unit, as in
        the block: ``None`` (unlimited, the default), 31 or 127
@@ -2915,7 +2916,7 @@ at vector 3,072, which lies after the handover at vector 831 in every run below.
 
 The twin's loop follows the specification in double precision. Each sub-block sum and the reference
 are scaled to the same largest part where the block applies ``norm16``, and the rates, the phases
-and the target are not rounded. The draws set 8 sub-blocks at a lag of 4, for which no pair of
+and the target are not rounded. The draws then took 8 sub-blocks at a lag of 4, for which no pair of
 sub-blocks lies wholly after v_p = 256, so the residual rate is 0 and the rate is the provisional
 one, a single product at a lag of 2. On draws 7 and 10 that rate was 193 and 275 ppm off. Every run
 below therefore sets the specification's reset value of 12 sub-blocks (``timing_pull_blocks`` 12, h

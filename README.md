@@ -280,9 +280,9 @@ Each line is a target not met, a check not run or a weakness found so far.
 - `pull_range` (HOLD clear) differs from the model in both builds, because the RTL still applies
   the provisional rate with HOLD clear. Both are listed in `dv/tests/known_failures.txt`.
 - `test_loops.TwinTest` stays an expected failure. It runs its timing records with HOLD clear,
-  because a held start leaves center taps half a symbol off, and the twin's walk, which has no
-  provisional rate, falls 6 to 13 dB below the model on them. In the 64-QAM record from a start
-  word at the offset both chains lose the carrier, the model 0.75 dB below the twin. The test
+  because a held start leaves center taps half a symbol off, and there the model falls 0.9 to 1.0
+  dB short of the twin with the 12 sub-blocks of the reset values. In the 64-QAM record from a
+  start word at the offset both chains lose the carrier, the model 0.75 dB below the twin. The test
   measures only symbols 4,000 to 4,191. `test_twin_loops.py` checks that the model's held timing
   follows the twin's held loop within 0.01 symbol.
 - In scratch runs of the model on 64-QAM with a residual frequency of 1.5e-3 to 2e-3 turn per
