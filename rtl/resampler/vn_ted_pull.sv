@@ -153,12 +153,15 @@ module vn_ted_pull
   assign first_block = 3'((5'(copy.lag) + 5'd1) >> 1);
   assign provisional_base = (index_t'(first_block) + index_t'(1)) << copy.sub_log2;
 
+  // without HOLD every sub-block lies before the split and the lag sum starts at g, as in the
+  // former pull-in
   always_comb begin
-    block_t edge_blocks;
-    edge_blocks    = (copy.sub_log2 >= 4'd6) ? block_t'(1) : block_t'(7'd64 >> copy.sub_log2);
-    post_block     = block_t'(first_block) + block_t'(1) + edge_blocks;
-    pre_blocks     = (copy.sub_log2 > 4'd6) ? post_block - block_t'(1) : post_block;
-    residual_block = post_block + block_t'(copy.lag);
+    block_t edge_blocks, split_block;
+    edge_blocks = (copy.sub_log2 >= 4'd6) ? block_t'(1) : block_t'(7'd64 >> copy.sub_log2);
+    split_block = block_t'(first_block) + block_t'(1) + edge_blocks;
+    post_block = copy.hold ? split_block : '1;
+    pre_blocks = !copy.hold ? '1 : (copy.sub_log2 > 4'd6) ? split_block - block_t'(1) : split_block;
+    residual_block = (copy.hold ? split_block : '0) + block_t'(copy.lag);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -200,7 +203,7 @@ module vn_ted_pull
       handover_q <= pull_d + index_t'(HANDOVER);
       track_q <= pull_d + index_t'(HANDOVER + HOLD);
       provisional_vector_q <= provisional_base + index_t'(PROVISIONAL);
-      provisional_start_q <= provisional_base + index_t'(PROVISIONAL - DELAY);
+      provisional_start_q <= copy.hold ? provisional_base + index_t'(PROVISIONAL - DELAY) : '1;
       first_block_q <= first_block;
       post_block_q <= post_block;
       pre_blocks_q <= pre_blocks;
@@ -556,6 +559,7 @@ module vn_ted_pull
 
   // provisional rate, residual rate and their sum
   logic first_ready, residual_ready;
+  logic signed [15:0] rate_phase;
   logic [16:0] first_inverse_q, lag_inverse_q;
   logic signed [32:0] rate_product_q;
   logic product_first_q, product_residual_q;
@@ -565,6 +569,8 @@ module vn_ted_pull
   logic signed [RATIO_W:0] rate_sum;
 
   assign first_ready    = atan_valid && atan_first_q[ATAN_LATENCY-1];
+  // the provisional rate is 0 without HOLD
+  assign rate_phase     = (cfg_q.enable && (cfg_q.hold || !first_ready)) ? atan_phase : '0;
   assign residual_ready = atan_valid && atan_rate_q[ATAN_LATENCY-1];
   assign rate_sum       = (RATIO_W + 1)'(rate_first_q) + (RATIO_W + 1)'(rate_residual_q);
 
@@ -605,7 +611,7 @@ module vn_ted_pull
       residual_valid_q   <= product_residual_q;
       rate_valid_q       <= residual_valid_q;
       if (first_ready || residual_ready) begin
-        rate_product_q <= 33'(cfg_q.enable ? atan_phase : 16'sd0) *
+        rate_product_q <= 33'(rate_phase) *
             $signed({1'b0, first_ready ? first_inverse_q : lag_inverse_q});
       end
       if (product_first_q) begin
