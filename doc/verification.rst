@@ -314,8 +314,7 @@ Tests
      - memory
      - Gains and clamps of both loops changed by commits inside records, a loop closed and one
        opened by commit, the frequency unit switched between open, coarse and tracking modes, and
-       a clamp raised above the one that fixed ``S_min``. Record 2 fails its count check (see Known
-       issues in the README).
+       a clamp raised above the one that fixed ``S_min``.
      - Loop settings by commit
    * - ``loop_srst``
      - both
@@ -374,12 +373,18 @@ Tests
      - Design review 1
    * - ``pull_range``
      - both
-     - Timing pull-in at 2 samples per symbol against +220 ppm (40,000 symbols) and -220 ppm
-       (8,000), each also with half a symbol of I-Q skew in one polarization. Every record against
-       the model, the symbol count within one of samples divided by the channel's true ratio, and
-       TIMING_RATE within 25 ppm of the channel's clock offset, both from the channel and not
-       from the model.
+     - Timing pull-in with HOLD clear at 2 samples per symbol against +220 ppm (40,000 symbols)
+       and -220 ppm (8,000), each also with half a symbol of I-Q skew in one polarization. Every
+       record against the model, the symbol count within one of samples divided by the channel's
+       true ratio, and TIMING_RATE within 25 ppm of the channel's clock offset, both from the
+       channel and not from the model.
      - Design review 20, tracking range
+   * - ``pull_range_held``
+     - both
+     - The records and checks of ``pull_range`` with HOLD at its reset value. Records 0 and 1 read
+       185.6 and -190.0 ppm in the model and miss the rate check, so the test is listed as a known
+       failure (see Held timing and the attempt budget).
+     - Held pull-in, tracking range
    * - ``pull_low``, ``pull_high``
      - both
      - The same checks at 1.25 and 1.26 samples per symbol and plus and minus 350 ppm, and at 8 and
@@ -387,9 +392,18 @@ Tests
      - Tracking range at both ends of the ratio
    * - ``pull_short``
      - memory
-     - One record of 8,000 symbols at +220 ppm, shorter than the count needs at that offset. It
-       fails its count check and is listed as a known failure.
+     - One record of 8,000 symbols at +220 ppm, which the walk of the target left one symbol over,
+       against the model and with the symbol count within one of samples divided by the channel's
+       true ratio.
      - Count invariant on short records
+   * - ``pull_count``
+     - both
+     - Four records of 6,000 to 9,960 symbols at +172 to +220 ppm and 2 samples per symbol, QPSK
+       and 16-QAM, with the loop closed (``timing_kp_shift`` 11, ``timing_ki_shift`` 19, the
+       largest clamp) and the pull-in at its reset values. Every record against the model, and the
+       symbol count within one of samples divided by the channel's true ratio. Three of the records
+       end more than one symbol over with the walk of the target.
+     - Count invariant on short records at positive offsets
 
    * - ``adapt_cma``
      - both
@@ -530,9 +544,8 @@ Tests
      - both
      - Two records drawn as the acquisition draws are, 16-QAM and 64-QAM, with skews read
        directly and through their aliases. The readout must lie within the specification's
-       accuracy of the channel generator's settings. Record 1 (+181 ppm, 14,400 symbols) gives
-       one symbol too many, the short-record count limit of ``pull_short``, so the test is listed
-       as a known failure in both builds.
+       accuracy of the channel generator's settings, and the symbol count of record 1 (+181 ppm,
+       14,400 symbols) within one of samples divided by the channel's true ratio.
      - Design review 27, host readout
    * - ``cal_commit``
      - both
@@ -653,19 +666,27 @@ the simulator, and the others under Verilator.
        close the timing loop (``timing_kp_shift`` 10, ``timing_ki_shift`` 16) against a sample
        clock offset by plus and minus 200 ppm with the largest clamp and by 50 ppm with a clamp of
        16,384 at 2 samples per symbol, and by plus and minus 100 ppm at 3.3 samples per symbol. The
-       model must track each offset to within half of it over the last 200 vectors. TIMING_INTEG
+       loop records hold the target at their reset values, except two that walk it (HOLD clear),
+       and two more take sub-blocks of 128 vectors, one of which holds v_p, and 8 sub-blocks, where
+       the rate is the provisional one alone. Four held records of 0 to 3 samples cover records
+       without a valid output sample. The model must track each offset to within half of it over
+       the last 200 vectors. TIMING_INTEG
        must stay within the clamp and equal the model's after every record. The per-tributary tones
        of every data vector on ``tones_o``, with their marks and the clock they leave, are compared
        with the model's tones.
 
        The second (``tb_ted.sv``, ``gen_ted.py``) drives ``vn_ted`` and ``vn_ted_pull`` alone with
        13-bit samples over the whole range of the type. Every tone with its clock, marks and use
-       flag, every loop event's mode, the phase of every vector from the handover on and the rate
-       are compared with the model. The records cover random, edge and paired samples, cross
-       tones exactly at 16 * 8191**2, a record of 24,000 vectors whose smoother passes 2**44, a
-       record of 65,700 vectors with sub-blocks of 2**15 vectors, ``timing_pull_sub_log2`` 0 with
-       lag 1 and vectors on every clock (design review 37) and six random pull-in records. The
-       generator fails when the tone or smoother bound is not reached.
+       flag, every loop event's mode, the provisional correction from vector v_p - 32 on, the phase
+       of every vector from the handover on and the rate are compared with the model. The records
+       cover random, edge and paired samples, cross tones exactly at 16 * 8191**2, a record of
+       24,000 vectors whose smoother passes 2**44, two records of 65,700 vectors with sub-blocks of
+       2**15 vectors, ``timing_pull_sub_log2`` 0 with lag 1 and vectors on every clock (design
+       review 37), a record at the reset values with a residual rate and six random pull-in
+       records. In one of the long records the tones turn, so that the reference depends on the
+       stride of 2**16 times the rate between the two sub-block centres. The generator fails when
+       the tone or smoother bound is not reached, when the turning record gives no rate or when
+       the reset-value record forms no residual rate.
    * - ``test-aaf``
      - ``vn_aaf`` alone, one stimulus line per clock. The expected groups come from
        ``vn_aaf.py`` of the model, and their clocks from the filter's latency in the
@@ -2912,10 +2933,9 @@ Held timing and the attempt budget
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 The twin runs below try five changes to the block's acquisition. The raised phase-search limit,
-the nearer candidate and the blind start after the handover are in the block. The held timing
-(with a provisional rate in the pull-in) and the attempt budget at the records' settings are not,
-so the twin's held timing follows a pull-in that the specification does not yet state. The
-changes are: the timing target is held from the handover, the phase
+the nearer candidate, the blind start after the handover and the held timing (with a provisional
+rate in the pull-in, HOLD at its reset value) are in the block. The attempt budget at the records'
+settings is not. The changes are: the timing target is held from the handover, the phase
 search clips each error part at 127 instead of 31, an ambiguous skew read is loaded as its nearer
 candidate and never as zero, blind adaptation starts only after the handover of the pull-in, and one
 attempt (the imbalance step of an alias restart, blind, frequency acquisition and decision-directed
@@ -2936,7 +2956,8 @@ at vector 3,072, which lies after the handover at vector 831 in every run below.
        provisional rate from vector v_p, a residual rate from the sub-blocks after v_p, and the
        target held at the phase of the handover vector h. 0 keeps the walk
    * - ``timing_pull_blocks``
-     - Sub-blocks of the pull-in in place of the draw's (0 keeps the draw's 8)
+     - Sub-blocks of the pull-in in place of the draw's (0 keeps the draw's reset value, 12 since
+       the reset value changed from 8)
    * - ``bps_limit``
      - Limit of each error part of the phase search's distances in 1/32 of the level unit, as in
        the block: ``None`` (unlimited, the default), 31 or 127
@@ -2950,12 +2971,12 @@ at vector 3,072, which lies after the handover at vector 831 in every run below.
 
 The twin's loop follows the specification in double precision. Each sub-block sum and the reference
 are scaled to the same largest part where the block applies ``norm16``, and the rates, the phases
-and the target are not rounded. The draws set 8 sub-blocks at a lag of 4, for which no pair of
+and the target are not rounded. The draws then took 8 sub-blocks at a lag of 4, for which no pair of
 sub-blocks lies wholly after v_p = 256, so the residual rate is 0 and the rate is the provisional
 one, a single product at a lag of 2. On draws 7 and 10 that rate was 193 and 275 ppm off. Every run
 below therefore sets the specification's reset value of 12 sub-blocks (``timing_pull_blocks`` 12, h
 = 831), which brought these two draws to 22 and 72 ppm. The provisional rate stays that single
-product, and its error of up to 275 ppm exceeds the 110 ppm that the specification allows it at 220
+product, and its error of up to 275 ppm exceeds the 113 ppm that the specification allows it at 220
 ppm. With 12 sub-blocks, ``python3 dv/model/vn_twin_timing.py --cases 40 --jobs 2 --settings
 '{"timing_hold": 1, "timing_pull_blocks": 12}'`` kept the count within one symbol and the timing
 within half a symbol of the start on 36 of draws 0 to 39. Draws 10 and 37 missed the count (1.09 and
@@ -2964,6 +2985,22 @@ where the walk keeps all 200 draws within. On draw 0 the timing stays within 0.0
 handover value to the record's end, where the walk moves it by 0.91 symbol. Before the specification
 was available the twin used a provisional rate of its own (from six sub-blocks at half the lag),
 which is not kept, and no result below used it.
+
+On the clean QPSK records of ``pull_range_held`` the residual rate reads against the error that
+the provisional rate left. At +220 ppm r_a reads 204.1 ppm and r2 -18.4 ppm where 15.9 ppm was
+left, and at -220 ppm -187.4 and -2.7 ppm where -32.6 ppm was left, so r misses by 34.4 and 30.0
+ppm in the model, the RTL and the twin's held loop alike (188.1 and -193.7 ppm there). The timing
+of these records drifts after v_p by exactly the offset less r_a, so the correction itself is
+right. Over ten records (``pull_range_held`` 0 to 3, ``pull_count`` 0 to 3, ``loop_ppm`` 0 and 1)
+the error of r2 lies between -12 and -35 ppm at positive offsets and between +10 and +34 ppm at
+negative ones, while the lag sum over the whole pull-in reads within 8.3 ppm of the offset on the
+same records with the loop open. With r_a forced in the model to the exact offset, r2 of the first
+two records reads -38.0 and +32.8 ppm, with r_a at half the offset +3.5 and -2.8 ppm, and with r_a
+at 0 -4.9 and +7.5 ppm. Residual lags of 2, 6 and 7 sub-blocks leave errors of one sign too, at
+most 22 ppm with lag 7. A likely cause, not tested, is the delay error of the cubic interpolator
+at the band edge: at 2 samples per symbol the step is 1.0 before v_p, so every output sample sits
+on an input sample, and the provisional correction moves the step off 1.0, after which the
+fraction sweeps and the interpolator's delay changes with it.
 
 ``make acquisition-twin`` prints after each case where stage 0 and each stage of each attempt end
 (``ACQ_STAGES=1``, the default), and after the summary the longest stage 0, the lengths of the
