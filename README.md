@@ -277,8 +277,6 @@ Each line is a target not met, a check not run or a weakness found so far.
   comes out against the error that the provisional rate left (-18.4 ppm where 15.9 ppm was left
   at +220 ppm), and the cause is not found. `pull_range_held-mem` and `pull_range_held-stream`
   are listed in `dv/tests/known_failures.txt`.
-- `pull_range` (HOLD clear) differs from the model in both builds, because the RTL still applies
-  the provisional rate with HOLD clear. Both are listed in `dv/tests/known_failures.txt`.
 - `test_loops.TwinTest` stays an expected failure. It runs its timing records with HOLD clear,
   because a held start leaves center taps half a symbol off, and there the model falls 0.9 to 1.0
   dB short of the twin with the 12 sub-blocks of the reset values. In the 64-QAM record from a
