@@ -271,6 +271,10 @@ Each line is a target not met, a check not run or a weakness found so far.
   tone reference is made at the handover.
 - With the loop open no provisional correction acts, so TIMING_RATE reads about twice the clock
   offset whenever the residual sum is not empty.
+- `cal_commit` fails in both builds since the pull-in's reset values moved the handover from 575
+  to 831 and the held timing starts half a symbol in: no record acquires in the model, and in
+  the memory build the RTL's adaptation path differs from the model from MIMO vector 1679 of
+  record 0 on, with the resampler output equal. Both are listed in `dv/tests/known_failures.txt`.
 - With HOLD set the rate r = r_a + r2 misses the offset by up to 34 ppm on the clean QPSK
   records of `pull_range_held` at plus and minus 220 ppm (185.6 and -190.0 ppm read), where the
   case allows 25 ppm, in the model, the RTL and the twin's held loop alike. The residual rate
