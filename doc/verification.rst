@@ -401,8 +401,9 @@ Tests
      - Four records of 6,000 to 9,960 symbols at +172 to +220 ppm and 2 samples per symbol, QPSK
        and 16-QAM, with the loop closed (``timing_kp_shift`` 11, ``timing_ki_shift`` 19, the
        largest clamp) and the pull-in at its reset values. Every record against the model, and the
-       symbol count within one of samples divided by the channel's true ratio. Three of the records
-       end more than one symbol over with the walk of the target.
+       symbol count within one of samples divided by the channel's true ratio. With HOLD clear
+       all four records end more than one symbol over in the model, and three of them with 8
+       sub-blocks.
      - Count invariant on short records at positive offsets
 
    * - ``adapt_cma``
