@@ -271,14 +271,16 @@ Each line is a target not met, a check not run or a weakness found so far.
   tone reference is made at the handover.
 - With the loop open no provisional correction acts, so TIMING_RATE reads about twice the clock
   offset whenever the residual sum is not empty.
+- `cal_commit` fails in both builds since the pull-in's reset values moved the handover from 575
+  to 831 and the held timing starts half a symbol in: no record acquires in the model, and in
+  the memory build the RTL's adaptation path differs from the model from MIMO vector 1679 of
+  record 0 on, with the resampler output equal. Both are listed in `dv/tests/known_failures.txt`.
 - With HOLD set the rate r = r_a + r2 misses the offset by up to 34 ppm on the clean QPSK
   records of `pull_range_held` at plus and minus 220 ppm (185.6 and -190.0 ppm read), where the
   case allows 25 ppm, in the model, the RTL and the twin's held loop alike. The residual rate
   comes out against the error that the provisional rate left (-18.4 ppm where 15.9 ppm was left
   at +220 ppm), and the cause is not found. `pull_range_held-mem` and `pull_range_held-stream`
   are listed in `dv/tests/known_failures.txt`.
-- `pull_range` (HOLD clear) differs from the model in both builds, because the RTL still applies
-  the provisional rate with HOLD clear. Both are listed in `dv/tests/known_failures.txt`.
 - `test_loops.TwinTest` stays an expected failure. It runs its timing records with HOLD clear,
   because a held start leaves center taps half a symbol off, and there the model falls 0.9 to 1.0
   dB short of the twin with the 12 sub-blocks of the reset values. In the 64-QAM record from a
