@@ -136,9 +136,8 @@ input position
 
 ``p_j = P_n + k * s_n``, with ``P_{n+1} = P_n + 8 * s_n``
 
-exactly, in units of 2**-28 samples, and the NCO accumulates without rounding. A held record,
-one with ``timing_closed`` and ``timing_hold`` both set in the copy of vector 0 (see Loop
-settings), starts half a symbol in, ``P_0 = step``. Every other record starts with ``P_0 = 0``,
+exactly, in units of 2**-28 samples, and the NCO accumulates without rounding. A held record
+(see Closed timing loop) starts half a symbol in, ``P_0 = step``. Every other record starts with ``P_0 = 0``,
 and its output sample 0 sits on input sample 0. Output sample j is valid when
 ``floor(p_j) < N``. With the loop open this is ``p_j = j * step``, and a record yields
 ``ceil(N / step)`` valid output samples (``ceil(N * 2**28 / ratio)``).
@@ -315,12 +314,14 @@ vectors are summed in sub-blocks. The rotation between sub-blocks a lag apart gi
 offset as a rate, the sub-block sums turned back by that rate give a reference matrix for vector
 0, and the integrator is loaded with the step that cancels the rate. From the handover vector on,
 a second-order loop steers the phase of the smoothed matrix against the reference toward a
-target. ``timing_hold`` selects one of two pull-ins. With the bit set, a provisional rate from the
-first sub-blocks corrects the step from vector v_p on, well before the pull-in ends, the rate of
-the whole pull-in is the provisional rate plus a residual rate measured after v_p, and the target
-is held at the phase of the handover vector, so the timing stays where the pull-in left it. With
-the bit clear, the rate is measured over the whole pull-in, nothing is corrected before the
-handover, and the target walks from the phase predicted at the handover to ``timing_target``.
+target. A record is held when ``timing_hold`` and ``timing_closed`` are both set in the copy of
+vector 0, and the two kinds of record run different pull-ins. In a held record a provisional rate
+from the first sub-blocks corrects the step from vector v_p on, well before the pull-in ends, the
+rate of the whole pull-in is the provisional rate plus a residual rate measured after v_p, and the
+target is held at the phase of the handover vector, so the timing stays where the pull-in left
+it. In every other record the rate is measured over the whole pull-in, nothing is corrected
+before the handover, and the target walks from the phase predicted at the handover to
+``timing_target``.
 
 All arithmetic is on integers with exact intermediate results. ``floor`` of a division by a power
 of two is an arithmetic right shift, and ``rnd(v) = floor(v + 0.5)``.
@@ -381,23 +382,22 @@ record, so a commit changes them only for the next record and never restarts the
    * - ``timing_hold``
      - none
      - vector 0
-     - Provisional and residual rates, target held at the phase of the handover vector, and
-       output sample 0 half a symbol in when ``timing_closed`` is also set. With the bit clear
-       the pull-in has no provisional rate and the target walks.
+     - With ``timing_closed`` also set in the copy of vector 0, a held record: provisional and
+       residual rates, target held at the phase of the handover vector, and output sample 0 half
+       a symbol in. Otherwise the pull-in has no provisional rate and the target walks.
    * - ``timing_target``
      - none
      - vector 0
-     - Final target phase, a full turn (one symbol) being 2**16. Not used with ``timing_hold``
-       set.
+     - Final target phase, a full turn (one symbol) being 2**16. Not used in a held record.
    * - ``timing_ramp_shift``
      - q
      - vector 0
      - Walk of the target, 2**-q turn per vector at most. 0 selects the derived value. Not used
-       with ``timing_hold`` set.
+       in a held record.
 
 A commit is rejected (REJ_TIMING_PULL) when g is 0 or not below B, or B is above 12.
 
-With ``timing_hold`` set every record whose loop is closed at vector 0 starts on its own
+Every held record starts on its own
 half-sample grid and holds the timing where its own pull-in found it. A record that keeps or loads coefficients (``COEF_KEEP``,
 ``COEF_LOAD``) therefore does not return to the sampling phase at which those coefficients were
 adapted, and no step to a stored tone reference is made at the handover. Such records should
@@ -484,15 +484,15 @@ Pull-in
 #. Sub-block sums. For b = 0 to B - 1, ``Z_b,e`` is the sum of ``T_e(n)`` over the vectors
    n = ``b * 2**u`` to ``(b + 1) * 2**u - 1``, and ``Zn_b`` is ``norm16`` of the ten entries of
    ``Z_b``. Every sub-block takes its own shift, so the sub-blocks weigh alike in what follows.
-#. Provisional rate. With ``timing_hold`` clear, ``r_a = 0``, ``b_q = 0`` in the step below and
+#. Provisional rate. In a record that is not held, ``r_a = 0``, ``b_q = 0`` in the step below and
    every sub-block counts as lying before v_p, so no provisional correction acts, r is the lag
-   sum over b = g to B - 1 and the handover predicts ``Pr = r * (h - 2**k)``. With
-   ``timing_hold`` set and ``a = ceil(g / 2)``, once sub-block a is complete,
+   sum over b = g to B - 1 and the handover predicts ``Pr = r * (h - 2**k)``. In a held record,
+   with ``a = ceil(g / 2)``, once sub-block a is complete,
    ``La = sum over e of w_e * Zn_a,e * conj(Zn_0,e)``, ``rho_a = atan(norm16(La.re, La.im))``, or
    0 when ``timing_pull_enable`` is clear, and ``r_a = floor(rho_a * Qa / 2**u)``. ``rho_a`` is the
    rotation over ``a * 2**u`` vectors, and ``r_a`` is in units of 2**-32 turn per vector. The
    provisional rate corrects the step from vector ``v_p = (a + 1) * 2**u + 64`` on (see Handover).
-#. Residual rate. With ``timing_hold`` set, sub-block ``b_q = a + 1 + ceil(64 / 2**u)`` is the
+#. Residual rate. In a held record, sub-block ``b_q = a + 1 + ceil(64 / 2**u)`` is the
    first that starts at or after v_p.
    ``L2 = sum over b = b_q + g to B - 1 of sum over e of w_e * Zn_b,e * conj(Zn_(b-g),e)``,
    ``rho2 = atan(norm16(L2.re, L2.im))``, or 0 when ``timing_pull_enable`` is clear, and
@@ -602,7 +602,7 @@ At vector h:
 
 p and the whole turns ``p + wrap16(now(h) - p)`` are 24-bit two's complement numbers, and G and
 ``F - G`` are 40-bit ones, each kept modulo its width. None of them wraps unless ``2**k > h``.
-With ``timing_hold`` set the error depends on ``now(h)`` alone, so the prediction has no effect.
+In a held record the error depends on ``now(h)`` alone, so the prediction has no effect.
 
 Tracking
 ^^^^^^^^
@@ -614,8 +614,7 @@ Tracking
 #. Phase. For n >= h, ``V(n) = sum over e of w_e * Mn_e(n-1) * conj(R_e)`` and
    ``now(n) = atan(norm16(V(n).re, V(n).im))``. Note that vector n is measured on the smoothed
    matrix before its own tones enter it.
-#. Target. With ``timing_hold`` set, ``G(n) = G(h)`` for every n >= h. With ``timing_hold``
-   clear, G holds ``G(h)`` up to vector h + 15, and for n >= h + 16
+#. Target. In a held record ``G(n) = G(h)`` for every n >= h. In every other record G holds ``G(h)`` up to vector h + 15, and for n >= h + 16
    ``G(n) = G(n-1) + min(max(F - G(n-1), -2**(32-q)), 2**(32-q))`` with
    ``F = timing_target * 2**16``. When ``timing_ramp_shift`` is 0, q is the smallest integer
    from 1 to 31 with ``C0 * 2**q >= 2 * step``, or 31 when there is none, where C0 is the clamp
@@ -733,8 +732,8 @@ noise.
 The step is not corrected before vector v_p, so at a relative offset d the timing drifts by
 ``-4 * d * v_p`` symbols against the start of the record. From v_p the provisional correction
 takes out its estimate d_a of the offset, and up to vector h + 32, where the handover's correction
-reaches the NCO, the timing drifts by a further ``-4 * (d - d_a) * (h + 32 - v_p)`` symbols. With
-``timing_hold`` set the loop then holds the timing at the phase measured at the handover. That
+reaches the NCO, the timing drifts by a further ``-4 * (d - d_a) * (h + 32 - v_p)`` symbols. The
+loop of a held record then holds the timing at the phase measured at the handover. That
 phase is taken on the smoothed matrix, about 2**k vectors behind vector h, and the loop takes out
 the drift of the vectors after it together with the error of the integrator's start value.
 
@@ -754,7 +753,7 @@ of the provisional rate, a single product of sub-blocks a and 0, has not been me
 strength and noise in the block. The twin's runs of the held timing on acquisition draws are
 described in the verification plan (Held timing and the attempt budget).
 
-With ``timing_hold`` clear the loop corrects nothing before vector h + 32, so the timing first
+In a record that is not held the loop corrects nothing before vector h + 32, so the timing first
 drifts by ``-4 * d * (h + 32)`` symbols, and the record starts on input sample 0. The count holds
 while the timing lies between 0 and 1 symbol at the end of the record. The target walks from the
 predicted phase, which lies within a quarter turn of the true one, so that the walk ends on the
@@ -776,7 +775,5 @@ clock after ``rec_start_i`` until the first issue. ``timing_integ_o`` (TIMING_IN
 of the latest update, sign-extended to 32 bits. An update appears within 32 clocks of the issue of
 its vector. ``timing_rate_o`` (TIMING_RATE) shows the total rate ``r = r_a + r2``, two's
 complement, from no later than 40 clocks after the issue of vector P - 1 until the next record
-start. The pull-in runs and forms r whether the loop is closed or open. With ``timing_hold`` set
-and the loop open no provisional correction acts, so r2 measures the whole offset once more and r
-is then about twice the rate of the clock offset, whenever the residual sum is not empty. All three are 0 after reset or ``clear_i``, and ``timing_integ_o`` and
+start. The pull-in runs and forms r whether the loop is closed or open. All three are 0 after reset or ``clear_i``, and ``timing_integ_o`` and
 ``timing_rate_o`` are 0 from the clock after ``rec_start_i``.

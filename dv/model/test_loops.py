@@ -261,16 +261,15 @@ class TimingLoopTest(unittest.TestCase):
         self.assertGreater(int(np.mean(steps[-200:])), ratio)
 
     def test_open_record_forms_the_rate(self):
-        # the rate is formed with the loop open, once vector P - 1 is not the last. No provisional
-        # correction acts then, so the residual rate reads the whole offset again and the total is
-        # about twice the offset's rate.
+        # the rate is formed with the loop open, once vector P - 1 is not the last. A record whose
+        # loop is open at vector 0 is not held, so it takes the rate of the whole pull-in
         samples, ratio = ingest_samples(dict(CHANNEL, ppm=-150, symbols=4000))
         open_vec = vn_resampler.process(samples, ratio, (), False, [timing(closed=0)])
         closed = vn_resampler.process(samples, ratio, (), False, [timing()])
         offset_rate = 4 * 150e-6 * 2**32
         self.assertLess(abs(closed.timing["rate"] / offset_rate - 1), 81 / 150)
-        self.assertLess(abs(open_vec.timing["rate"] / (2 * offset_rate) - 1), 81 / 300)
-        # 6,144 samples starting half a symbol in make 768 vectors, so vector P - 1 = 767 is the last
+        self.assertLess(abs(open_vec.timing["rate"] / offset_rate - 1), 81 / 150)
+        # 6,144 samples of an open record make 768 vectors, so vector P - 1 = 767 is the last
         # and updates nothing
         short = vn_resampler.process(samples[:, :8 * 768], ratio, (), False, [timing(closed=0)])
         self.assertEqual(int(np.sum(short.side["flush"] == 0)), 768)
@@ -307,7 +306,8 @@ class ProvisionalRateTest(unittest.TestCase):
               ((0, 12, 11), (6, 71, 71, 75, 0)))
 
     def pulled(self, sub_log2, blocks, lag, rate, seed=0):
-        first = {"timing_pull_sub_log2": sub_log2, "timing_pull_blocks": blocks, "timing_pull_lag": lag}
+        first = {"timing_pull_sub_log2": sub_log2, "timing_pull_blocks": blocks, "timing_pull_lag": lag,
+                 "timing_closed": 1}
         step = 1 << 28
         loop = vn_resampler.PullIn(step, first)
         tones, _ = rotating_tones(loop.provisional_start, rate, seed=seed)
@@ -321,14 +321,16 @@ class ProvisionalRateTest(unittest.TestCase):
     def test_settings_of_the_shapes(self):
         for (sub_log2, blocks, lag), (a, v_p, b_q, handover, pairs) in self.SHAPES:
             loop = vn_resampler.PullIn(1 << 28, {"timing_pull_sub_log2": sub_log2, "timing_pull_blocks": blocks,
-                                                 "timing_pull_lag": lag})
+                                                 "timing_pull_lag": lag, "timing_closed": 1})
             label = f"u {sub_log2}, B {blocks}, g {lag}"
             self.assertEqual((loop.lag_a, loop.provisional_start, loop.residual_first, loop.handover),
                              (a, v_p, b_q, handover), label)
             self.assertEqual(max(0, blocks - b_q - lag), pairs, label)
             self.assertLess(v_p - 32, handover, label)
         defaults = vn_resampler.PullIn(1 << 28, {})
-        self.assertEqual((defaults.pull, defaults.handover, defaults.hold), (768, 831, 1))
+        self.assertEqual((defaults.pull, defaults.handover, defaults.hold), (768, 831, 0))
+        closed = vn_resampler.PullIn(1 << 28, {"timing_closed": 1})
+        self.assertEqual(closed.hold, 1)
 
     def test_rates_follow_the_rotation(self):
         # noiseless tones: the provisional rate reads the offset from sub-blocks a and 0, and the

@@ -193,7 +193,7 @@ class PullIn:
         self.lag = int(first["timing_pull_lag"])
         self.smooth_shift = int(first["timing_smooth_shift"])
         self.enable = int(first["timing_pull_enable"])
-        self.hold = int(first["timing_hold"])
+        self.hold = int(first["timing_hold"] and first["timing_closed"])
         self.weights = WEIGHTS[:4] + (0,) * 6 if first["timing_diagonal"] else WEIGHTS
         self.final = int(first["timing_target"]) << 16
         ramp_shift = int(first["timing_ramp_shift"])
@@ -205,8 +205,9 @@ class PullIn:
         self.handover = self.pull + HANDOVER
 
         # provisional rate from sub-blocks a and 0, acting from vector v_p, and the first
-        # sub-block of the residual rate. Without HOLD the rate is the lag sum over the whole
-        # pull-in and every sub-block lies before v_p.
+        # sub-block of the residual rate. A record that is not held (HOLD clear or the loop open at
+        # vector 0) takes the rate from the lag sum over the whole pull-in, and every sub-block
+        # lies before v_p.
         self.lag_a = (self.lag + 1) >> 1
         if self.hold:
             self.provisional_start = ((self.lag_a + 1) << self.sub_log2) + PROVISIONAL_DELAY

@@ -171,10 +171,10 @@ module vn_resampler
   // hold and held start of the copy of vector 0, the pending set when it carries the marker
   always_comb begin
     if (commit_req_i && !commit_hold_q) begin
-      hold_first = blk_pend_i.timing_hold;
+      hold_first = blk_pend_i.timing_hold && blk_pend_i.timing_closed;
       held_start = blk_pend_i.timing_hold && blk_pend_i.timing_closed;
     end else begin
-      hold_first = blk_act_i.timing_hold;
+      hold_first = blk_act_i.timing_hold && blk_act_i.timing_closed;
       held_start = blk_act_i.timing_hold && blk_act_i.timing_closed;
     end
   end

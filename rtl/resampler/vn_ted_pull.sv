@@ -110,7 +110,7 @@ module vn_ted_pull
           blk_pend_i.timing_smooth_shift,
           blk_pend_i.timing_diagonal,
           blk_pend_i.timing_target,
-          blk_pend_i.timing_hold,
+          blk_pend_i.timing_hold && blk_pend_i.timing_closed,
           blk_pend_i.timing_clamp
       };
       copy_ramp = blk_pend_i.timing_ramp_shift;
@@ -123,7 +123,7 @@ module vn_ted_pull
           blk_act_i.timing_smooth_shift,
           blk_act_i.timing_diagonal,
           blk_act_i.timing_target,
-          blk_act_i.timing_hold,
+          blk_act_i.timing_hold && blk_act_i.timing_closed,
           blk_act_i.timing_clamp
       };
       copy_ramp = blk_act_i.timing_ramp_shift;
