@@ -42,8 +42,24 @@ UTILIZATION_vn_adapt_ctap = 6
 UTILIZATION_vn_adapt_sched = 5
 UTILIZATION_vn_adapt_snap = 8
 UTILIZATION_vn_adapt_grad_drain = 22
+UTILIZATION_vn_ingest = 30
 
+# Units that hold little but the glue between black boxes need a die for their pins alone, with
+# every port on a track of its own and a quarter to spare. The figure is the side of the die in um.
+DIE_SIDE_vn_eq_mem_top = 42
+DIE_SIDE_vn_eq_stream_top = 40
+DIE_SIDE_vn_eq_core = 36
+DIE_SIDE_vn_adapt_cal = 285
+DIE_SIDE_vn_adapt_grad = 500
+
+ifneq ($(DIE_SIDE_$(LAYOUT_UNIT)),)
+export HOLD_REPAIR_PASSES = 6
+export DIE_AREA = 0 0 $(DIE_SIDE_$(LAYOUT_UNIT)) $(DIE_SIDE_$(LAYOUT_UNIT))
+export CORE_AREA = 5 5 $(shell expr $(DIE_SIDE_$(LAYOUT_UNIT)) - 5) $(shell expr $(DIE_SIDE_$(LAYOUT_UNIT)) - 5)
+else
+export HOLD_REPAIR_PASSES = 1
 export CORE_UTILIZATION ?= $(or $(UTILIZATION_$(LAYOUT_UNIT)),45)
+endif
 export PLACE_DENSITY_LB_ADDON ?= 0.10
 export TNS_END_PERCENT = 100
 

@@ -19,8 +19,61 @@ COLUMNS = (
 )
 
 
+INSTANCE = re.compile(r"^\s*(\w+)\s*(?:#\s*\(|\w+\s*\()", re.MULTILINE)
+
+
 class ReportError(Exception):
     pass
+
+
+def read_unit_list(path):
+    """Each unit with the submodules that its layout takes as black boxes."""
+    units = {}
+    for line in path.read_text().splitlines():
+        words = line.split("#")[0].split()
+        if words:
+            units[words[0]] = set(words[1:])
+    return units
+
+
+def read_build(path, top):
+    """Modules of a build, each with the modules that its own source instantiates. The
+    instances are read from the text, so their closure from the top must give exactly the
+    modules that the build elaborates."""
+    sources = {pathlib.Path(name).stem: pathlib.Path(name) for name in path.read_text().split()}
+    if top not in sources:
+        raise ReportError(f"{path.name}: no source of {top}")
+    children = {}
+    for module, source in sources.items():
+        text = re.sub(r"//.*", "", source.read_text())
+        children[module] = {name for name in INSTANCE.findall(text) if name in sources and name != module}
+    reached = set()
+    stack = [top]
+    while stack:
+        module = stack.pop()
+        if module not in reached:
+            reached.add(module)
+            stack.extend(children[module])
+    if reached != set(sources):
+        raise ReportError(f"{path.name}: instances read from the sources do not give the modules of "
+                          f"{top} ({' '.join(sorted(reached ^ set(sources)))})")
+    return children
+
+
+def unlaid_modules(children, units):
+    """Modules that no unit of the list lays out, either as the unit or inside it."""
+    laid = set()
+    for unit, boxes in units.items():
+        if unit not in children:
+            continue
+        stack = [unit]
+        while stack:
+            module = stack.pop()
+            if module in laid and module != unit:
+                continue
+            laid.add(module)
+            stack.extend(child for child in children[module] if child not in boxes)
+    return sorted(set(children) - laid)
 
 
 def read_summary(path):
@@ -92,6 +145,9 @@ def main():
     parser.add_argument("root", type=pathlib.Path, help="folder that holds one folder a unit")
     parser.add_argument("units", nargs="+")
     parser.add_argument("--out", type=pathlib.Path, help="also write the table here")
+    parser.add_argument("--unit-list", type=pathlib.Path, help="the units with their black boxes")
+    parser.add_argument("--build", action="append", default=[], metavar="TOP=FILE",
+                        help="a build's top and the list of its module sources")
     args = parser.parse_args()
 
     lines = [format_row(name for name, _ in COLUMNS)]
@@ -111,6 +167,22 @@ def main():
             *(f"{row[name]:.1f}" for name in ("setup_WC", "hold_WC", "setup_BC", "hold_BC")),
             row["nets"], row["unrouted"], row["drc"], row["result"],
         ]))
+
+    # every module of every build must lie in some unit
+    units = read_unit_list(args.unit_list) if args.unit_list else {}
+    for build in args.build:
+        top, _, path = build.partition("=")
+        try:
+            missing = unlaid_modules(read_build(pathlib.Path(path), top), units)
+        except (ReportError, OSError) as error:
+            lines.append(f"{top}: error: {error}")
+            status = 1
+            continue
+        if missing:
+            lines.append(f"{top}: in no unit: " + " ".join(missing))
+            status = 1
+        else:
+            lines.append(f"{top}: every module lies in a unit")
 
     text = "\n".join(lines) + "\n"
     sys.stdout.write(text)
