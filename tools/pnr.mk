@@ -2,7 +2,8 @@
 PNR_DIR = $(BUILD)/pnr
 PNR_CONFIG = syn/layout/config.mk
 PNR_UNIT_LIST = syn/layout/units.txt
-PNR_UNITS = $(shell sed -e 's/#.*//' $(PNR_UNIT_LIST))
+PNR_UNITS = $(shell sed -e 's/#.*//' $(PNR_UNIT_LIST) | awk 'NF { print $$1 }')
+pnr_boxes = $(shell sed -e 's/#.*//' $(PNR_UNIT_LIST) | awk '$$1 == "$(1)" { $$1 = ""; print }')
 PNR_CORES ?= 2
 PNR_SYNTH_THREADS ?= 2
 PNR_EXE = $(shell command -v laypnr)
@@ -24,7 +25,7 @@ PNR_FLOW_ARGS = -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) 
   POST_FLOORPLAN_TCL=$(abspath tools/pnr_align.tcl)
 
 .PHONY: pnr pnr-runs pnr-summary pnr-clean
-.PRECIOUS: $(PNR_DIR)/%/synth/files.f $(PNR_DIR)/%/synth/netlist.v
+.PRECIOUS: $(PNR_DIR)/%/synth/files.f $(PNR_DIR)/%/synth/netlist.v $(PNR_DIR)/%/flow.log
 
 # The summary is printed even when a run fails.
 pnr:
@@ -35,8 +36,18 @@ pnr:
 
 pnr-runs: $(foreach name,$(PNR_UNITS),$(PNR_DIR)/$(name)/flow.log)
 
-pnr-summary:
-	$(PYTHON) syn/layout/pnr_report.py --out $(PNR_DIR)/summary.txt $(PNR_DIR) $(PNR_UNITS)
+# The summary also fails when a module of a build lies in no unit of the list.
+pnr-summary: $(foreach build,$(BUILDS),$(PNR_DIR)/modules-$(build).txt)
+	$(PYTHON) syn/layout/pnr_report.py --out $(PNR_DIR)/summary.txt --unit-list $(PNR_UNIT_LIST) \
+	  $(foreach build,$(BUILDS),--build $(TOP_$(build))=$(PNR_DIR)/modules-$(build).txt) $(PNR_DIR) $(PNR_UNITS)
+
+# source files of every module that a build elaborates, without packages and macro models
+$(PNR_DIR)/modules-%.txt: $(PNR_DEPS) $(wildcard rtl/*.f)
+	mkdir -p $(@D)
+	slang --top $(TOP_$*) -f $(FLIST_$*) -q --depfile-trim --Mmodule $@.deps
+	tr ' ' '\n' < $@.deps | grep '\.sv$$' | grep -v -e '_pkg\.sv$$' -e '/macros/' > $@.part
+	rm $@.deps
+	mv $@.part $@
 
 pnr-%: $(PNR_DIR)/%/flow.log
 	$(PYTHON) syn/layout/pnr_report.py $(PNR_DIR) $*
@@ -49,9 +60,15 @@ $(PNR_DIR)/%/synth/files.f: $(PNR_DEPS)
 	  ls rtl/*/$*.sv; } > $@.part
 	mv $@.part $@
 
+# A unit with black boxes is synthesized with them, and their pins then become ports of the unit.
 $(PNR_DIR)/%/synth/netlist.v: $(PNR_DIR)/%/synth/files.f
-	rm -rf $@ $(@D)/stages
-	gatesyn --top $* $(PNR_SYNTH_ARGS) --stages $(@D)/stages -o $@.part -f $< > $(@D)/synth.log 2>&1
+	rm -rf $@ $(@D)/boxed.v $(@D)/stages
+	gatesyn --top $* $(PNR_SYNTH_ARGS) \
+	  $(if $(call pnr_boxes,$*),--boxes-by-parameters $(addprefix --blackbox ,$(call pnr_boxes,$*))) \
+	  --stages $(@D)/stages -o $(@D)/boxed.v -f $< > $(@D)/synth.log 2>&1
+	$(if $(call pnr_boxes,$*), \
+	  $(PYTHON) syn/layout/box_ports.py $(@D)/boxed.v $@.part $(call pnr_boxes,$*), \
+	  mv $(@D)/boxed.v $@.part)
 	mv $@.part $@
 
 # Each run starts from empty folders, because the flow would otherwise copy the netlist again

@@ -23,7 +23,8 @@ signoff_quoted = [$(subst $(signoff_space),$(signoff_comma)$(signoff_space),$(st
 .PHONY: pnr-equiv gate $(addprefix pnr-equiv-,$(PNR_UNITS))
 
 # The units run one after another so that each proof keeps its threads. A unit without a routed
-# netlist is listed as not run and fails the target.
+# netlist, or one laid out with black boxes, whose ports the reference lacks, is listed as not run
+# and fails the target.
 pnr-equiv:
 	test -n "$(strip $(PNR_UNITS))"
 	mkdir -p $(PNR_EQUIV_DIR)
@@ -43,6 +44,9 @@ pnr-equiv:
 $(addprefix pnr-equiv-,$(PNR_UNITS)): pnr-equiv-%:
 	rm -rf $(PNR_EQUIV_DIR)/$*
 	mkdir -p $(PNR_EQUIV_DIR)/$*/in
+	$(if $(call pnr_boxes,$*), \
+	  echo "not run: the layout has ports in place of the black boxes $(strip $(call pnr_boxes,$*))" \
+	    | tee $(PNR_EQUIV_DIR)/$*/verdict; exit 1)
 	if ! test -s $(call pnr_final,$*); then \
 	  echo "not run: no routed netlist $(call pnr_final,$*)" | tee $(PNR_EQUIV_DIR)/$*/verdict; \
 	  exit 1; \

@@ -32,6 +32,10 @@ SYNTH_ARGS = -sdc $(SYNTH_SDC) -reset rst_ni -threads $(SYNTH_THREADS) \
   $(addprefix -lib ,$(SYNTH_LIBS) $(SYNTH_MACRO_LIBS)) \
   $(foreach cell,$(SYNTH_DONT_USE),-dont_use '$(cell)')
 
+# Above about 4 million cells the synthesis note leaves the slack of paths across the borders
+# of modules built apart unknown, so each full-size netlist is also timed as a whole.
+SYNTH_WHOLE_ARGS = -sdc $(SYNTH_SDC) $(addprefix -lib ,$(SYNTH_LIBS) $(SYNTH_MACRO_LIBS))
+
 .PHONY: synth synth-runs synth-clean
 
 # The summary is printed even when a run fails, which leaves no log for it.
@@ -42,7 +46,8 @@ synth:
 	  $(SYNTH_UNITS) $(SYNTH_TOPS) || status=1; \
 	exit $$status
 
-synth-runs: $(foreach name,$(SYNTH_UNITS) $(SYNTH_TOPS),$(SYNTH_DIR)/$(name)/synth.log)
+synth-runs: $(foreach name,$(SYNTH_UNITS) $(SYNTH_TOPS),$(SYNTH_DIR)/$(name)/synth.log) \
+  $(foreach name,$(SYNTH_TOPS),$(SYNTH_DIR)/$(name)/whole.log)
 
 $(foreach name,$(SYNTH_UNITS) $(SYNTH_TOPS),$(SYNTH_DIR)/$(name)/files.f): $(SYNTH_DEPS)
 	mkdir -p $(@D)
@@ -57,9 +62,18 @@ $(SYNTH_DIR)/%/synth.log: $(SYNTH_DIR)/%/files.f
 	gatesyn tools/synth.tcl -top $* -f $< -out $(@D) $(SYNTH_ARGS) > $@.part 2>&1
 	mv $@.part $@
 
-# A build takes about 10 GB, so the three run one after another even under make -j.
+$(SYNTH_DIR)/%/whole.log: $(SYNTH_DIR)/%/synth.log tools/synth_whole.tcl
+	rm -f $@
+	gatesyn tools/synth_whole.tcl -top $* -netlist $(@D)/$*.v $(SYNTH_WHOLE_ARGS) > $@.part 2>&1
+	mv $@.part $@
+
+# A build takes about 10 GB, so the three and their timing as a whole run one after another
+# even under make -j.
 $(SYNTH_DIR)/vn_eq_mem_top/synth.log: | $(SYNTH_DIR)/vn_eq_core/synth.log
 $(SYNTH_DIR)/vn_eq_stream_top/synth.log: | $(SYNTH_DIR)/vn_eq_mem_top/synth.log
+$(SYNTH_DIR)/vn_eq_core/whole.log: | $(SYNTH_DIR)/vn_eq_stream_top/synth.log
+$(SYNTH_DIR)/vn_eq_mem_top/whole.log: | $(SYNTH_DIR)/vn_eq_core/whole.log
+$(SYNTH_DIR)/vn_eq_stream_top/whole.log: | $(SYNTH_DIR)/vn_eq_mem_top/whole.log
 
 synth-clean:
 	rm -rf $(SYNTH_DIR)

@@ -15,6 +15,9 @@ RESULT_FIELDS = {
 }
 # an SDC line that did not run, or flops that no clock reaches, leave the timing incomplete
 BAD_CODES = ("SDC-002", "SDC-003")
+# FLOW-040 of a large design whose modules are built apart
+BORDERS_UNKNOWN = "paths across borders of modules is not known"
+WHOLE_SECTIONS = ("whole", "end")
 
 
 class ParseError(Exception):
@@ -92,6 +95,39 @@ def parse_estimate(lines, top):
     return {"estimate_slack": worst[0], "estimate_start": worst[1], "estimate_end": worst[2]}
 
 
+def read_whole(folder, top, log):
+    """The netlist timed as a whole, across the borders of the modules built apart."""
+    whole = folder / top / "whole.log"
+    if not whole.is_file():
+        raise ParseError(f"the synthesis note leaves paths across module borders unknown, and {whole} "
+                         "is missing (timing as a whole failed or did not run)")
+    if whole.stat().st_mtime < log.stat().st_mtime:
+        raise ParseError(f"{whole} is older than {log.name}")
+    text = whole.read_text(errors="replace")
+    bad = sorted({code for code in BAD_CODES if f"[{code}]" in text})
+    if bad:
+        raise ParseError("constraints incomplete in the timing as a whole: " + ", ".join(bad))
+    sections = {}
+    current = None
+    for line in text.splitlines():
+        match = re.match(r"^== (\w+) (\S+)$", line)
+        if match and match.group(2) == top:
+            current = match.group(1)
+            sections[current] = []
+        elif current is not None and not re.match(r"^(Note|Warning|Info): \[", line):
+            sections[current].append(line)
+    if any(name not in sections for name in WHOLE_SECTIONS):
+        raise ParseError(f"{whole.name}: no section whole")
+    slack = [re.match(r"^worst slack (-?[0-9.]+)$", line) for line in sections["whole"]]
+    slack = [match for match in slack if match]
+    end = [re.match(r"^Endpoint (\S+), slack (-?[0-9.]+), from (\S+)$", line) for line in sections["whole"]]
+    end = [match for match in end if match]
+    if len(slack) != 1 or not end:
+        raise ParseError(f"{whole.name}: no worst slack and path")
+    return {"whole_slack": float(slack[0].group(1)), "whole_start": end[0].group(3),
+            "whole_end": end[0].group(1)}
+
+
 def read_unit(folder, top):
     log = folder / top / "synth.log"
     if not log.is_file():
@@ -110,6 +146,12 @@ def read_unit(folder, top):
     unit.update(parse_estimate(sections["estimate"], top))
     if abs(unit["path_slack"] - unit["slack"]) > 0.01:
         raise ParseError("paths: worst path disagrees with the results")
+    notes = [line for line in text.splitlines() if "[FLOW-040]" in line]
+    if len(notes) != 1:
+        raise ParseError(f"{len(notes)} notes FLOW-040, expected one")
+    unit["whole"] = None
+    if BORDERS_UNKNOWN in notes[0] or (folder / top / "whole.log").is_file():
+        unit["whole"] = read_whole(folder, top, log)
     return unit
 
 
@@ -123,11 +165,12 @@ def main():
     rows = []
     failures = []
     misses = []
-    # The verdict goes by the layout estimate. The netlist slack is timed before any
+    # The verdict goes by the layout estimate, and for a netlist timed as a whole by the lower
+    # of that estimate and the whole. The netlist slack of synthesis is timed before any
     # buffering of high fan-out nets, so it is shown for reference only.
     header = (
         f"{'unit':<18} {'cells':>9} {'regs':>8} {'area um2':>11} "
-        f"{'slack ps':>9} {'netlist ps':>10}  verdict  critical path"
+        f"{'slack ps':>9} {'estim ps':>9} {'whole ps':>9} {'netlist ps':>10}  verdict  critical path"
     )
     rows.append(header)
     for top in args.tops:
@@ -137,13 +180,20 @@ def main():
             failures.append(top)
             rows.append(f"{top:<18} FAILED: {error}")
             continue
-        verdict = "met" if unit["estimate_slack"] >= 0 else "MISS"
+        whole = unit["whole"]
+        slack = unit["estimate_slack"]
+        start, end = unit["estimate_start"], unit["estimate_end"]
+        if whole is not None and whole["whole_slack"] < slack:
+            slack = whole["whole_slack"]
+            start, end = "whole: " + whole["whole_start"], whole["whole_end"]
+        verdict = "met" if slack >= 0 else "MISS"
         if verdict == "MISS":
             misses.append(top)
+        whole_text = f"{whole['whole_slack']:.1f}" if whole is not None else "-"
         rows.append(
             f"{top:<18} {unit['cells']:>9} {unit['registers']:>8} {unit['area']:>11.1f} "
-            f"{unit['estimate_slack']:>9.1f} {unit['slack']:>10.1f}  {verdict:<7}  "
-            f"{unit['estimate_start']} -> {unit['estimate_end']}"
+            f"{slack:>9.1f} {unit['estimate_slack']:>9.1f} {whole_text:>9} {unit['slack']:>10.1f}  "
+            f"{verdict:<7}  {start} -> {end}"
         )
     if failures:
         rows.append("no result: " + " ".join(failures))

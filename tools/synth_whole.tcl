@@ -1,0 +1,32 @@
+set top ""
+set netlist ""
+set sdc ""
+set libs {}
+
+# arguments
+set words $argv
+while {[llength $words] > 0} {
+  set words [lassign $words option value]
+  switch -- $option {
+    -top { set top $value }
+    -netlist { set netlist $value }
+    -sdc { set sdc $value }
+    -lib { lappend libs $value }
+    default { error "synth_whole.tcl: unknown option $option" }
+  }
+}
+foreach {name value} [list -top $top -netlist $netlist -sdc $sdc -lib $libs] {
+  if {$value eq ""} { error "synth_whole.tcl: $name is required" }
+}
+
+# The written netlist is linked as it stands, with every module flattened into one timing
+# graph, so paths that cross the borders of modules built apart are timed like any other.
+read_liberty $libs
+read_verilog $netlist
+link_design -as_written $top
+read_sdc $sdc
+
+puts "== whole $top"
+report_worst_slack
+report_checks -path_count 5 -format end
+puts "== end $top"
