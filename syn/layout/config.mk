@@ -13,6 +13,7 @@ LAYOUT_MACROS := $(sort $(shell grep -ohE '\<fake(ram7|regfile)_[0-9x]+\>' $(LAY
 export ADDITIONAL_LEFS = $(foreach macro,$(LAYOUT_MACROS),$(FLOW_HOME)/platforms/asap7/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(LAYOUT_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
+export PRE_FLOORPLAN_TCL = $(LAYOUT_DIR)/pre_floorplan.tcl
 export MACRO_PLACE_HALO = 2 2
 
 # Units whose register-file macros have all their signal pins on one short edge get rows of
@@ -51,6 +52,8 @@ DIE_SIDE_vn_eq_stream_top = 40
 DIE_SIDE_vn_eq_core = 36
 DIE_SIDE_vn_adapt_cal = 285
 DIE_SIDE_vn_adapt_grad = 500
+DIE_SIDE_vn_adapt_short = 510
+DIE_SIDE_vn_adapt = 1500
 
 ifneq ($(DIE_SIDE_$(LAYOUT_UNIT)),)
 export HOLD_REPAIR_PASSES = 6
