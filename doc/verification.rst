@@ -4033,6 +4033,21 @@ of the stream input, because the sequencer raises ``src_stop_o`` only after a wr
 stream output reports none. ``mem_stop`` drives the same stop in the memory build, where it
 reaches the read DMA instead.
 
+Synthesis
+---------
+
+``make synth`` synthesizes every unit alone and the core and both builds at full size, at the
+slow corner, and writes ``build/syn/summary.txt`` (Timing constraints, Results). Above about 4
+million cells synthesis builds some modules apart and leaves the slack of paths across their
+borders unknown, so the core and both builds are also timed as whole netlists, and the summary
+fails a line whose borders are unknown and not timed that way. This timing of the whole has not
+been run yet. On the earlier constraints, the netlist slack of both builds, which is the same
+timing with ideal clocks and no layout buffers, showed about -3,450 ps on one unbuffered net of
+the short loop (Vantaa-EQ, Known issues), so the builds are expected to miss by that figure until
+that net is split in the RTL. The synthesis figures of the README were measured under the earlier
+constraints, with a false path from ``rst_ni`` in every unit, so the recovery of the reset release
+in each unit alone has not been timed in synthesis either.
+
 Layout
 ------
 
@@ -4044,21 +4059,404 @@ the decision unit and the statistics unit are laid out whole. The ingest, resamp
 butterfly, adaptation engine and phase search are laid out by their submodules, each at its
 default parameters, because they have no size parameters. A submodule past 40,000 cells that
 cannot be split further is laid out whole, as are the product arrays of the MIMO filter and the
-butterfly. A unit passes with every net routed, no router DRC violation, and no negative setup or
-hold slack at the slow (WC) and fast (BC) corner at 2,500 ps. Cells include the buffers that
-layout adds. Slack is in picoseconds, area in um2.
+butterfly. The own logic of the two builds, the core, the ingest, resampler, phase search and
+adaptation engine, and of the engine's gradient and calibration parts is laid out as a unit of
+its own, with its submodules as black boxes whose pins become ports. ``make pnr-summary`` fails
+when a module that either build elaborates lies in no unit of the list (Timing constraints,
+Layout). A unit passes with every net routed, no router DRC violation, and no negative setup or
+hold slack at the slow (WC) and fast (BC) corner at 2,500 ps, recovery and removal at the reset
+pins included. Cells include the buffers that layout adds. Slack is in picoseconds, area in um2.
+
+Present constraints
+~~~~~~~~~~~~~~~~~~~
+
+The constraints now give every data input a minimum delay of 20 ps and every output a minimum
+delay of -20 ps, and time the release of ``rst_ni`` in every unit (Timing constraints, Port delays
+and False paths). Each row below was measured with ``make pnr-<unit>`` on the present tree and
+read from ``build/pnr/summary.txt`` of that run, with every net routed and no router DRC
+violation. Hold buffers are counted among the cells. The equivalence of their routed netlists with
+the RTL is listed under Netlist checks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Hold buffers
+     - Area
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - Result
+   * - vn_outq
+     - 19,797
+     - 6,042
+     - 6,524
+     - 681.8
+     - 71.2
+     - 1,069.8
+     - 23.6
+     - pass
+   * - vn_sout
+     - 3,106
+     - 1,094
+     - 320
+     - 313.4
+     - 59.9
+     - 383.8
+     - 29.5
+     - pass
+   * - vn_sin
+     - 9,356
+     - 2,964
+     - 1,141
+     - 256.7
+     - 76.8
+     - 352.4
+     - 29.3
+     - pass
+   * - vn_rdma
+     - 35,331
+     - 10,089
+     - 10,552
+     - 339.6
+     - 79.2
+     - 910.4
+     - 24.4
+     - pass
+   * - vn_wdma
+     - 65,394
+     - 14,480
+     - 15,193
+     - 621.1
+     - 58.3
+     - 1,039.4
+     - 23.3
+     - pass
+   * - vn_ctrl
+     - 77,790
+     - 6,257
+     - 10,628
+     - 428.9
+     - 83.0
+     - 966.2
+     - 25.1
+     - pass
+   * - vn_stats
+     - 29,811
+     - 4,839
+     - 123,288
+     - 177.6
+     - 70.9
+     - 320.8
+     - 13.5
+     - pass
+   * - vn_eq_mem_top (own logic)
+     - 3,133
+     - 2,366
+     - 267
+     - 314.8
+     - 83.8
+     - 388.3
+     - 31.8
+     - pass
+   * - vn_eq_stream_top (own logic)
+     - 2,621
+     - 1,981
+     - 223
+     - 314.6
+     - 84.0
+     - 388.2
+     - 31.8
+     - pass
+   * - vn_eq_core (own logic)
+     - 2,243
+     - 1,699
+     - 190
+     - 315.3
+     - 77.5
+     - 388.5
+     - 30.0
+     - pass
+   * - vn_ingest (own logic)
+     - 12,085
+     - 5,970
+     - 1,238
+     - 207.1
+     - 66.9
+     - 334.6
+     - 27.9
+     - pass
+   * - vn_bps (own logic)
+     - 32,211
+     - 12,328
+     - 3,881
+     - 40.0
+     - 74.7
+     - 248.9
+     - 27.5
+     - pass
+   * - vn_adapt_grad (own logic)
+     - 56,041
+     - 25,510
+     - 4,304
+     - 85.0
+     - 30.5
+     - 252.4
+     - 11.2
+     - pass
+   * - vn_adapt_cal (own logic)
+     - 36,151
+     - 27,816
+     - 2,869
+     - 113.3
+     - 66.2
+     - 281.9
+     - 27.3
+     - pass
+   * - vn_adapt_short (own logic)
+     - 223,223
+     - 103,014
+     - 24,129
+     - 62.6
+     - 39.2
+     - 249.7
+     - 12.9
+     - pass
+   * - vn_deskew
+     - 40,232
+     - 7,393
+     - 5,352
+     - 730.8
+     - 77.1
+     - 1,098.9
+     - 26.4
+     - pass
+   * - vn_dcgain
+     - 56,843
+     - 2,946
+     - 7,611
+     - 114.8
+     - 69.0
+     - 312.0
+     - 25.8
+     - pass
+   * - vn_bps_argmin
+     - 6,783
+     - 357
+     - 704
+     - 143.6
+     - 68.1
+     - 817.0
+     - 27.8
+     - pass
+   * - vn_bps_unwrap
+     - 416
+     - 113
+     - 45
+     - 571.9
+     - 66.8
+     - 1,025.9
+     - 30.0
+     - pass
+   * - vn_carrier_rot
+     - 2,903
+     - 196
+     - 389
+     - 535.0
+     - 62.7
+     - 1,134.8
+     - 28.9
+     - pass
+   * - vn_add_tree
+     - 573
+     - 59
+     - 68
+     - 562.3
+     - 72.3
+     - 1,021.7
+     - 28.9
+     - pass
+   * - vn_side_delay
+     - 93
+     - 22
+     - 11
+     - 282.4
+     - 61.1
+     - 370.1
+     - 29.6
+     - pass
+   * - vn_adapt_seq
+     - 8,437
+     - 1,806
+     - 1,023
+     - 115.1
+     - 67.2
+     - 310.3
+     - 27.3
+     - pass
+   * - vn_adapt_ctl
+     - 12,041
+     - 1,794
+     - 1,561
+     - 128.7
+     - 69.0
+     - 307.6
+     - 27.2
+     - pass
+   * - vn_adapt_ctap
+     - 7,396
+     - 442
+     - 946
+     - 308.2
+     - 78.1
+     - 998.5
+     - 26.2
+     - pass
+   * - vn_adapt_snap
+     - 67,377
+     - 28,234
+     - 7,450
+     - 186.2
+     - 63.2
+     - 865.3
+     - 27.2
+     - pass
+   * - vn_adapt_err
+     - 33,481
+     - 5,982
+     - 4,346
+     - 247.6
+     - 75.0
+     - 346.1
+     - 25.7
+     - pass
+   * - vn_adapt_grad_scale
+     - 18,614
+     - 1,029
+     - 2,229
+     - 189.4
+     - 64.2
+     - 828.1
+     - 29.1
+     - pass
+   * - vn_adapt_hist
+     - 10,936
+     - 2,835
+     - 4,888
+     - 925.4
+     - 81.0
+     - 1,159.6
+     - 17.7
+     - pass
+   * - vn_adapt_cal_tone
+     - 24,868
+     - 1,702
+     - 3,346
+     - 82.1
+     - 74.6
+     - 264.5
+     - 26.3
+     - pass
+   * - vn_adapt_cal_skew
+     - 8,998
+     - 252
+     - 1,158
+     - 143.7
+     - 68.3
+     - 295.0
+     - 29.3
+     - pass
+   * - vn_adapt_cal_sched
+     - 1,398
+     - 147
+     - 161
+     - 60.7
+     - 64.5
+     - 260.6
+     - 29.6
+     - pass
+   * - vn_adapt_cal_iq
+     - 23,100
+     - 2,272
+     - 3,222
+     - 215.0
+     - 75.2
+     - 1,205.7
+     - 26.3
+     - pass
+   * - vn_adapt_cal_store
+     - 954
+     - 116
+     - 116
+     - 258.3
+     - 53.5
+     - 867.9
+     - 28.1
+     - pass
+   * - vn_adapt_cal_image
+     - 44,025
+     - 3,012
+     - 5,342
+     - 114.8
+     - 78.5
+     - 791.9
+     - 25.6
+     - pass
+   * - vn_adapt_cal_view
+     - 895
+     - 315
+     - 102
+     - 271.9
+     - 56.8
+     - 363.5
+     - 28.7
+     - pass
+   * - vn_bps_dist
+     - 127,075
+     - 9,095
+     - 17,319
+     - 854.0
+     - 71.9
+     - 1,174.0
+     - 24.7
+     - pass
+
+Under these constraints the following have not been laid out yet, so their hold at the fast
+corner against the new port delays and their reset timing are not checked:
+
+- vn_resampler (own logic), vn_farrow, vn_rs_nco, vn_rs_loop, vn_rs_buffer, vn_ted, vn_ted_pull,
+  vn_adapt_sched, vn_foe and vn_decide, whose RTL is being changed and which need a layout once
+  those changes are in. The adaptation units above were laid out on the present tree and need a
+  new layout if their files change.
+- vn_adapt (own logic), whose 99,023 ports need a die of about 1.5 mm on a side.
+- vn_aaf, vn_bps_window, vn_mimo, vn_butterfly, vn_adapt_grad_drain, vn_adapt_grad_mimo and
+  vn_adapt_grad_bfly, for lack of time.
+
+vn_adapt_grad (own logic) missed hold by 4.0 ps at the slow and 4.2 ps at the fast corner in its
+first run, on wires from port to port that buffer removal had left bare. The row is of the second
+run, which keeps those buffers. The butterfly gradient engine of the short loop is a box of
+vn_adapt_short and is laid out only at its default parameters, in vn_adapt_grad_bfly.
+
+Earlier constraints
+~~~~~~~~~~~~~~~~~~~
+
+The rows below were measured under the earlier constraints, with minimum port delays of 100 ps
+on inputs and outputs and a false path from ``rst_ni`` in every unit. A positive minimum output
+delay let an output change 100 ps before the capturing edge, so these runs checked no hold
+between units or at the ports, and no recovery or removal at a reset pin. They stand for setup
+and routing only until each unit is laid out again.
 
 Every row was measured with ``make pnr-<unit>`` and read with ``make pnr-summary``, on the tree
-before the adder tree's carry-select levels and the butterfly gradient fix, with the present
-configuration and constraints (each corner timed in a mode of its own, 50 ps of setup and 20 ps
-of hold uncertainty). The vn_add_tree row comes from the tree after the carry-select levels. The
-rows of vn_rs_loop, vn_ted, vn_adapt_seq, vn_adapt_sched, vn_adapt_err, vn_foe, vn_decide and the
-filters are of their RTL before the staged acquisition and the timing pull-in, and the new
-modules (vn_adapt_ctl, vn_foe_track, vn_ted_pull, vn_ted_pass, vn_ted_target, vn_rs_sum,
-vn_rs_mult) are not yet in ``syn/layout/units.txt``. Every row of the ingest, resampler, MIMO filter
-and adaptation engine was measured before the anti-alias filter, the resampler and the MIMO input
-widened to 13 bits, after which the MIMO history of vn_adapt_grad_mimo takes 13 register files
-instead of the 12 listed.
+before the adder tree's carry-select levels and the butterfly gradient fix, with that
+configuration and those constraints (each corner timed in a mode of its own, 50 ps of setup and
+20 ps of hold uncertainty). The vn_add_tree row comes from the tree after the carry-select
+levels. The rows of vn_rs_loop, vn_ted, vn_adapt_seq, vn_adapt_sched, vn_adapt_err, vn_foe,
+vn_decide and the filters are of their RTL before the staged acquisition and the timing pull-in.
+Every row of the ingest, resampler, MIMO filter and adaptation engine was measured before the
+anti-alias filter, the resampler and the MIMO input widened to 13 bits, after which the MIMO
+history of vn_adapt_grad_mimo takes 13 register files instead of the 12 listed.
 
 .. list-table::
    :header-rows: 1
@@ -4407,15 +4805,26 @@ test that cuts a record short fails instead.
      - Result
      - Make target
    * - Routed netlist equal to its RTL from reset, the units and submodules of the first
-       layout table (Layout) other than vn_adapt_err and vn_foe (25 of 27)
+       table under the earlier constraints (Layout) other than vn_adapt_err and vn_foe (25 of 27)
      - equivalent, 3 s to 435 s each for the control, bus, decision and ingest units
      - ``make pnr-equiv-<unit>``
    * - Routed netlist equal to its RTL from reset, vn_adapt_err and vn_foe
      - no answer within 1,500 s (vn_adapt_err none within 3,088 s either), so not proved
      - ``make pnr-equiv-vn_adapt_err``, ``make pnr-equiv-vn_foe``
-   * - Routed netlist equal to its RTL, the modules past 40,000 cells laid out whole
+   * - Routed netlist equal to its RTL from reset, units laid out under the present constraints
+       without black boxes (27 of 29)
+     - equivalent, 0 s to 61 s each. vn_adapt_cal_image gave no answer within 1,538 s and was
+       stopped, and vn_adapt_err none within 600 s, so these two are not proved. vn_bps_dist
+       was not run
+     - ``make pnr-equiv-<unit>``
+   * - Routed netlist equal to its RTL, the modules past 40,000 cells laid out whole under the
+       earlier constraints
      - not run
      - ``make pnr-equiv``
+   * - Routed netlist equal to its RTL, the units laid out with black boxes
+     - not run, and the target fails them: the routed netlist has ports in place of the boxes,
+       which the RTL lacks
+     - ``make pnr-equiv-<unit>``
    * - Start from unknown state, memory and stream build
      - every control output known on all 72 clocks after reset, through 4 writes and 7 reads. A
        data output still X at the end shows that the run started from X
