@@ -4812,10 +4812,10 @@ test that cuts a record short fails instead.
      - no answer within 1,500 s (vn_adapt_err none within 3,088 s either), so not proved
      - ``make pnr-equiv-vn_adapt_err``, ``make pnr-equiv-vn_foe``
    * - Routed netlist equal to its RTL from reset, units laid out under the present constraints
-       without black boxes (27 of 29)
-     - equivalent, 0 s to 61 s each. vn_adapt_cal_image gave no answer within 1,538 s and was
-       stopped, and vn_adapt_err none within 600 s, so these two are not proved. vn_bps_dist
-       was not run
+       without black boxes (29 units)
+     - 24 equivalent, 0 s to 61 s each. vn_adapt_cal_image gave no answer within 1,538 s and was
+       stopped, and vn_adapt_err none within 600 s, so these two are not proved. vn_stats,
+       vn_wdma and vn_bps_dist were not run
      - ``make pnr-equiv-<unit>``
    * - Routed netlist equal to its RTL, the modules past 40,000 cells laid out whole under the
        earlier constraints
