@@ -1272,6 +1272,18 @@ repeated since. Elsewhere the present tree in these sections is the tree of thos
      - Target
      - Measured
      - Make target
+   * - Cases locked within 100,000 symbols, draws 0 to 39, with the held timing (HOLD and 12
+       sub-blocks at their reset values), the phase-search limit of 127, the nearer candidate and
+       the fixes of design review rows 43 to 48
+     - at least 196 of 200
+     - 18 of 40 (16-QAM 12 of 20, 64-QAM 6 of 20), against 17 of the same 40 (16 and 1) in the
+       200-case run below. Case 37 (+125 ppm) failed the model comparison on its symbol count alone (100,001
+       against 99,999.99), because the provisional rate left more than half a symbol of drift, and
+       every other case was bit-exact with the model. Misses by the twin's rule: a loaded skew more
+       than a quarter symbol off in 13 (16-QAM 6, 64-QAM 7), the frequency word off in 2 (64-QAM),
+       a closed eye in 5 (16-QAM 1, 64-QAM 4), and one 16-QAM miss by none of these. The 200-case
+       set was not run on this tree
+     - ``make acquisition ACQ_CASES=40 ACQ_JOBS=4``
    * - Cases locked within 100,000 symbols on the present tree, with the 13-bit samples, staged
        acquisition with stage 0 at the settings of the table above
      - at least 196 of 200
