@@ -61,7 +61,8 @@ def write_record(out, rng, vectors, kind, *, gap=0, flush=2, sub_log2=3, blocks=
         raise SystemExit(f"tone outside {TONE_W} bits")
 
     first = {"timing_pull_sub_log2": sub_log2, "timing_pull_blocks": blocks, "timing_pull_lag": lag,
-             "timing_smooth_shift": smooth, "timing_diagonal": diagonal, "timing_pull_enable": enable}
+             "timing_smooth_shift": smooth, "timing_diagonal": diagonal, "timing_pull_enable": enable,
+             "timing_closed": 1}
     loop = vn_resampler.PullIn(STEP, first)
     used = vectors - 1
     phases = loop.detect(0, tones[:used]) if used else np.zeros(0, dtype=np.int64)

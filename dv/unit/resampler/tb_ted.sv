@@ -47,7 +47,7 @@ module tb_ted;
       .blk_pend_i   (blk),
       .blk_act_i    (blk),
       .step_rec_i   (RATIO_W'(32'h2000_0000)),
-      .hold_i       (blk.timing_hold),
+      .hold_i       (blk.timing_hold && blk.timing_closed),
       .tones_i      (tones),
       .used_i       (tones_used),
       .valid_o      (pull_valid),
@@ -217,6 +217,7 @@ module tb_ted;
     blk.timing_diagonal = diagonal != 0;
     blk.timing_pull_enable = enable != 0;
     blk.timing_hold = 1'b1;
+    blk.timing_closed = 1'b1;
 
     @(negedge clk);
     clear = 1'b1;

@@ -146,7 +146,7 @@ The test command, run by CI on a clean clone, is:
 make -j6 lint elab && make -j6 throughput test formal mutants coverage
 ```
 
-A run of `.ci/run` on a clean clone with an empty HOME took 30 minutes (1,817 s) on this 8-core machine when idle, on an earlier, shorter tree; the present tree has been run only on a machine shared with other jobs (verification plan, Running). The top-level models are compiled file by file at -O1, because at Verilator's default of
+A run of `.ci/run` on a clean clone with an empty HOME took 30 minutes (1,817 s) on this 8-core machine when idle, on an earlier, shorter tree; the present tree has not had a complete timed run. The top-level models are compiled file by file at -O1, because at Verilator's default of
 one grouped file per job and -Os each took about 25 minutes to compile.
 
 | Target | What it runs |
