@@ -105,7 +105,6 @@ module vn_resampler
   logic                  loop_push;
   logic [   RATIO_W-1:0] loop_step;
   logic [   RATIO_W+1:0] loop_step7;
-  logic                  hold_first;
   logic                  held_start;
   logic                  hold_q;
 
@@ -168,16 +167,10 @@ module vn_resampler
   assign commit_block = (vidx_q & ((VIDX_W'(1) << block_log2_i) - VIDX_W'(1))) == '0;
   assign commit_place = issue_data && commit_req_i && !commit_hold_q && commit_block;
 
-  // hold and held start of the copy of vector 0, the pending set when it carries the marker
-  always_comb begin
-    if (commit_req_i && !commit_hold_q) begin
-      hold_first = blk_pend_i.timing_hold && blk_pend_i.timing_closed;
-      held_start = blk_pend_i.timing_hold && blk_pend_i.timing_closed;
-    end else begin
-      hold_first = blk_act_i.timing_hold && blk_act_i.timing_closed;
-      held_start = blk_act_i.timing_hold && blk_act_i.timing_closed;
-    end
-  end
+  // held record by the copy of vector 0, the pending set when it carries the marker
+  assign held_start = (commit_req_i && !commit_hold_q) ?
+      blk_pend_i.timing_hold && blk_pend_i.timing_closed :
+      blk_act_i.timing_hold && blk_act_i.timing_closed;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -202,7 +195,7 @@ module vn_resampler
       if (issue_data) begin
         vidx_q <= vidx_q + VIDX_W'(1);
         if (vidx_q == '0) begin
-          hold_q <= hold_first;
+          hold_q <= held_start;
         end
         if (last) begin
           state_q      <= REC_FLUSH;
