@@ -130,8 +130,10 @@ Resampler input buffer
 The buffer is proved at 64 samples with a 32-sample window, the window of the resampler, since
 its depth is a parameter. The environment sends groups of at most 16 samples, never holds more
 samples than the buffer depth (counting every sample sent minus every sample retired, which the
-sample credits of the specification imply) and retires at most the occupancy. The wrapper
-follows one sample, chosen freely and fixed for the run, through the buffer.
+sample credits of the specification imply) and retires at most the occupancy. A read may skip
+up to 4 samples only at a retired count of 0 modulo the depth, as the first vector of a held
+record does. The wrapper follows one sample, chosen freely and fixed for the run, through the
+buffer.
 
 .. list-table::
    :header-rows: 1
@@ -148,8 +150,12 @@ follows one sample, chosen freely and fixed for the run, through the buffer.
      - The occupancy never exceeds the depth.
      - ``rs_buf_occupancy_max``
    * - ``rsb_window_order``
-     - In the window of every read, position i holds the sample retired so far plus i, for every
-       held sample and every tributary, so no sample is lost, duplicated or reordered.
+     - In the window of every read, position i holds the sample retired so far plus the skip
+       plus i, for every held sample and every tributary, so no sample is lost, duplicated or
+       reordered.
+     -
+   * - ``rsb_head``
+     - A read with a skip s gives on the head port the sample retired so far plus s - 1.
      -
 
 Landing buffer FIFO
@@ -483,7 +489,7 @@ The simulation runs of ``make formal-sim`` with ``SEED`` 1 gave the following.
        waiver)
    * - ``vn_rs_buffer_formal_tb``
      - 40,000
-     - 3 of 3
+     - 4 of 4
      - pass
    * - ``vn_fifo_sp_formal_tb``
      - 20,000

@@ -7,7 +7,7 @@ module vn_rs_buffer_formal_tb;
   localparam int unsigned WINDOW = 32;
   localparam int unsigned TALLY_W = 8;
   localparam int unsigned OCC_W = $clog2(DEPTH + 1);
-  localparam int unsigned COVERS = 3;
+  localparam int unsigned COVERS = 4;
   localparam int unsigned CLOCKS = 40000;
 
   logic                  clk;
@@ -15,6 +15,7 @@ module vn_rs_buffer_formal_tb;
   logic                  clear = 1'b0;
   vn_grp_t               grp = '0;
   logic                  read = 1'b0;
+  logic    [        2:0] skip = '0;
   logic    [  OCC_W-1:0] retire = '0;
   logic    [TALLY_W-1:0] watch = '0;
 
@@ -28,6 +29,7 @@ module vn_rs_buffer_formal_tb;
       .clear_i (clear),
       .grp_i   (grp),
       .read_i  (read),
+      .skip_i  (skip),
       .retire_i(retire),
       .watch_i (watch)
   );
@@ -66,7 +68,8 @@ module vn_rs_buffer_formal_tb;
 
       clear = $urandom_range(999) == 0;
       if (clear) begin
-        watch = TALLY_W'($urandom);
+        // half the records watch one of the first four samples, which a skip can make the head
+        watch = $urandom_range(1) ? TALLY_W'($urandom_range(3)) : TALLY_W'($urandom);
         seen  = 1'b0;
         ended = 1'b0;
       end
@@ -89,6 +92,9 @@ module vn_rs_buffer_formal_tb;
       end
 
       read = $urandom_range(99) < read_pct;
+      // a skip of up to 4 samples comes only with a read at a retired count of 0 modulo the depth
+      skip = (read && u_wrap.retired_q[$clog2(DEPTH)-1:0] == '0 && $urandom_range(1)) ?
+          3'($urandom_range(4)) : 3'd0;
       retire = OCC_W'($urandom_range((32'(u_wrap.occupancy) < retire_max) ? 32'(u_wrap.occupancy) :
                                      retire_max));
     end
