@@ -553,7 +553,9 @@ Tests
      - Initializing commits during the timing pull-in (vector 256, which cuts the record-start
        calibration short), after it (1024) and in the decision-directed stage (2048). Each enters
        stage 0 at its vector, runs its own tone and imbalance blocks with loads at the vectors the
-       specification gives, and the record locks.
+       specification gives, and the record locks. The pull-in runs 8 sub-blocks of 64 vectors,
+       so it hands over at vector 575, and HOLD is clear, because records that load host
+       coefficients have no stored tone reference for a held timing (README, Known issues).
      - Design review 29
    * - ``cal_freeze``
      - both
@@ -565,7 +567,8 @@ Tests
      - both
      - A soft reset between the skew load and the end of stage 0, with a register access in the
        first clock after it. CAL_STATUS and CAL_SKEW must read 0, CAL_X and CAL_Y 0x40000000 and
-       the stage 1, and the rerun of the case must match the model.
+       the stage 1, and the rerun of the case must match the model. Its second record, 8,000
+       16-QAM symbols, must reach the decision-directed stage.
      - Soft reset in mid-calibration
    * - ``commit_guard_mirror``
      - both

@@ -193,10 +193,9 @@ One line each. The verification plan gives the figures and reasons in the sectio
 - Acquisition target not met: 18 of draws 0 to 39 with the held timing, 88 of 200 before it, and the twin 122 of 200 (verification plan, Acquisition).
 - Acquisition case 37 (+125 ppm) ends with 100,001 symbols against 99,999.99, because the held timing's provisional rate leaves more than half a symbol of drift.
 - With the held timing the residual rate reads up to 35 ppm off at the ends of the range, so `pull_range_held` fails its 25 ppm check (known failure, cause not found).
-- `cal_commit` no longer acquires with the new pull-in reset values, in the model as in the RTL (known failure).
 - The 64-QAM accuracy record does not lock in the block or the twin, so its accuracy is not measured.
 - The single gradient engine for the short loop with the first stage adapting (design review row 40) is not built.
-- The step of a held record to a stored tone reference for kept or loaded coefficients (design review row 41) is not built, so such records should clear HOLD.
+- The step of a held record to a stored tone reference for kept or loaded coefficients (design review row 41) is not built, so such records should clear HOLD (`cal_commit`'s three records, which load host coefficients, lock only with HOLD clear).
 - The records' stage limits exceed the specification's attempt budget of 5,400 vectors (`test_acq.BudgetTest`, an expected failure).
 - The provisional rate is a single product of two sub-blocks, and its error over tone strength and noise has not been measured; no weakest tone is stated for the held pull-in.
 - With HOLD clear the walk keeps the former limit, and short records at positive offsets can miss the count.
