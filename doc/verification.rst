@@ -3013,10 +3013,36 @@ negative ones, while the lag sum over the whole pull-in reads within 8.3 ppm of 
 same records with the loop open. With r_a forced in the model to the exact offset, r2 of the first
 two records reads -38.0 and +32.8 ppm, with r_a at half the offset +3.5 and -2.8 ppm, and with r_a
 at 0 -4.9 and +7.5 ppm. Residual lags of 2, 6 and 7 sub-blocks leave errors of one sign too, at
-most 22 ppm with lag 7. A likely cause, not tested, is the delay error of the cubic interpolator
-at the band edge: at 2 samples per symbol the step is 1.0 before v_p, so every output sample sits
-on an input sample, and the provisional correction moves the step off 1.0, after which the
-fraction sweeps and the interpolator's delay changes with it.
+most 22 ppm with lag 7.
+
+The cause is the delay error of the cubic interpolator at the band edge. At 2 samples per symbol
+the step is 1.0 before v_p, so every output sample sits on an input sample. The provisional
+correction moves the step off 1.0, the fraction then sweeps (0 to 0.84 over sub-blocks 4 to 11 of
+record 0), and the phase of the band-edge product follows the interpolator's phase error, which
+is 0 at fractions 0 and 0.5 and reaches -0.0237 and +0.0237 turn at 0.25 and 0.75. This was
+measured on copies of the model's resampler patched at run time, outside the tree, with no RTL
+run. With the cubic replaced by a 64-tap windowed sinc and nothing else changed, the error of r on
+``pull_range_held`` records 0 and 1 falls from -34.3 and +30.0 ppm to -4.9 and +1.9 ppm, and in
+the twin's held loop from -31.9 and +26.3 to -4.8 and +2.1 ppm. The phase of each sub-block's sum
+against the sinc run follows the computed error within 0.002 turn, and the bias of r2 computed
+from those errors is -29.0 and +25.3 ppm against -29.5 and +28.1 ppm measured. The bias depends
+on r_a, not on the offset, and changes sign near 125 ppm (computed -30.8 ppm at r_a = 220 ppm, -12.1
+at 150, +6.2 at 100 and +11.4 at 50). The anti-alias filter (the identity at a ratio of 1.0), the
+tone formation (a real response product for the pairs f and Rs - f), the sub-block of v_p (v_p is
+the first vector of sub-block 4) and a step change within a lag were ruled out the same way.
+Lagrange interpolators of 4, 6 and 8 points leave -17.5, -9.9 and -7.3 ppm on record 0.
+
+A correction of rho_a and rho2 by the interpolator's band-edge error at the fractions of each
+sub-block's centre vector (a 32-entry table, odd about one half, and a gain of the step) brought
+the error of r in the model copy to -2.0 and +1.9 ppm on records 0 and 1 and changed nothing beyond
+noise at -100, 0 and +100 ppm or at 1.25, 4 and 8 samples per symbol. It is not in the
+specification, the model or the RTL, so ``pull_range_held`` stays a known failure.
+
+At exactly 8 and 1.25 samples per symbol the step already sits at its limit. Where noise gives r_a
+the sign that would push the step past it, the NCO clamp drops the provisional correction while r
+= r_a + r2 still counts r_a, which left errors of +37, +38 and -34 ppm on three seeds in the model
+copy (-3.1, +3.8 and +2.8 ppm with the rate of the step actually taken). No test of the tree
+covers this case.
 
 ``make acquisition-twin`` prints after each case where stage 0 and each stage of each attempt end
 (``ACQ_STAGES=1``, the default), and after the summary the longest stage 0, the lengths of the

@@ -192,7 +192,8 @@ One line each. The verification plan gives the figures and reasons in the sectio
 
 - Acquisition target not met: 18 of draws 0 to 39 with the held timing, 88 of 200 before it, and the twin 122 of 200 (verification plan, Acquisition).
 - Acquisition case 37 (+125 ppm) ends with 100,001 symbols against 99,999.99, because the held timing's provisional rate leaves more than half a symbol of drift.
-- With the held timing the residual rate reads up to 35 ppm off at the ends of the range, so `pull_range_held` fails its 25 ppm check (known failure, cause not found).
+- With the held timing the rate reads up to 35 ppm off at the ends of the range, from the cubic interpolator's band-edge delay error as the fraction sweeps after v_p, so `pull_range_held` fails its 25 ppm check (known failure; a correction is studied in the verification plan, not built).
+- At exactly 8 and 1.25 samples per symbol the NCO clamp can drop the provisional correction while the rate still counts it (up to 38 ppm off in a model study, no test).
 - The 64-QAM accuracy record does not lock in the block or the twin, so its accuracy is not measured.
 - The single gradient engine for the short loop with the first stage adapting (design review row 40) is not built.
 - The step of a held record to a stored tone reference for kept or loaded coefficients (design review row 41) is not built, so such records should clear HOLD (`cal_commit`'s three records, which load host coefficients, lock only with HOLD clear).
