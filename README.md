@@ -196,7 +196,7 @@ One line each. The verification plan gives the figures and reasons in the sectio
 - At exactly 8 and 1.25 samples per symbol the NCO clamp can drop the provisional correction while the rate still counts it (up to 38 ppm off in a model study, no test).
 - The 64-QAM accuracy record does not lock in the block or the twin, so its accuracy is not measured.
 - The single gradient engine for the short loop with the first stage adapting (design review row 40) is not built.
-- The step of a held record to a stored tone reference for kept or loaded coefficients (design review row 41) is not built, so such records should clear HOLD (`cal_commit`'s three records, which load host coefficients, lock only with HOLD clear).
+- The step of a held record to a stored tone reference for kept or loaded coefficients (design review row 41) is not built, so such records should clear HOLD (`cal_commit`'s three records, which load host coefficients, lock only with HOLD clear; whether row 41 is the whole cause was not studied).
 - The records' stage limits exceed the specification's attempt budget of 5,400 vectors (`test_acq.BudgetTest`, an expected failure).
 - The provisional rate is a single product of two sub-blocks, and its error over tone strength and noise has not been measured; no weakest tone is stated for the held pull-in.
 - With HOLD clear the walk keeps the former limit, and short records at positive offsets can miss the count.
