@@ -23,8 +23,7 @@ signoff_quoted = [$(subst $(signoff_space),$(signoff_comma)$(signoff_space),$(st
 .PHONY: pnr-equiv gate $(addprefix pnr-equiv-,$(PNR_UNITS))
 
 # The units run one after another so that each proof keeps its threads. A unit without a routed
-# netlist, or one laid out with black boxes, whose ports the reference lacks, is listed as not run
-# and fails the target.
+# netlist is listed as not run and fails the target.
 pnr-equiv:
 	test -n "$(strip $(PNR_UNITS))"
 	mkdir -p $(PNR_EQUIV_DIR)
@@ -41,27 +40,48 @@ pnr-equiv:
 # files then define, so the proof compares them at their pins. The stages of the layout's own
 # synthesis go along as hints, which eqcheck uses to pair registers and does not trust.
 # eqcheck wants its inputs one folder below the folder it runs in, and no links on the way.
+#
+# A unit laid out with black boxes has ports in place of them, named after nets of its synthesis,
+# which the reference cannot share. Both sides therefore get one port for each box pin instead:
+# the reference in place of its box instances, and the routed netlist in place of the ports that
+# the layout's netlist with the boxes shows to stand for these pins. The two port lists must match.
 $(addprefix pnr-equiv-,$(PNR_UNITS)): pnr-equiv-%:
 	rm -rf $(PNR_EQUIV_DIR)/$*
 	mkdir -p $(PNR_EQUIV_DIR)/$*/in
-	$(if $(call pnr_boxes,$*), \
-	  echo "not run: the layout has ports in place of the black boxes $(strip $(call pnr_boxes,$*))" \
-	    | tee $(PNR_EQUIV_DIR)/$*/verdict; exit 1)
 	if ! test -s $(call pnr_final,$*); then \
 	  echo "not run: no routed netlist $(call pnr_final,$*)" | tee $(PNR_EQUIV_DIR)/$*/verdict; \
 	  exit 1; \
 	fi
-	cp $(call pnr_final,$*) $(PNR_EQUIV_DIR)/$*/in/net.v
+	$(if $(call pnr_boxes,$*), \
+	  if ! test -s $(PNR_DIR)/$*/synth/boxed.v; then \
+	    echo "not run: no netlist with the black boxes $(PNR_DIR)/$*/synth/boxed.v" | tee $(PNR_EQUIV_DIR)/$*/verdict; \
+	    exit 1; \
+	  fi)
+	cp $(call pnr_final,$*) $(PNR_EQUIV_DIR)/$*/in/$(if $(call pnr_boxes,$*),routed.v,net.v)
+	$(if $(call pnr_boxes,$*),cp $(PNR_DIR)/$*/synth/boxed.v $(PNR_EQUIV_DIR)/$*/in/net_boxed.v)
 	if test -d $(PNR_DIR)/$*/synth/stages; then cp -r $(PNR_DIR)/$*/synth/stages $(PNR_EQUIV_DIR)/$*/in/stages; fi
 	{ echo "+incdir+$(abspath rtl/include)"; \
 	  echo $(abspath rtl/pkg/vn_eq_pkg.sv); \
 	  ls $(abspath rtl)/*/*_pkg.sv | grep -v /vn_eq_pkg.sv; \
 	  ls $(abspath rtl)/*/*.sv | grep -v '_pkg.sv$$'; \
 	  ls $(abspath rtl/common/macros)/*.sv; } > $(PNR_EQUIV_DIR)/$*/in/files.f
-	gatesyn ref --top $* -o $(PNR_EQUIV_DIR)/$*/in/ref.v $(addprefix --blackbox ,$(SYNTH_MACROS)) \
+	gatesyn ref --top $* -o $(PNR_EQUIV_DIR)/$*/in/$(if $(call pnr_boxes,$*),ref_boxed.v,ref.v) \
+	  $(addprefix --blackbox ,$(SYNTH_MACROS) $(call pnr_boxes,$*)) $(if $(call pnr_boxes,$*),--boxes-by-parameters) \
 	  --findings $(PNR_EQUIV_DIR)/$*/in/findings.txt -f $(PNR_EQUIV_DIR)/$*/in/files.f \
 	  > $(PNR_EQUIV_DIR)/$*/in/ref.log 2>&1 \
 	  || { echo "not run: the reference was not written" | tee $(PNR_EQUIV_DIR)/$*/verdict; exit 1; }
+	$(if $(call pnr_boxes,$*), \
+	  cd $(PNR_EQUIV_DIR)/$*/in && \
+	  { $(PYTHON) $(abspath syn/layout/box_ports.py) --pins ref_boxed.v.boxes ref_boxed.v ref.v $(call pnr_boxes,$*) \
+	    > pins.log 2>&1 \
+	    || { echo "not run: the reference got no ports for the box pins (in/pins.log)" | tee ../verdict; exit 1; }; } && \
+	  { $(PYTHON) $(abspath syn/layout/box_ports.py) --pins ref_boxed.v.boxes --boxed net_boxed.v \
+	      routed.v net.v $(call pnr_boxes,$*) >> pins.log 2>&1 \
+	    || { echo "not run: the routed ports do not follow the netlist with the black boxes (in/pins.log)" \
+	      | tee ../verdict; exit 1; }; } && \
+	  { diff ref.v.ports net.v.ports > ports.diff \
+	    || { echo "failed: the reference and the routed netlist differ in their ports (in/ports.diff)" \
+	      | tee ../verdict; exit 1; }; })
 	{ echo "input_paths: ['in/ref.v', 'in/net.v']"; \
 	  echo "verilog_design1_top: '$*'"; \
 	  echo "verilog_design2_top: '$*'"; \
