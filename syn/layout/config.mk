@@ -40,7 +40,7 @@ export PRE_FINAL_REPORT_TCL = $(LAYOUT_DIR)/corner_modes.tcl
 # Units whose ports need a longer die edge than their cells give at 45%. At these figures every
 # port finds a pin slot on every track.
 UTILIZATION_vn_adapt_ctap = 6
-UTILIZATION_vn_adapt_sched = 5
+UTILIZATION_vn_adapt_sched = 2
 UTILIZATION_vn_adapt_snap = 8
 UTILIZATION_vn_adapt_grad_drain = 22
 UTILIZATION_vn_ingest = 30
