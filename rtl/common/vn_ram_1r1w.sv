@@ -1,8 +1,11 @@
 `include "vn_assert.svh"
 
 module vn_ram_1r1w #(
-    parameter int unsigned WIDTH = 32,
-    parameter int unsigned DEPTH = 256
+    parameter int unsigned WIDTH       = 32,
+    parameter int unsigned DEPTH       = 256,
+    // re_i and raddr_i one clock ahead, registered here in copies of at most READ_FANOUT columns
+    parameter bit          READ_AHEAD  = 1'b0,
+    parameter int unsigned READ_FANOUT = 8
 ) (
     input  logic                     clk_i,
     input  logic                     re_i,
@@ -20,8 +23,20 @@ module vn_ram_1r1w #(
 
   // arrays of 4,096 bits or less stay flops
   if (!USE_MACROS) begin : g_flops
-    logic [WIDTH-1:0] mem_q[DEPTH];
-    logic [WIDTH-1:0] rdata_q;
+    logic [        WIDTH-1:0] mem_q     [DEPTH];
+    logic [        WIDTH-1:0] rdata_q;
+    logic [$clog2(DEPTH)-1:0] read_addr;
+    logic                     read_en;
+
+    if (READ_AHEAD) begin : g_ahead
+      always_ff @(posedge clk_i) begin
+        read_addr <= raddr_i;
+        read_en   <= re_i;
+      end
+    end else begin : g_now
+      assign read_addr = raddr_i;
+      assign read_en   = re_i;
+    end
 
     always_ff @(posedge clk_i) begin
       if (we_i) begin
@@ -31,8 +46,8 @@ module vn_ram_1r1w #(
 
     // a read of the address written in the same clock returns the old word
     always_ff @(posedge clk_i) begin
-      if (re_i) begin
-        rdata_q <= mem_q[raddr_i];
+      if (read_en) begin
+        rdata_q <= mem_q[read_addr];
       end
     end
 
@@ -46,20 +61,46 @@ module vn_ram_1r1w #(
     localparam int unsigned COLUMNS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
     localparam int unsigned PAD_W = COLUMNS * TILE_WIDTH;
     localparam int unsigned BANK_W = BANKS > 1 ? $clog2(BANKS) : 1;
+    localparam int unsigned COPIES = READ_AHEAD ? (COLUMNS + READ_FANOUT - 1) / READ_FANOUT : 1;
+    localparam int unsigned GROUP = (COLUMNS + COPIES - 1) / COPIES;
 
-    logic [TILE_AW-1:0] read_row;
-    logic [TILE_AW-1:0] write_row;
-    logic [ BANK_W-1:0] read_bank;
-    logic [ BANK_W-1:0] write_bank;
-    logic [  PAD_W-1:0] wdata_pad;
+    logic [ COPIES-1:0][$clog2(DEPTH)-1:0] read_addr;
+    logic [ COPIES-1:0]                    read_en;
+    logic [ COPIES-1:0][      TILE_AW-1:0] read_row;
+    logic [ COPIES-1:0][       BANK_W-1:0] read_bank;
+    logic [TILE_AW-1:0]                    write_row;
+    logic [ BANK_W-1:0]                    write_bank;
+    logic [  PAD_W-1:0]                    wdata_pad;
     // the padding columns are written with zeros and never read
     /* verilator lint_off UNUSEDSIGNAL */
-    logic [  PAD_W-1:0] bank_rdata [BANKS];
+    logic [  PAD_W-1:0]                    bank_rdata [BANKS];
     /* verilator lint_on UNUSEDSIGNAL */
 
-    assign read_row   = TILE_AW'(raddr_i);
+    // the keep attribute stops synthesis from merging the copies again
+    if (READ_AHEAD) begin : g_ahead
+      (* keep *)logic [COPIES-1:0][$clog2(DEPTH)-1:0] addr_q;
+      (* keep *)logic [COPIES-1:0]                    en_q;
+
+      always_ff @(posedge clk_i) begin
+        for (int g = 0; g < COPIES; g++) begin
+          addr_q[g] <= raddr_i;
+          en_q[g]   <= re_i;
+        end
+      end
+
+      assign read_addr = addr_q;
+      assign read_en   = en_q;
+    end else begin : g_now
+      assign read_addr = raddr_i;
+      assign read_en   = re_i;
+    end
+
+    for (genvar g = 0; g < COPIES; g++) begin : g_copy
+      assign read_row[g]  = TILE_AW'(read_addr[g]);
+      assign read_bank[g] = BANK_W'(32'(read_addr[g]) >> TILE_AW);
+    end
+
     assign write_row  = TILE_AW'(waddr_i);
-    assign read_bank  = BANK_W'(32'(raddr_i) >> TILE_AW);
     assign write_bank = BANK_W'(32'(waddr_i) >> TILE_AW);
     assign wdata_pad  = PAD_W'(wdata_i);
 
@@ -69,8 +110,8 @@ module vn_ram_1r1w #(
       logic [BANK_W-1:0] read_bank_q;
 
       always_ff @(posedge clk_i) begin
-        if (re_i) begin
-          read_bank_q <= read_bank;
+        if (read_en[0]) begin
+          read_bank_q <= read_bank[0];
         end
       end
 
@@ -78,10 +119,13 @@ module vn_ram_1r1w #(
     end
 
     for (genvar b = 0; b < BANKS; b++) begin : g_bank
-      logic read_select;
-      logic write_select;
+      logic [COPIES-1:0] read_select;
+      logic              write_select;
 
-      assign read_select  = re_i && read_bank == BANK_W'(b);
+      for (genvar g = 0; g < COPIES; g++) begin : g_select
+        assign read_select[g] = read_en[g] && read_bank[g] == BANK_W'(b);
+      end
+
       assign write_select = we_i && write_bank == BANK_W'(b);
 
       for (genvar c = 0; c < COLUMNS; c++) begin : g_column
@@ -89,11 +133,11 @@ module vn_ram_1r1w #(
           fakeregfile_32x46 u_macro (
               .rdata_out(bank_rdata[b][c*TILE_WIDTH+:TILE_WIDTH]),
               .wdata_in (wdata_pad[c*TILE_WIDTH+:TILE_WIDTH]),
-              .raddr_in (read_row),
+              .raddr_in (read_row[c/GROUP]),
               .waddr_in (write_row),
               .wmask_in ('1),
               .wen_in   (write_select),
-              .ren_in   (read_select),
+              .ren_in   (read_select[c/GROUP]),
               .wclk     (clk_i),
               .rclk     (clk_i)
           );
@@ -101,11 +145,11 @@ module vn_ram_1r1w #(
           fakeregfile_64x64 u_macro (
               .rdata_out(bank_rdata[b][c*TILE_WIDTH+:TILE_WIDTH]),
               .wdata_in (wdata_pad[c*TILE_WIDTH+:TILE_WIDTH]),
-              .raddr_in (read_row),
+              .raddr_in (read_row[c/GROUP]),
               .waddr_in (write_row),
               .wmask_in ('1),
               .wen_in   (write_select),
-              .ren_in   (read_select),
+              .ren_in   (read_select[c/GROUP]),
               .wclk     (clk_i),
               .rclk     (clk_i)
           );
@@ -113,11 +157,11 @@ module vn_ram_1r1w #(
           fakeregfile_128x64 u_macro (
               .rdata_out(bank_rdata[b][c*TILE_WIDTH+:TILE_WIDTH]),
               .wdata_in (wdata_pad[c*TILE_WIDTH+:TILE_WIDTH]),
-              .raddr_in (read_row),
+              .raddr_in (read_row[c/GROUP]),
               .waddr_in (write_row),
               .wmask_in ('1),
               .wen_in   (write_select),
-              .ren_in   (read_select),
+              .ren_in   (read_select[c/GROUP]),
               .wclk     (clk_i),
               .rclk     (clk_i)
           );
