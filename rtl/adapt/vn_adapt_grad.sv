@@ -76,8 +76,9 @@ module vn_adapt_grad
   logic scan_q;
 
   vn_adapt_grad_bfly #(
-      .CHUNKS(CHUNKS),
-      .DEPTH (BFLY_DEPTH)
+      .CHUNKS    (CHUNKS),
+      .DEPTH     (BFLY_DEPTH),
+      .READ_AHEAD(1'b0)
   ) u_bfly (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -86,6 +87,7 @@ module vn_adapt_grad
       .read_i      (err_valid_i),
       .read_vidx_i (err_vidx_i),
       .read_first_i(err_first_i),
+      .read_next_i ('0),
       .valid_i     (valid1_q),
       .first_i     (first1_q),
       .end_i       (end1_q),

@@ -4,29 +4,32 @@ module vn_adapt_grad_bfly
   import vn_eq_pkg::*;
   import vn_adapt_pkg::*;
 #(
-    parameter int unsigned CHUNKS = 8,
-    parameter int unsigned DEPTH  = 64
+    parameter int unsigned CHUNKS     = 8,
+    parameter int unsigned DEPTH      = 64,
+    parameter bit          READ_AHEAD = 1'b1
 ) (
-    input  logic                       clk_i,
+    input  logic                        clk_i,
     // verilator lint_off SYNCASYNCNET
     // rst_ni also disables the assertions
-    input  logic                       rst_ni,
+    input  logic                        rst_ni,
     // verilator lint_on SYNCASYNCNET
-    input  logic                       clear_i,
-    input  vn_vec_mimo_t               vec_i,
-    input  logic                       read_i,
-    input  logic         [ VIDX_W-1:0] read_vidx_i,
-    input  logic                       read_first_i,
-    input  logic                       valid_i,
-    input  logic                       first_i,
-    input  logic                       end_i,
-    input  logic                       upd_i,
-    input  vn_cerr_t     [NUM_POL-1:0] err_i,
-    input  logic                       step_load_i,
-    input  logic         [SHIFT_W-1:0] step_i,
-    input  logic                       scan_i,
-    output logic                       held_o,
-    output vn_bfly_acc_t               inc_o
+    input  logic                        clear_i,
+    input  vn_vec_mimo_t                vec_i,
+    input  logic                        read_i,
+    input  logic          [ VIDX_W-1:0] read_vidx_i,
+    input  logic                        read_first_i,
+    // the read of the next clock, for a history with READ_AHEAD
+    input  vn_hist_read_t [        1:0] read_next_i,
+    input  logic                        valid_i,
+    input  logic                        first_i,
+    input  logic                        end_i,
+    input  logic                        upd_i,
+    input  vn_cerr_t      [NUM_POL-1:0] err_i,
+    input  logic                        step_load_i,
+    input  logic          [SHIFT_W-1:0] step_i,
+    input  logic                        scan_i,
+    output logic                        held_o,
+    output vn_bfly_acc_t                inc_o
 );
 
   localparam int unsigned TAPS = BFLY_TAPS_MAX;
@@ -69,9 +72,10 @@ module vn_adapt_grad_bfly
   logic [NUM_TRIB-1:0][TAPS-1:0][REG_W-1:0] regressor;
 
   vn_adapt_hist #(
-      .SAMP_BITS(REG_W),
-      .TAPS     (TAPS),
-      .DEPTH    (DEPTH)
+      .SAMP_BITS (REG_W),
+      .TAPS      (TAPS),
+      .DEPTH     (DEPTH),
+      .READ_AHEAD(READ_AHEAD)
   ) u_hist (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
@@ -82,6 +86,7 @@ module vn_adapt_grad_bfly
       .re_i    (read_i),
       .rfirst_i(read_first_i),
       .rvidx_i (read_vidx_i),
+      .next_i  (read_next_i),
       .rdata_o (regressor)
   );
 

@@ -144,6 +144,7 @@ module vn_adapt_grad_mimo
       .re_i    (flags2_q.valid),
       .rfirst_i(first2_q),
       .rvidx_i (vidx2_q),
+      .next_i  ('0),
       .rdata_o (regressor)
   );
 

@@ -2,30 +2,35 @@
 
 module vn_adapt_hist
   import vn_eq_pkg::*;
+  import vn_adapt_pkg::*;
 #(
-    parameter int unsigned SAMP_BITS = RS_SAMP_W,
-    parameter int unsigned TAPS      = MIMO_TAPS_MAX,
-    parameter int unsigned DEPTH     = 128
+    parameter int unsigned SAMP_BITS  = RS_SAMP_W,
+    parameter int unsigned TAPS       = MIMO_TAPS_MAX,
+    parameter int unsigned DEPTH      = 128,
+    parameter bit          READ_AHEAD = 1'b0
 ) (
-    input  logic                                                    clk_i,
+    input  logic                                                         clk_i,
     // verilator lint_off SYNCASYNCNET
     // rst_ni also disables the assertions
-    input  logic                                                    rst_ni,
+    input  logic                                                         rst_ni,
     // verilator lint_on SYNCASYNCNET
-    input  logic                                                    clear_i,
-    input  logic                                                    valid_i,
+    input  logic                                                         clear_i,
+    input  logic                                                         valid_i,
     // verilator lint_off UNUSEDSIGNAL
     // only sor and leadin mark the history
-    input  vn_side_t                                                side_i,
+    input  vn_side_t                                                     side_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic     [NUM_TRIB-1:0][VEC_SAMPLES-1:0][SAMP_BITS-1:0] samp_i,
-    input  logic                                                    re_i,
-    input  logic                                                    rfirst_i,
+    input  logic          [NUM_TRIB-1:0][VEC_SAMPLES-1:0][SAMP_BITS-1:0] samp_i,
+    input  logic                                                         re_i,
+    input  logic                                                         rfirst_i,
     // verilator lint_off UNUSEDSIGNAL
     // the upper bits only feed the assertions
-    input  logic     [  VIDX_W-1:0]                                 rvidx_i,
+    input  logic          [  VIDX_W-1:0]                                 rvidx_i,
+    // With READ_AHEAD, the read of the next clock as it will be with re_i clear (0) or set (1).
+    // The history takes only the low bits of the index.
+    input  vn_hist_read_t [         1:0]                                 next_i,
     // verilator lint_on UNUSEDSIGNAL
-    output logic     [NUM_TRIB-1:0][       TAPS-1:0][SAMP_BITS-1:0] rdata_o
+    output logic          [NUM_TRIB-1:0][       TAPS-1:0][SAMP_BITS-1:0] rdata_o
 );
 
   localparam int unsigned CENTER = (TAPS - 1) / 2;
@@ -167,13 +172,53 @@ module vn_adapt_hist
     end
   end
 
+  // The next read is addressed for both outcomes of re_i, which comes late, from the bases as they
+  // will stand. It is enabled whenever a read can follow, because the data of a clock without a
+  // read is not used.
+  logic              read_en;
+  logic [ADDR_W-1:0] read_addr;
+
+  if (READ_AHEAD) begin : g_ahead
+    logic                   nbase_take;
+    logic [1:0][ADDR_W-1:0] rbase_next;
+    logic [1:0][ADDR_W-1:0] next_addr;
+
+    // The new record base is chosen after the sums, because the write enable that it depends on
+    // drives every macro and comes late.
+    assign nbase_take    = data_in && !sor_in && we && fresh_q;
+    assign rbase_next[0] = rbase_q;
+    assign rbase_next[1] = rfirst_i ? nbase_q : rbase_q;
+
+    for (genvar k = 0; k < 2; k++) begin : g_case
+      logic [ADDR_W-1:0] offset;
+
+      assign offset = next_i[k].vidx[ADDR_W-1:0];
+
+      always_comb begin
+        if (clear_i) next_addr[k] = offset;
+        else if (!next_i[k].first) next_addr[k] = rbase_next[k] + offset;
+        else if (nbase_take) next_addr[k] = waddr_q + offset;
+        else next_addr[k] = nbase_q + offset;
+      end
+    end
+
+    assign read_en   = next_i[re_i].re;
+    assign read_addr = next_addr[re_i];
+
+    `VN_ASSERT(read_ahead_a, re_i |-> $past(read_en) && $past(read_addr) == raddr)
+  end else begin : g_now
+    assign read_en   = re_i;
+    assign read_addr = raddr;
+  end
+
   vn_ram_1r1w #(
-      .WIDTH(WORD_W),
-      .DEPTH(DEPTH)
+      .WIDTH     (WORD_W),
+      .DEPTH     (DEPTH),
+      .READ_AHEAD(READ_AHEAD)
   ) u_ram (
       .clk_i  (clk_i),
-      .re_i   (re_i),
-      .raddr_i(raddr),
+      .re_i   (read_en),
+      .raddr_i(read_addr),
       .rdata_o(rdata_o),
       .we_i   (we),
       .waddr_i(waddr_q),

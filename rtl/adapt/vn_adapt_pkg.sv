@@ -31,6 +31,13 @@ package vn_adapt_pkg;
 
   typedef vn_ccoef_t [BFLY_FILTERS-1:0] vn_ctap_t;
 
+  // a regressor history read as given one clock ahead
+  typedef struct packed {
+    logic              re;
+    logic              first;
+    logic [VIDX_W-1:0] vidx;
+  } vn_hist_read_t;
+
   // controller
   localparam int unsigned GEN_W = 2;
   localparam int unsigned HIST_ENTRIES = 15;

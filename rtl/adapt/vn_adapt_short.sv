@@ -48,6 +48,7 @@ module vn_adapt_short
   // An error waits for butterfly input vector v + D - LEAD, so at most D - LEAD errors and the
   // error pipeline are in the queue, and 32 entries stay below the size that needs a RAM macro.
   localparam int unsigned FIFO_DEPTH = 32;
+  localparam int unsigned PTR_W = $clog2(FIFO_DEPTH);
   // The error of vector v is processed when butterfly input vector v + D - LEAD arrives, so
   // that its update is complete with butterfly input vector m + D + 2 whatever the vector rate.
   localparam int unsigned LEAD = 12;
@@ -188,8 +189,8 @@ module vn_adapt_short
   logic      [$clog2(FIFO_DEPTH+1)-1:0] fifo_count;
   logic                                 flush;
   logic                                 due;
+  logic                                 push;
   logic                                 pop;
-  logic      [VIDX_W-1:0]               due_idx;
 
   // only the fields of the blind butterfly update are kept
   // verilator lint_off UNUSEDSIGNAL
@@ -214,28 +215,85 @@ module vn_adapt_short
     };
   end
 
-  assign flush   = bf_valid_i && bf_sor_i;
-  assign due_idx = head.vidx + VIDX_W'(head.delay) - VIDX_W'(LEAD);
-  assign due     = bf_valid_i && !bf_sor_i && bf_idx_i >= due_idx;
+  // The head's due index and loop flag are registered copies, formed one clock ahead with the
+  // history read, so that pop starts from flops.
+  logic [VIDX_W-1:0] due_idx_q;
+  logic              head_short_q;
+
+  assign flush = bf_valid_i && bf_sor_i;
+  assign due   = bf_valid_i && !bf_sor_i && bf_idx_i >= due_idx_q;
 
   // vectors outside the short loop only pass their interval ends on
-  assign pop = !fifo_empty && !flush && (!head.short_loop || due);
+  assign pop = !fifo_empty && !flush && (!head_short_q || due);
 
-  vn_fifo_flop #(
-      .WIDTH($bits(vn_entry_t)),
-      .DEPTH(FIFO_DEPTH)
-  ) u_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .clear_i(clear_i || flush),
-      .push_i (err_valid),
-      .data_i (push_entry),
-      .full_o (fifo_full),
-      .pop_i  (pop),
-      .data_o (head),
-      .empty_o(fifo_empty),
-      .count_o(fifo_count)
-  );
+  // The queue shows the entry behind the head as well, for the head of the next clock.
+  vn_entry_t                            queue_q    [FIFO_DEPTH];
+  logic      [               PTR_W-1:0] wr_ptr_q;
+  logic      [               PTR_W-1:0] rd_ptr_q;
+  logic      [               PTR_W-1:0] behind_ptr;
+  logic      [$clog2(FIFO_DEPTH+1)-1:0] count_q;
+
+  assign push       = err_valid && !fifo_full;
+  assign head       = queue_q[rd_ptr_q];
+  assign behind_ptr = rd_ptr_q + 1'b1;
+  assign fifo_count = count_q;
+  assign fifo_empty = count_q == '0;
+  assign fifo_full  = count_q == ($clog2(FIFO_DEPTH + 1))'(FIFO_DEPTH);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_ptr_q <= '0;
+      rd_ptr_q <= '0;
+      count_q  <= '0;
+    end else if (clear_i || flush) begin
+      wr_ptr_q <= '0;
+      rd_ptr_q <= '0;
+      count_q  <= '0;
+    end else begin
+      if (push) wr_ptr_q <= wr_ptr_q + 1'b1;
+      if (pop) rd_ptr_q <= rd_ptr_q + 1'b1;
+      if (push && !pop) count_q <= count_q + 1'b1;
+      else if (pop && !push) count_q <= count_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (push) queue_q[wr_ptr_q] <= push_entry;
+  end
+
+  if (FIFO_DEPTH != 2 ** PTR_W) begin : g_depth_check
+    $error("vn_adapt_short: the queue pointers wrap only at a power of two");
+  end
+
+  // head of the next clock, if the present head stays (0) or leaves (1)
+  logic                            two_queued;
+  logic          [1:0]             next_valid;
+  vn_hist_read_t [1:0]             read_next;
+  logic          [1:0][VIDX_W-1:0] due_next;
+  // verilator lint_off UNUSEDSIGNAL
+  // only the fields of the read and of the due index are taken
+  vn_entry_t     [1:0]             next_entry;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign two_queued    = fifo_count > ($clog2(FIFO_DEPTH + 1))'(1);
+  assign next_entry[0] = fifo_empty ? push_entry : head;
+  assign next_entry[1] = two_queued ? queue_q[behind_ptr] : push_entry;
+  assign next_valid[0] = !clear_i && !flush && (!fifo_empty || push);
+  assign next_valid[1] = !clear_i && !flush && (two_queued || push);
+
+  for (genvar k = 0; k < 2; k++) begin : g_next
+    assign read_next[k] = '{
+            re: next_valid[k],
+            first: next_entry[k].first,
+            vidx: next_entry[k].vidx
+        };
+    assign due_next[k] = next_entry[k].vidx + VIDX_W'(next_entry[k].delay) - VIDX_W'(LEAD);
+  end
+
+  always_ff @(posedge clk_i) begin
+    due_idx_q    <= due_next[pop];
+    head_short_q <= next_entry[pop].short_loop;
+  end
 
   // gradient engine of the butterfly
   logic                   valid1_q;
@@ -288,6 +346,7 @@ module vn_adapt_short
       .read_i      (pop),
       .read_vidx_i (head.vidx),
       .read_first_i(head.first),
+      .read_next_i (read_next),
       .valid_i     (valid1_q),
       .first_i     (first1_q),
       .end_i       (end1_q),
@@ -476,10 +535,14 @@ module vn_adapt_short
   assign wr_valid_o = land && slot_q[0].ok && slot_q[0].guarded;
 
   `VN_ASSERT_KNOWN(short_pop_known, pop)
+  `VN_ASSERT_KNOWN(short_push_known, {err_valid, flush})
   `VN_ASSERT_KNOWN(short_land_known, land)
   `VN_ASSERT(short_fifo_room, err_valid |-> !fifo_full)
   `VN_ASSERT(short_fifo_bound, fifo_count <= ($clog2(FIFO_DEPTH+1))'(FIFO_DEPTH - 1))
-  `VN_ASSERT(short_error_in_time, pop && head.short_loop |-> bf_idx_i == due_idx)
+  `VN_ASSERT(short_error_in_time, pop && head.short_loop |-> bf_idx_i == due_idx_q)
+  `VN_ASSERT(short_due_ahead,
+             !fifo_empty |-> head_short_q == head.short_loop &&
+             due_idx_q == head.vidx + VIDX_W'(head.delay) - VIDX_W'(LEAD))
   `VN_ASSERT(short_delay_supported, pop && head.short_loop |-> head.delay == DELAY_W'(ADAPT_D_SHORT))
   `VN_ASSERT(short_slot_room, open |-> !slot_valid_q[ENTRIES-1] || land)
   `VN_ASSERT(short_drain_matched, done_q |-> fill < 2'(ENTRIES))
