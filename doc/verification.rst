@@ -4148,10 +4148,15 @@ borders unknown, so the core and both builds are also timed as whole netlists, a
 fails a line whose borders are unknown and not timed that way. This timing of the whole has not
 been run yet. On the earlier constraints, the netlist slack of both builds, which is the same
 timing with ideal clocks and no layout buffers, showed about -3,450 ps on one unbuffered net of
-the short loop (Vantaa-EQ, Known issues), so the builds are expected to miss by that figure until
-that net is split in the RTL. The synthesis figures of the README were measured under the earlier
-constraints, with a false path from ``rst_ni`` in every unit, so the recovery of the reset release
-in each unit alone has not been timed in synthesis either.
+the short loop, from its error queue to the read address of its butterfly history. The RTL now
+drives that address from registers (Timing constraints, Fan-out). Synthesized alone under the
+present constraints, ``vn_adapt_short`` had a worst netlist slack of -3,487.0 ps before that
+change and -181.9 ps after it, with +2,072 ps at the history's read pins. The paths still below
+zero run into the short loop's sequencer (from ``blk_pend_i``), the butterfly gradient's products,
+the blind error and the coefficient mirror (from ``bfly_coef_i``), so the builds are expected to
+miss by up to about that figure (Vantaa-EQ, Known issues). The synthesis figures of the README
+were measured under the earlier constraints, with a false path from ``rst_ni`` in every unit, so
+the recovery of the reset release in each unit alone has not been timed in synthesis either.
 
 Layout
 ------
@@ -4534,7 +4539,9 @@ corner against the new port delays and their reset timing are not checked:
 - vn_resampler (own logic), vn_farrow, vn_rs_nco, vn_rs_loop, vn_rs_buffer, vn_ted, vn_ted_pull,
   vn_adapt_sched, vn_foe and vn_decide, whose RTL is being changed and which need a layout once
   those changes are in. The adaptation units above were laid out on the present tree and need a
-  new layout if their files change.
+  new layout if their files change. The files of vn_adapt_short and vn_adapt_grad have changed
+  since, with the registered read of the short loop's history, so their rows are of the earlier
+  RTL.
 - vn_adapt (own logic), whose 99,023 ports need a die of about 1.5 mm on a side.
 - vn_aaf, vn_bps_window, vn_mimo, vn_butterfly, vn_adapt_grad_drain, vn_adapt_grad_mimo and
   vn_adapt_grad_bfly, for lack of time.

@@ -453,6 +453,12 @@ or less stay flops.
 Register-file tiles are used even for the 16-word banks of the phase search window, because each
 bank in flops would take 21,504 flops.
 
+The butterfly history of the short loop gives its ``vn_ram_1r1w`` the read address and enable one
+clock ahead, and the wrapper registers them in one copy for every 8 columns of tiles, so that the
+read pins of the macros are driven by flops alone. The history is then read in every clock in
+which the short loop's error queue holds an entry, and the read data is used only after the head
+of the queue has left it. The other histories and arrays take the read in the clock of the read.
+
 The simulation models of the macros are in ``rtl/common/macros`` and keep the names and pins of
 the platform's LEF views, and each instantiates one of two parameterized bodies (``vn_sram_model``
 or ``vn_regfile_model``). A write leaves ``rd_out`` unchanged, and a register-file read of the

@@ -204,7 +204,7 @@ One line each. The verification plan gives the figures and reasons in the sectio
 - The controller and stage 0 drop stale decisions with a 2-bit count of record starts and commits, which four commits within about 15 vectors would wrap.
 - The frequency unit's event fix relies on the adaptation engine's timing, which `foe_event_lag` asserts; a record tag on each event would not.
 - The commit-timing tests sweep exact clocks, so a one-clock shift of the pipeline could let them pass without reaching the fault.
-- `make synth` and `make gate` were not run on the present RTL; whole-netlist timing of the builds is expected to fail by about -3,450 ps on the unbuffered short-loop history address.
+- `make synth` and `make gate` were not run on the present RTL. Synthesized alone, vn_adapt_short still shows netlist slack down to -182 ps in its sequencer, gradient products, blind error and mirror, which whole-netlist timing of the builds is expected to show too.
 - Units not laid out on the present RTL: the resampler and its submodules, vn_adapt_sched, vn_foe, vn_decide, vn_aaf, vn_bps_window, vn_mimo, vn_butterfly, the gradient engines and the own logic of vn_adapt.
 - Hold repair fills the glue units with buffers (38,389 of 38,893 cells in vn_adapt_cal).
 - The ingest gain stage saturates at 12 bits and exceeds its noise share by 0.0002 dB.
