@@ -148,7 +148,7 @@ def main():
             for number, (source, target) in enumerate(buffers):
                 body += [
                     f"  {BUFFER} box_port_{number} (",
-                    f"    .A({source}),",
+                    f"    .A({spaced(source)}),",
                     f"    .Y({spaced(target)})",
                     "  );",
                 ]
