@@ -44,6 +44,7 @@ UTILIZATION_vn_adapt_sched = 5
 UTILIZATION_vn_adapt_snap = 8
 UTILIZATION_vn_adapt_grad_drain = 22
 UTILIZATION_vn_ingest = 30
+UTILIZATION_vn_resampler = 25
 
 # Units that hold little but the glue between black boxes need a die for their pins alone, with
 # every port on a track of its own and a quarter to spare. The figure is the side of the die in um.
