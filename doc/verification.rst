@@ -4174,18 +4174,117 @@ Synthesis
 slow corner, and writes ``build/syn/summary.txt`` (Timing constraints, Results). Above about 4
 million cells synthesis builds some modules apart and leaves the slack of paths across their
 borders unknown, so the core and both builds are also timed as whole netlists, and the summary
-fails a line whose borders are unknown and not timed that way. This timing of the whole has not
-been run yet. On the earlier constraints, the netlist slack of both builds, which is the same
-timing with ideal clocks and no layout buffers, showed about -3,450 ps on one unbuffered net of
-the short loop, from its error queue to the read address of its butterfly history. The RTL now
-drives that address from registers (Timing constraints, Fan-out). Synthesized alone under the
-present constraints, ``vn_adapt_short`` had a worst netlist slack of -3,487.0 ps before that
-change and -181.9 ps after it, with +2,072 ps at the history's read pins. The paths still below
-zero run into the short loop's sequencer (from ``blk_pend_i``), the butterfly gradient's products,
-the blind error and the coefficient mirror (from ``bfly_coef_i``), so the builds are expected to
-miss by up to about that figure (Vantaa-EQ, Known issues). The synthesis figures of the README
-were measured under the earlier constraints, with a false path from ``rst_ni`` in every unit, so
-the recovery of the reset release in each unit alone has not been timed in synthesis either.
+fails a line whose borders are unknown and not timed that way.
+
+The units were synthesized with ``make synth`` under the present constraints on the tree before
+the short loop's registered history read. Every unit meets the clock on the synthesis estimate,
+which counts the buffers that layout adds. The netlist slack is timed with ideal clocks and wide
+nets counted as buffered, and the timing as a whole (below) takes every net as written.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Estimate slack
+     - Netlist slack
+     - Timing as a whole
+   * - vn_ctrl
+     - 54,892
+     - 31.4
+     - 82.3
+     - 82.3
+   * - vn_ingest
+     - 274,285
+     - 8.9
+     - -101.7
+     - -104.8
+   * - vn_resampler
+     - 373,968
+     - 9.9
+     - -247.1
+     - -247.1
+   * - vn_mimo
+     - 918,117
+     - 10.5
+     - -283.1
+     - -283.2
+   * - vn_butterfly
+     - 854,579
+     - 2.5
+     - -370.3
+     - -370.3
+   * - vn_adapt
+     - 1,117,738
+     - 27.2
+     - -3,423.7
+     - -3,423.7
+   * - vn_foe
+     - 82,069
+     - 1.0
+     - -190.4
+     - -190.4
+   * - vn_bps
+     - 377,954
+     - 145.9
+     - -3,719.6
+     - -25,500.3
+   * - vn_decide
+     - 29,415
+     - 1.6
+     - -68.5
+     - -68.5
+   * - vn_stats
+     - 19,469
+     - 55.8
+     - -325.5
+     - -325.5
+   * - vn_outq
+     - 12,460
+     - 35.2
+     - 418.6
+     - 171.2
+   * - vn_rdma
+     - 22,480
+     - 58.0
+     - 136.4
+     - 136.4
+   * - vn_wdma
+     - 46,199
+     - 21.1
+     - -933.6
+     - -933.6
+   * - vn_sin
+     - 5,075
+     - 89.6
+     - 171.4
+     - 48.2
+   * - vn_sout
+     - 1,286
+     - 252.2
+     - 330.7
+     - 330.7
+
+The timing as a whole of the table was run with ``tools/synth_whole.tcl`` by hand on each unit
+netlist, because no build netlist was obtained. It times the paths inside a unit as the timing
+of a build would, and no path across unit borders. It finds negative slack wherever one
+register drives many pins through an unbuffered net. The worst is the phase search window's
+write pointer, which goes as one net of 484 loads to the write address of all 480 register
+files of the window (-25,500 ps), with its write and read enables (-20,078 and -14,316 ps). In
+the adaptation engine the worst was the short loop's history read address (-3,424 ps), an adder
+at the head of the error queue driving the address pins of 28 macros. The RTL now forms that
+address a clock ahead in registers, one copy for every 8 macro columns. Synthesized alone,
+``vn_adapt_short`` then had a netlist slack of -181.9 ps against -3,487.0 ps before, with
++2,072 ps at the history's read pins. The long loop's history read (-2,949 ps) has the same
+form and was left as it is. The written netlists hold no buffer trees, so this timing does not
+show what layout builds, and a negative figure from it does not by itself show a path that
+layout cannot close. Every unit that was laid out met setup at the slow corner (Layout).
+
+The core and both builds were not synthesized. Synthesis of ``vn_eq_core`` was stopped by the
+out-of-memory killer at 14.4 GB, and ``vn_eq_mem_top`` three times at 14.3 to 14.4 GB and once
+by hand, while layout runs shared the 23 GB of the machine. So the paths across unit borders
+have no timing, and the synthesis figures of the README for the builds are of the earlier
+constraints.
 
 Layout
 ------
