@@ -4310,10 +4310,15 @@ Present constraints
 
 The constraints now give every data input a minimum delay of 20 ps and every output a minimum
 delay of -20 ps, and time the release of ``rst_ni`` in every unit (Timing constraints, Port delays
-and False paths). Each row below was measured with ``make pnr-<unit>`` on the present tree and
-read from ``build/pnr/summary.txt`` of that run, with every net routed and no router DRC
-violation. Hold buffers are counted among the cells. The equivalence of their routed netlists with
-the RTL is listed under Netlist checks.
+and False paths). Each row below was measured with ``make pnr-<unit>`` and read from the summary
+line that the target prints, with every net routed and no router DRC violation. Hold buffers are
+counted among the cells. The rows of vn_ctrl, the own logic of vn_eq_core, vn_ingest, vn_bps,
+vn_resampler, vn_adapt_grad and vn_adapt_short, and of the resampler's submodules, vn_aaf,
+vn_bps_window, vn_adapt_seq, vn_adapt_sched, vn_adapt_hist, vn_adapt_grad_drain,
+vn_adapt_grad_mimo, vn_foe and vn_decide are of the present RTL. The other rows were measured in
+the round before, on files that have not changed since. The packages have gained the HOLD bit of
+the block settings and the RAM wrapper an early read that these units leave off. The equivalence
+of the routed netlists with the RTL is listed under Netlist checks.
 
 .. list-table::
    :header-rows: 1
@@ -4373,13 +4378,13 @@ the RTL is listed under Netlist checks.
      - 23.3
      - pass
    * - vn_ctrl
-     - 77,790
-     - 6,257
-     - 10,628
-     - 428.9
-     - 83.0
-     - 966.2
-     - 25.1
+     - 77,492
+     - 5,729
+     - 10,570
+     - 267.7
+     - 44.2
+     - 884.0
+     - 23.6
      - pass
    * - vn_stats
      - 29,811
@@ -4427,22 +4432,22 @@ the RTL is listed under Netlist checks.
      - 27.9
      - pass
    * - vn_bps (own logic)
-     - 32,211
-     - 12,328
-     - 3,881
-     - 40.0
-     - 74.7
-     - 248.9
-     - 27.5
+     - 32,322
+     - 12,351
+     - 3,891
+     - 23.6
+     - 79.4
+     - 238.6
+     - 26.9
      - pass
    * - vn_adapt_grad (own logic)
-     - 56,041
-     - 25,510
-     - 4,304
-     - 85.0
-     - 30.5
-     - 252.4
-     - 11.2
+     - 56,858
+     - 29,436
+     - 4,601
+     - 111.7
+     - 33.4
+     - 254.2
+     - 15.7
      - pass
    * - vn_adapt_cal (own logic)
      - 36,151
@@ -4454,13 +4459,13 @@ the RTL is listed under Netlist checks.
      - 27.3
      - pass
    * - vn_adapt_short (own logic)
-     - 223,223
-     - 103,014
-     - 24,129
-     - 62.6
-     - 39.2
-     - 249.7
-     - 12.9
+     - 223,991
+     - 103,849
+     - 24,107
+     - 41.8
+     - 46.1
+     - 246.3
+     - 17.2
      - pass
    * - vn_deskew
      - 40,232
@@ -4526,12 +4531,12 @@ the RTL is listed under Netlist checks.
      - 29.6
      - pass
    * - vn_adapt_seq
-     - 8,437
-     - 1,806
-     - 1,023
-     - 115.1
-     - 67.2
-     - 310.3
+     - 8,616
+     - 1,810
+     - 1,049
+     - 70.2
+     - 69.5
+     - 291.0
      - 27.3
      - pass
    * - vn_adapt_ctl
@@ -4580,13 +4585,13 @@ the RTL is listed under Netlist checks.
      - 29.1
      - pass
    * - vn_adapt_hist
-     - 10,936
-     - 2,835
-     - 4,888
-     - 925.4
-     - 81.0
-     - 1,159.6
-     - 17.7
+     - 10,750
+     - 2,578
+     - 4,874
+     - 845.5
+     - 67.1
+     - 1,123.7
+     - 19.5
      - pass
    * - vn_adapt_cal_tone
      - 24,868
@@ -4660,23 +4665,157 @@ the RTL is listed under Netlist checks.
      - 1,174.0
      - 24.7
      - pass
+   * - vn_resampler (own logic)
+     - 34,944
+     - 8,150
+     - 4,066
+     - 110.1
+     - 65.0
+     - 279.1
+     - 27.8
+     - pass
+   * - vn_adapt_sched
+     - 102,765
+     - 48,095
+     - 9,127
+     - 81.5
+     - 62.1
+     - 260.8
+     - 22.5
+     - pass
+   * - vn_decide
+     - 38,843
+     - 5,270
+     - 5,111
+     - 358.5
+     - 83.1
+     - 932.0
+     - 27.3
+     - pass
+   * - vn_foe
+     - 97,786
+     - 10,306
+     - 13,237
+     - 203.9
+     - 68.7
+     - 843.9
+     - 26.5
+     - pass
+   * - vn_aaf
+     - 276,230
+     - 2,724
+     - 38,500
+     - 163.6
+     - 72.8
+     - 796.4
+     - 24.1
+     - pass
+   * - vn_farrow
+     - 3,529
+     - 343
+     - 474
+     - 315.4
+     - 66.5
+     - 1,023.9
+     - 28.1
+     - pass
+   * - vn_rs_nco
+     - 11,975
+     - 2,328
+     - 1,572
+     - 234.3
+     - 77.8
+     - 334.8
+     - 28.4
+     - pass
+   * - vn_rs_loop
+     - 2,898
+     - 334
+     - 359
+     - 3.5
+     - 60.4
+     - 226.7
+     - 15.4
+     - pass
+   * - vn_ted_pull
+     - 107,120
+     - 5,009
+     - 14,583
+     - 83.8
+     - 71.3
+     - 776.1
+     - 27.9
+     - pass
+   * - vn_rs_buffer
+     - 100,842
+     - 11,986
+     - 13,128
+     - 622.9
+     - 75.8
+     - 1,034.8
+     - 28.0
+     - pass
+   * - vn_ted
+     - 106,516
+     - 2,730
+     - 14,823
+     - 454.8
+     - 83.3
+     - 956.6
+     - 26.1
+     - pass
+   * - vn_bps_window (240 macros)
+     - 121,287
+     - 19,170
+     - 38,606
+     - 73.7
+     - 57.0
+     - 785.7
+     - 19.6
+     - pass
+   * - vn_adapt_grad_drain
+     - 143,401
+     - 54,785
+     - 17,264
+     - 849.5
+     - 46.6
+     - 1,129.1
+     - 22.1
+     - pass
+   * - vn_adapt_grad_mimo (13 macros)
+     - 268,814
+     - 16,994
+     - 41,605
+     - 138.4
+     - 66.5
+     - 818.0
+     - 25.5
+     - pass
 
-Under these constraints the following have not been laid out yet, so their hold at the fast
-corner against the new port delays and their reset timing are not checked:
+The layouts of vn_adapt_sched, vn_resampler (own logic) and vn_adapt_short (own logic) took a
+second run. vn_adapt_sched stopped in pin placement, because its 31,961 ports need a die edge of
+1,534 um where 5% utilization gave 1,052 um, and runs at 2%. vn_resampler stopped first on an
+escaped port name that the box-port script wrote without its closing space, then in pin
+placement (7,990 ports on a die edge of 326 um), and runs at 25%. vn_adapt_short's first run on
+the present RTL ended on a full disk.
 
-- vn_resampler (own logic), vn_farrow, vn_rs_nco, vn_rs_loop, vn_rs_buffer, vn_ted, vn_ted_pull,
-  vn_adapt_sched, vn_foe and vn_decide, whose RTL is being changed and which need a layout once
-  those changes are in. The adaptation units above were laid out on the present tree and need a
-  new layout if their files change. The files of vn_adapt_short and vn_adapt_grad have changed
-  since, with the registered read of the short loop's history, so their rows are of the earlier
-  RTL.
-- vn_adapt (own logic), whose 99,023 ports need a die of about 1.5 mm on a side.
-- vn_aaf, vn_bps_window, vn_mimo, vn_butterfly, vn_adapt_grad_drain, vn_adapt_grad_mimo and
-  vn_adapt_grad_bfly, for lack of time.
+Under these constraints the following have not been laid out, so their hold at the fast corner
+against the new port delays and their reset timing are not checked:
 
-vn_adapt_grad (own logic) missed hold by 4.0 ps at the slow and 4.2 ps at the fast corner in its
-first run, on wires from port to port that buffer removal had left bare. The row is of the second
-run, which keeps those buffers. The butterfly gradient engine of the short loop is a box of
+- vn_adapt (own logic). Its run was stopped by a full disk after the clock tree, where the slow
+  corner already missed setup by 2,684 ps at 18,004 endpoints. The worst path runs from the box
+  pin of the scheduler's butterfly target (a register in vn_adapt_sched) through the compare that
+  selects the long or the short loop's write to every bit of the butterfly write bus at the
+  unit's output, 6 levels and 50 buffers in 3,132 ps against the 450 ps that the two port delays
+  leave. It is a combinational path between two units, which the unit layout cannot close and
+  which a register on the select would (README, Known issues).
+- vn_mimo and vn_butterfly, which need about 17 GB of memory (vn_mimo took 37 minutes and 16.6
+  GB under the earlier constraints), never free while the other runs shared the machine.
+- vn_adapt_grad_bfly, whose RTL changed last, if its row is missing from the table above.
+
+vn_adapt_grad (own logic) missed hold by 4.0 ps at the slow and 4.2 ps at the fast corner in a
+first run of the round before, on wires from port to port that buffer removal had left bare. Its
+runs since keep those buffers. The butterfly gradient engine of the short loop is a box of
 vn_adapt_short and is laid out only at its default parameters, in vn_adapt_grad_bfly.
 
 Earlier constraints
