@@ -5190,19 +5190,32 @@ test that cuts a record short fails instead.
    * - Routed netlist equal to its RTL from reset, vn_adapt_err and vn_foe
      - no answer within 1,500 s (vn_adapt_err none within 3,088 s either), so not proved
      - ``make pnr-equiv-vn_adapt_err``, ``make pnr-equiv-vn_foe``
-   * - Routed netlist equal to its RTL from reset, units laid out under the present constraints
-       without black boxes (29 units)
+   * - Routed netlist equal to its RTL from reset, units laid out on the present RTL without
+       black boxes: vn_ctrl, vn_decide, vn_foe, vn_aaf, vn_farrow, vn_rs_nco, vn_rs_loop,
+       vn_rs_buffer, vn_ted, vn_bps_window, vn_adapt_seq, vn_adapt_sched, vn_adapt_hist,
+       vn_adapt_grad_drain and vn_adapt_grad_mimo (15 units)
+     - equivalent, 5 s to 361 s each
+     - ``make pnr-equiv-<unit>``
+   * - Routed netlist equal to its RTL from reset, vn_ted_pull
+     - no answer within 3,183 s (the budget), so not proved. A second run that let registers
+       without reset power up as chosen after reset, a weaker claim, ended on a full disk
+     - ``make pnr-equiv-vn_ted_pull``
+   * - Routed netlist equal to its RTL from reset, units laid out in the round before without
+       black boxes
      - 24 equivalent, 0 s to 61 s each. vn_adapt_cal_image gave no answer within 1,538 s and was
        stopped, and vn_adapt_err none within 600 s, so these two are not proved. vn_stats,
        vn_wdma and vn_bps_dist were not run
      - ``make pnr-equiv-<unit>``
-   * - Routed netlist equal to its RTL, the modules past 40,000 cells laid out whole under the
-       earlier constraints
-     - not run
-     - ``make pnr-equiv``
-   * - Routed netlist equal to its RTL, the units laid out with black boxes
-     - not run, and the target fails them: the routed netlist has ports in place of the boxes,
-       which the RTL lacks
+   * - Routed netlist equal to its RTL from reset, the own logic of units laid out with black
+       boxes, compared at the box pins: vn_eq_core, vn_ingest, vn_bps, vn_resampler and
+       vn_adapt_grad
+     - equivalent, 10 s to 842 s each. The boxes are proved in their own layouts. Two faults
+       planted in copies of the routed netlist of vn_bps as a deliberate test of the check (two
+       nets swapped at a box port, one register input inverted) were each found different
+     - ``make pnr-equiv-<unit>``
+   * - Routed netlist equal to its RTL, the own logic of vn_eq_mem_top, vn_eq_stream_top,
+       vn_adapt_cal and vn_adapt_short
+     - not run on the present layouts
      - ``make pnr-equiv-<unit>``
    * - Start from unknown state, memory and stream build
      - every control output known on all 72 clocks after reset, through 4 writes and 7 reads. A
@@ -5213,7 +5226,8 @@ test that cuts a record short fails instead.
        560 s). The ingest byte count is reported as not checked.
      - ``make gate-test-mem``, ``make gate-test-stream``
 
-The netlists of these runs were synthesized from the tree before the anti-alias filter, the
+The gate-level runs were not repeated, because the builds were not synthesized on the present
+RTL (Synthesis). The netlists of these runs were synthesized from the tree before the anti-alias filter, the
 resampler, the MIMO input and the adaptation engine's MIMO history widened to 13 bits, and before
 the sequencer's commit assertion changed (an assertion is not synthesized) and, for the memory
 build, before the port delays moved to a virtual clock.

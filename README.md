@@ -174,9 +174,9 @@ Each figure is described in the verification plan with the tree it was measured 
 | Acquisition within 100,000 symbols from center taps, 200 seeded draws | at least 196 of 200 | Not met. 18 of draws 0 to 39 with the held timing (16-QAM 12, 64-QAM 6), against 17 of the same 40 before it (16, 1), every case but one bit-exact with the model; 88 of 200 on the tree before the held timing | `make acquisition ACQ_CASES=40 ACQ_JOBS=4` |
 | Acquisition of the same draws by the double-precision twin | at least 196 of 200 | Not met: 122 of 200, on the tree before the held timing | `make acquisition-twin ACQ_CASES=200 ACQ_JOBS=2` |
 | Symbol count within one of samples divided by the true ratio, short held records at +172 to +220 ppm | every record | Met in both builds | `make test-pull_count-mem`, `make test-pull_count-stream` |
-| Setup slack, ASAP7 slow corner, 2,500 ps, synthesis estimate | 0 ps or more | Met by 65 ps in both builds on the tree before this release's RTL changes; not repeated | `make synth` |
-| Layout: routed, no DRC violation, no negative setup or hold slack at both corners | every unit | 37 units met under the present constraints; 18 units not laid out (verification plan, Layout) | `make pnr-<unit>` |
-| Routed netlist equal to its RTL | every laid-out unit | 24 proved; vn_adapt_cal_image and vn_adapt_err undecided | `make pnr-equiv-<unit>` |
+| Setup slack, ASAP7 slow corner, 2,500 ps, synthesis estimate | 0 ps or more | Every unit met (worst vn_foe 1.0 ps) before the short loop's registered read; the builds not synthesized (verification plan, Synthesis) | `make synth` |
+| Layout: routed, no DRC violation, no negative setup or hold slack at both corners | every unit | 51 of 55 units met under the present constraints, 24 of them on the present RTL; vn_adapt (own logic) missed setup, vn_mimo, vn_butterfly and vn_adapt_grad_bfly not laid out (verification plan, Layout) | `make pnr-<unit>` |
+| Routed netlist equal to its RTL | every laid-out unit | 20 of the 24 layouts of the present RTL proved, the boxed ones at their box pins; vn_ted_pull undecided; vn_adapt_cal_image and vn_adapt_err of the round before undecided (verification plan, Netlist checks) | `make pnr-equiv-<unit>` |
 | Fixed-point loss of the chain against the twin, steady state | at most 0.3 dB | at most 0.028 dB | `make noise-budget` |
 | Fixed-point loss of each unit against its share | within its share | Not met: the ingest gain stage 0.0202 dB against 0.02 dB | `make noise-budget` |
 | Loss of the phase-search distance quantization | at most 0.1 dB | at most 0.04 dB | `make test-model` |
@@ -184,7 +184,7 @@ Each figure is described in the verification plan with the tree it was measured 
 | Formal proofs | all pass | 19 of 19 on the tree before this release | `make formal` |
 | Line and branch coverage, cover points | 90%, every point hit or excluded | 97.9% of lines, 97.5% of branches, 71 of 71 on the tree before this release | `make coverage` |
 | Mutant table, 30 one-line faults | every row killed or proved equivalent, at most two waived | 27 killed, 2 equivalent, 1 waived | `make mutants` |
-| Synthesized netlist: `short_records` and the start from X | pass | pass in both builds on an earlier tree | `make gate` |
+| Synthesized netlist: `short_records` and the start from X | pass | pass in both builds on an earlier tree; not run on the present RTL, which has no build netlist | `make gate` |
 
 ## Known issues
 
@@ -204,8 +204,11 @@ One line each. The verification plan gives the figures and reasons in the sectio
 - The controller and stage 0 drop stale decisions with a 2-bit count of record starts and commits, which four commits within about 15 vectors would wrap.
 - The frequency unit's event fix relies on the adaptation engine's timing, which `foe_event_lag` asserts; a record tag on each event would not.
 - The commit-timing tests sweep exact clocks, so a one-clock shift of the pipeline could let them pass without reaching the fault.
-- `make synth` and `make gate` were not run on the present RTL. Synthesized alone, vn_adapt_short still shows netlist slack down to -182 ps in its sequencer, gradient products, blind error and mirror, which whole-netlist timing of the builds is expected to show too.
-- Units not laid out on the present RTL: the resampler and its submodules, vn_adapt_sched, vn_foe, vn_decide, vn_aaf, vn_bps_window, vn_mimo, vn_butterfly, the gradient engines and the own logic of vn_adapt.
+- The builds were not synthesized: synthesis of a build was stopped by the out-of-memory killer at 14.4 GB four times while layouts shared the 23 GB machine, so paths across unit borders have no timing and `make gate` has no netlist.
+- The timing of a netlist as a whole takes every net unbuffered, so each unit with a wide net fails it (vn_bps -25,500 ps on the window pointer's 484 loads) and it cannot decide the builds until their netlists carry buffer trees.
+- vn_adapt's own logic misses setup by 2,684 ps in its unit layout, on the combinational select from the scheduler's butterfly target to the butterfly write bus, which a register on the select would close.
+- vn_mimo and vn_butterfly (about 17 GB each) and vn_adapt_grad_bfly were not laid out under the present constraints.
+- The routed netlist of vn_ted_pull is not proved equal to its RTL (no answer within 3,183 s).
 - Hold repair fills the glue units with buffers (38,389 of 38,893 cells in vn_adapt_cal).
 - The ingest gain stage saturates at 12 bits and exceeds its noise share by 0.0002 dB.
 - The model's closed loops fall short of the twin by more than 0.3 dB (`test_loops.TwinTest`, an expected failure).
