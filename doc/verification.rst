@@ -4280,10 +4280,13 @@ form and was left as it is. The written netlists hold no buffer trees, so this t
 show what layout builds, and a negative figure from it does not by itself show a path that
 layout cannot close. Every unit that was laid out met setup at the slow corner (Layout).
 
-The core and both builds were not synthesized. Synthesis of ``vn_eq_core`` was stopped by the
-out-of-memory killer at 14.4 GB, and ``vn_eq_mem_top`` three times at 14.3 to 14.4 GB and once
-by hand, while layout runs shared the 23 GB of the machine. So the paths across unit borders
-have no timing, and the synthesis figures of the README for the builds are of the earlier
+Synthesis of ``vn_eq_core`` was stopped by the out-of-memory killer at 14.4 GB, and
+``vn_eq_mem_top`` twice at 14.3 to 14.4 GB and twice by a termination signal, while layout runs
+shared the 23 GB of the machine. Its fifth run finished with 4,255,505 cells at a peak of 16.2 GB.
+Its timing as a whole gave -1,072,140.5 ps at 125,907 endpoints, the worst on the unbuffered net
+from the reset synchronizer to 109,272 reset pins, and -3,443.6 ps on the short loop's history
+address, which that netlist predates. The core and the stream build were not synthesized. So the paths across unit borders
+have no usable timing, and the synthesis figures of the README for the builds are of the earlier
 constraints.
 
 Layout
@@ -4315,7 +4318,7 @@ line that the target prints, with every net routed and no router DRC violation. 
 counted among the cells. The rows of vn_ctrl, the own logic of vn_eq_core, vn_ingest, vn_bps,
 vn_resampler, vn_adapt_grad and vn_adapt_short, and of the resampler's submodules, vn_aaf,
 vn_bps_window, vn_adapt_seq, vn_adapt_sched, vn_adapt_hist, vn_adapt_grad_drain,
-vn_adapt_grad_mimo, vn_foe and vn_decide are of the present RTL. The other rows were measured in
+vn_adapt_grad_mimo, vn_adapt_grad_bfly, vn_foe and vn_decide are of the present RTL. The other rows were measured in
 the round before, on files that have not changed since. The packages have gained the HOLD bit of
 the block settings and the RAM wrapper an early read that these units leave off. The equivalence
 of the routed netlists with the RTL is listed under Netlist checks.
@@ -4791,6 +4794,15 @@ of the routed netlists with the RTL is listed under Netlist checks.
      - 818.0
      - 25.5
      - pass
+   * - vn_adapt_grad_bfly (28 macros)
+     - 402,694
+     - 31,449
+     - 61,257
+     - 233.2
+     - 64.0
+     - 837.2
+     - 21.2
+     - pass
 
 The layouts of vn_adapt_sched, vn_resampler (own logic) and vn_adapt_short (own logic) took a
 second run. vn_adapt_sched stopped in pin placement, because its 31,961 ports need a die edge of
@@ -4811,7 +4823,6 @@ against the new port delays and their reset timing are not checked:
   which a register on the select would (README, Known issues).
 - vn_mimo and vn_butterfly, which need about 17 GB of memory (vn_mimo took 37 minutes and 16.6
   GB under the earlier constraints), never free while the other runs shared the machine.
-- vn_adapt_grad_bfly, whose RTL changed last, if its row is missing from the table above.
 
 vn_adapt_grad (own logic) missed hold by 4.0 ps at the slow and 4.2 ps at the fast corner in a
 first run of the round before, on wires from port to port that buffer removal had left bare. Its

@@ -146,7 +146,7 @@ The test command, run by CI on a clean clone, is:
 make -j6 lint elab && make -j6 throughput test formal mutants coverage
 ```
 
-A run of `.ci/run` on a clean clone with an empty HOME took 30 minutes (1,817 s) on this 8-core machine when idle, on an earlier, shorter tree; the present tree has not had a complete timed run. The top-level models are compiled file by file at -O1, because at Verilator's default of
+A run of `.ci/run` on a clean clone with an empty HOME took 30 minutes (1,817 s) on this 8-core machine when idle, on an earlier, shorter tree; the present tree passed in 64 minutes (3,817 s) while layout and synthesis runs shared the machine. The top-level models are compiled file by file at -O1, because at Verilator's default of
 one grouped file per job and -Os each took about 25 minutes to compile.
 
 | Target | What it runs |
@@ -174,17 +174,17 @@ Each figure is described in the verification plan with the tree it was measured 
 | Acquisition within 100,000 symbols from center taps, 200 seeded draws | at least 196 of 200 | Not met. 18 of draws 0 to 39 with the held timing (16-QAM 12, 64-QAM 6), against 17 of the same 40 before it (16, 1), every case but one bit-exact with the model; 88 of 200 on the tree before the held timing | `make acquisition ACQ_CASES=40 ACQ_JOBS=4` |
 | Acquisition of the same draws by the double-precision twin | at least 196 of 200 | Not met: 122 of 200, on the tree before the held timing | `make acquisition-twin ACQ_CASES=200 ACQ_JOBS=2` |
 | Symbol count within one of samples divided by the true ratio, short held records at +172 to +220 ppm | every record | Met in both builds | `make test-pull_count-mem`, `make test-pull_count-stream` |
-| Setup slack, ASAP7 slow corner, 2,500 ps, synthesis estimate | 0 ps or more | Every unit met (worst vn_foe 1.0 ps) before the short loop's registered read; the builds not synthesized (verification plan, Synthesis) | `make synth` |
-| Layout: routed, no DRC violation, no negative setup or hold slack at both corners | every unit | 51 of 55 units met under the present constraints, 24 of them on the present RTL; vn_adapt (own logic) missed setup, vn_mimo, vn_butterfly and vn_adapt_grad_bfly not laid out (verification plan, Layout) | `make pnr-<unit>` |
-| Routed netlist equal to its RTL | every laid-out unit | 20 of the 24 layouts of the present RTL proved, the boxed ones at their box pins; vn_ted_pull undecided; vn_adapt_cal_image and vn_adapt_err of the round before undecided (verification plan, Netlist checks) | `make pnr-equiv-<unit>` |
+| Setup slack, ASAP7 slow corner, 2,500 ps, synthesis estimate | 0 ps or more | Every unit met (worst vn_foe 1.0 ps) before the short loop's registered read; the memory build misses on its timing as a whole, the other two not synthesized (verification plan, Synthesis) | `make synth` |
+| Layout: routed, no DRC violation, no negative setup or hold slack at both corners | every unit | 52 of 55 units met under the present constraints, 25 of them on the present RTL; vn_adapt (own logic) missed setup, vn_mimo and vn_butterfly not laid out (verification plan, Layout) | `make pnr-<unit>` |
+| Routed netlist equal to its RTL | every laid-out unit | 22 of the 25 layouts of the present RTL proved, the boxed ones at their box pins; vn_ted_pull undecided, vn_adapt_grad_bfly not run; vn_adapt_cal_image and vn_adapt_err of the round before undecided (verification plan, Netlist checks) | `make pnr-equiv-<unit>` |
 | Fixed-point loss of the chain against the twin, steady state | at most 0.3 dB | at most 0.028 dB | `make noise-budget` |
 | Fixed-point loss of each unit against its share | within its share | Not met: the ingest gain stage 0.0202 dB against 0.02 dB | `make noise-budget` |
 | Loss of the phase-search distance quantization | at most 0.1 dB | at most 0.04 dB | `make test-model` |
 | Closed loops of the model against the twin | at most 0.3 dB | Not met, an expected failure of `test_loops.TwinTest` | `make test-model` |
-| Formal proofs | all pass | 19 of 19 on the tree before this release | `make formal` |
-| Line and branch coverage, cover points | 90%, every point hit or excluded | 97.9% of lines, 97.5% of branches, 71 of 71 on the tree before this release | `make coverage` |
+| Formal proofs | all pass | 19 of 19 | `make formal` |
+| Line and branch coverage, cover points | 90%, every point hit or excluded | 98.1% of lines, 97.6% of branches; cover points as in the verification plan | `make coverage` |
 | Mutant table, 30 one-line faults | every row killed or proved equivalent, at most two waived | 27 killed, 2 equivalent, 1 waived | `make mutants` |
-| Synthesized netlist: `short_records` and the start from X | pass | pass in both builds on an earlier tree; not run on the present RTL, which has no build netlist | `make gate` |
+| Synthesized netlist: `short_records` and the start from X | pass | pass in both builds on an earlier tree; on the memory build before the short loop's registered read, `short_records` passes and the start from X fails on one readback (Known issues) | `make gate` |
 
 ## Known issues
 
@@ -204,10 +204,10 @@ One line each. The verification plan gives the figures and reasons in the sectio
 - The controller and stage 0 drop stale decisions with a 2-bit count of record starts and commits, which four commits within about 15 vectors would wrap.
 - The frequency unit's event fix relies on the adaptation engine's timing, which `foe_event_lag` asserts; a record tag on each event would not.
 - The commit-timing tests sweep exact clocks, so a one-clock shift of the pipeline could let them pass without reaching the fault.
-- The builds were not synthesized: synthesis of a build was stopped by the out-of-memory killer at 14.4 GB four times while layouts shared the 23 GB machine, so paths across unit borders have no timing and `make gate` has no netlist.
+- Only the memory build was synthesized (16.2 GB, after four runs stopped by the out-of-memory killer), on the tree before the short loop's registered read; the core and the stream build were not, so their border paths have no timing. On that netlist `short_records` passes at gate level, and the start from X fails on INT_ENABLE's readback (0x01ff07ff against the gate testbench's 0x00ff07ff, which lacks the ACQ_FAILED bit; not checked further). Its timing as a whole is -1,072,140 ps on the unbuffered reset net of 109,272 pins.
 - The timing of a netlist as a whole takes every net unbuffered, so each unit with a wide net fails it (vn_bps -25,500 ps on the window pointer's 484 loads) and it cannot decide the builds until their netlists carry buffer trees.
 - vn_adapt's own logic misses setup by 2,684 ps in its unit layout, on the combinational select from the scheduler's butterfly target to the butterfly write bus, which a register on the select would close.
-- vn_mimo and vn_butterfly (about 17 GB each) and vn_adapt_grad_bfly were not laid out under the present constraints.
+- vn_mimo and vn_butterfly (about 17 GB each) were not laid out under the present constraints.
 - The routed netlist of vn_ted_pull is not proved equal to its RTL (no answer within 3,183 s).
 - Hold repair fills the glue units with buffers (38,389 of 38,893 cells in vn_adapt_cal).
 - The ingest gain stage saturates at 12 bits and exceeds its noise share by 0.0002 dB.
