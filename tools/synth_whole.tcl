@@ -30,3 +30,8 @@ puts "== whole $top"
 report_worst_slack
 report_checks -path_count 5 -format end
 puts "== end $top"
+
+# every failing endpoint, and the full worst paths, for splitting the nets behind them
+set folder [file dirname $netlist]
+report_checks -path_count 1000000 -slack_max 0 -format end > $folder/whole_ends.txt
+report_checks -path_count 20000 -slack_max 0 > $folder/whole_paths.txt
