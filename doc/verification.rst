@@ -5237,8 +5237,11 @@ test that cuts a record short fails instead.
        560 s). The ingest byte count is reported as not checked.
      - ``make gate-test-mem``, ``make gate-test-stream``
 
-The gate-level runs were not repeated, because the builds were not synthesized on the present
-RTL (Synthesis). The netlists of these runs were synthesized from the tree before the anti-alias filter, the
+On the memory build synthesized before the short loop's registered read (Synthesis),
+``short_records`` passed at gate level in 551 s with 12 records and no mismatch, and the start
+from X failed on the readback of INT_ENABLE (0x01ff07ff against the 0x00ff07ff of the gate
+testbench, which lacks the ACQ_FAILED bit). The stream build was not run. The rows above are of
+the earlier runs. The netlists of these runs were synthesized from the tree before the anti-alias filter, the
 resampler, the MIMO input and the adaptation engine's MIMO history widened to 13 bits, and before
 the sequencer's commit assertion changed (an assertion is not synthesized) and, for the memory
 build, before the port delays moved to a virtual clock.
