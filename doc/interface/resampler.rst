@@ -136,9 +136,10 @@ input position
 
 ``p_j = P_n + k * s_n``, with ``P_{n+1} = P_n + 8 * s_n``
 
-exactly, in units of 2**-28 samples, and the NCO accumulates without rounding. A held record
-(see Closed timing loop) starts half a symbol in, ``P_0 = step``. Every other record starts with ``P_0 = 0``,
-and its output sample 0 sits on input sample 0. Output sample j is valid when
+exactly, in units of 2**-28 samples, and the NCO accumulates without rounding. A record whose
+copy of vector 0 has ``timing_closed`` set (see Closed timing loop) starts half a symbol in,
+``P_0 = step``. Every other record starts with ``P_0 = 0``, and its output sample 0 sits on input
+sample 0. Output sample j is valid when
 ``floor(p_j) < N``. With the loop open this is ``p_j = j * step``, and a record yields
 ``ceil(N / step)`` valid output samples (``ceil(N * 2**28 / ratio)``).
 
@@ -187,7 +188,8 @@ Data vector n of a record (the record vector index, 0 for the first) holds outpu
 8n + 7 in ``samp[k][0]`` to ``samp[k][7]``, 13 bits each, with the LSB of the input samples. The
 record's data vectors run from vector 0 up to the last vector with at least one valid sample. A
 record without a valid output sample has exactly one data vector, with ``nvalid`` = 0. Such a
-record is an empty one (N = 0) or a held record of at most ``floor(step)`` samples.
+record is an empty one (N = 0) or one that starts half a symbol in and has at most
+``floor(step)`` samples.
 
 .. list-table:: Sideband of the vectors of one record
    :header-rows: 1
@@ -314,14 +316,14 @@ vectors are summed in sub-blocks. The rotation between sub-blocks a lag apart gi
 offset as a rate, the sub-block sums turned back by that rate give a reference matrix for vector
 0, and the integrator is loaded with the step that cancels the rate. From the handover vector on,
 a second-order loop steers the phase of the smoothed matrix against the reference toward a
-target. A record is held when ``timing_hold`` and ``timing_closed`` are both set in the copy of
-vector 0, and the two kinds of record run different pull-ins. In a held record a provisional rate
-from the first sub-blocks corrects the step from vector v_p on, well before the pull-in ends, the
-rate of the whole pull-in is the provisional rate plus a residual rate measured after v_p, and the
-target is held at the phase of the handover vector, so the timing stays where the pull-in left
-it. In every other record the rate is measured over the whole pull-in, nothing is corrected
-before the handover, and the target walks from the phase predicted at the handover to
-``timing_target``.
+target. A record whose copy of vector 0 has ``timing_closed`` set starts half a symbol in, and a
+provisional rate from its first sub-blocks corrects the step from vector v_p on, well before the
+pull-in ends. The rate of the whole pull-in is the provisional rate plus a residual rate measured
+after v_p. ``timing_hold`` then selects the target. In a held record the target stays at the
+phase of the handover vector, so the timing stays where the pull-in left it. Otherwise the target
+walks from that phase to ``timing_target``. A record whose loop is open at vector 0 starts on
+input sample 0, and its rate is measured over the whole pull-in with nothing corrected before
+the handover.
 
 All arithmetic is on integers with exact intermediate results. ``floor`` of a division by a power
 of two is an arithmetic right shift, and ``rnd(v) = floor(v + 0.5)``.
@@ -346,7 +348,8 @@ record, so a commit changes them only for the next record and never restarts the
    * - ``timing_closed``
      - none
      - each vector
-     - Loop closed.
+     - Loop closed. Set in the copy of vector 0, the record starts half a symbol in and its
+       pull-in corrects the step with a provisional rate.
    * - ``timing_kp_shift``, ``timing_ki_shift``
      - kp, ki
      - each vector
@@ -382,13 +385,13 @@ record, so a commit changes them only for the next record and never restarts the
    * - ``timing_hold``
      - none
      - vector 0
-     - With ``timing_closed`` also set in the copy of vector 0, a held record: provisional and
-       residual rates, target held at the phase of the handover vector, and output sample 0 half
-       a symbol in. Otherwise the pull-in has no provisional rate and the target walks.
+     - With ``timing_closed`` also set in the copy of vector 0, a held record, whose target is
+       held at the phase of the handover vector. Otherwise the target walks to ``timing_target``.
    * - ``timing_target``
      - none
      - vector 0
-     - Final target phase, a full turn (one symbol) being 2**16. Not used in a held record.
+     - Final sampling phase after input sample 0, a full turn (one symbol) being 2**16. Not used
+       in a held record.
    * - ``timing_ramp_shift``
      - q
      - vector 0
@@ -397,11 +400,11 @@ record, so a commit changes them only for the next record and never restarts the
 
 A commit is rejected (REJ_TIMING_PULL) when g is 0 or not below B, or B is above 12.
 
-Every held record starts on its own
-half-sample grid and holds the timing where its own pull-in found it. A record that keeps or loads coefficients (``COEF_KEEP``,
-``COEF_LOAD``) therefore does not return to the sampling phase at which those coefficients were
-adapted, and no step to a stored tone reference is made at the handover. Such records should
-clear ``timing_hold``, which keeps the walk to ``timing_target``.
+A held record holds the timing where its own pull-in found it. A record that keeps or loads
+coefficients (``COEF_KEEP``, ``COEF_LOAD``) therefore does not return to the sampling phase at
+which those coefficients were adapted, and no step to a stored tone reference is made at the
+handover. Such records should clear ``timing_hold``, so that the target walks to
+``timing_target``.
 
 Tones
 ^^^^^
@@ -484,15 +487,15 @@ Pull-in
 #. Sub-block sums. For b = 0 to B - 1, ``Z_b,e`` is the sum of ``T_e(n)`` over the vectors
    n = ``b * 2**u`` to ``(b + 1) * 2**u - 1``, and ``Zn_b`` is ``norm16`` of the ten entries of
    ``Z_b``. Every sub-block takes its own shift, so the sub-blocks weigh alike in what follows.
-#. Provisional rate. In a record that is not held, ``r_a = 0``, ``b_q = 0`` in the step below and
-   every sub-block counts as lying before v_p, so no provisional correction acts, r is the lag
-   sum over b = g to B - 1 and the handover predicts ``Pr = r * (h - 2**k)``. In a held record,
-   with ``a = ceil(g / 2)``, once sub-block a is complete,
+#. Provisional rate. In a record whose loop is open at vector 0, ``r_a = 0``, ``b_q = 0`` in the
+   step below and every sub-block counts as lying before v_p, so no provisional correction acts,
+   r is the lag sum over b = g to B - 1 and the handover predicts ``Pr = r * (h - 2**k)``. In a
+   record closed at vector 0, with ``a = ceil(g / 2)``, once sub-block a is complete,
    ``La = sum over e of w_e * Zn_a,e * conj(Zn_0,e)``, ``rho_a = atan(norm16(La.re, La.im))``, or
    0 when ``timing_pull_enable`` is clear, and ``r_a = floor(rho_a * Qa / 2**u)``. ``rho_a`` is the
    rotation over ``a * 2**u`` vectors, and ``r_a`` is in units of 2**-32 turn per vector. The
    provisional rate corrects the step from vector ``v_p = (a + 1) * 2**u + 64`` on (see Handover).
-#. Residual rate. In a held record, sub-block ``b_q = a + 1 + ceil(64 / 2**u)`` is the
+#. Residual rate. In a record closed at vector 0, sub-block ``b_q = a + 1 + ceil(64 / 2**u)`` is the
    first that starts at or after v_p.
    ``L2 = sum over b = b_q + g to B - 1 of sum over e of w_e * Zn_b,e * conj(Zn_(b-g),e)``,
    ``rho2 = atan(norm16(L2.re, L2.im))``, or 0 when ``timing_pull_enable`` is clear, and
@@ -614,9 +617,13 @@ Tracking
 #. Phase. For n >= h, ``V(n) = sum over e of w_e * Mn_e(n-1) * conj(R_e)`` and
    ``now(n) = atan(norm16(V(n).re, V(n).im))``. Note that vector n is measured on the smoothed
    matrix before its own tones enter it.
-#. Target. In a held record ``G(n) = G(h)`` for every n >= h. In every other record G holds ``G(h)`` up to vector h + 15, and for n >= h + 16
-   ``G(n) = G(n-1) + min(max(F - G(n-1), -2**(32-q)), 2**(32-q))`` with
-   ``F = timing_target * 2**16``. When ``timing_ramp_shift`` is 0, q is the smallest integer
+#. Target. In a held record ``G(n) = G(h)`` for every n >= h. In every other record G holds
+   ``G(h)`` up to vector h + 15, and for n >= h + 16
+   ``G(n) = G(n-1) + min(max(F - G(n-1), -2**(32-q)), 2**(32-q))``. F is the phase of a sampling
+   point ``timing_target / 2**16`` symbol after input sample 0, measured against a reference taken
+   from the start of the record: ``F = timing_target * 2**16 - 2**31`` in a record closed at
+   vector 0, which starts half a symbol in, and ``F = timing_target * 2**16`` in one that starts
+   on input sample 0. When ``timing_ramp_shift`` is 0, q is the smallest integer
    from 1 to 31 with ``C0 * 2**q >= 2 * step``, or 31 when there is none, where C0 is the clamp
    of the copy of vector 0. This walks the target by an eighth of the drift that the clamp can
    take out.
@@ -729,16 +736,17 @@ twice the tracking range. A tone of any strength keeps its resolution through th
 because every sum is normalized before it is multiplied, so the weakest usable tone is set by
 noise.
 
-The step is not corrected before vector v_p, so at a relative offset d the timing drifts by
-``-4 * d * v_p`` symbols against the start of the record. From v_p the provisional correction
-takes out its estimate d_a of the offset, and up to vector h + 32, where the handover's correction
-reaches the NCO, the timing drifts by a further ``-4 * (d - d_a) * (h + 32 - v_p)`` symbols. The
-loop of a held record then holds the timing at the phase measured at the handover. That
-phase is taken on the smoothed matrix, about 2**k vectors behind vector h, and the loop takes out
-the drift of the vectors after it together with the error of the integrator's start value.
+In a record closed at vector 0 the step is not corrected before vector v_p, so at a relative
+offset d the timing drifts by ``-4 * d * v_p`` symbols against the start of the record. From v_p
+the provisional correction takes out its estimate d_a of the offset, and up to vector h + 32,
+where the handover's correction reaches the NCO, the timing drifts by a further
+``-4 * (d - d_a) * (h + 32 - v_p)`` symbols. The loop of a held record then holds the timing at
+the phase measured at the handover. That phase is taken on the smoothed matrix, about 2**k
+vectors behind vector h, and the loop takes out the drift of the vectors after it together with
+the error of the integrator's start value.
 
-A held record starts half a symbol in, so the count invariant (symbols out equal the samples in
-divided by the record's true ratio, within one) holds on a record of any length while
+The record starts half a symbol in, so the count invariant (symbols out equal the samples in
+divided by the record's true ratio, within one) holds on a held record of any length while
 
 ``|4 * d * v_p + 4 * (d - d_a) * (h + 32 - v_p)| < 1/2``
 
@@ -753,19 +761,20 @@ of the provisional rate, a single product of sub-blocks a and 0, has not been me
 strength and noise in the block. The twin's runs of the held timing on acquisition draws are
 described in the verification plan (Held timing and the attempt budget).
 
-In a record that is not held the loop corrects nothing before vector h + 32, so the timing first
-drifts by ``-4 * d * (h + 32)`` symbols, and the record starts on input sample 0. The count holds
-while the timing lies between 0 and 1 symbol at the end of the record. The target walks from the
-predicted phase, which lies within a quarter turn of the true one, so that the walk ends on the
-intended symbol, while the error of the rate r stays below ``1 / (4 * (h - 2**k))`` turn per
-vector (3.3e-4 turn, or 81 ppm of clock offset, with the reset values). At negative offsets the
-drift is positive and below one symbol while ``4 * |d| * (h + 32) < 1`` (290 ppm with the reset
-values), so the count holds on every record. At positive offsets the walk takes the timing back
-at ``2**-q`` turn per vector, and the count holds, with margin for the lag of the loop behind the
-walk, on records of at least ``(h + 32) * (1 + 4 * d * 2**q)`` data vectors. With the reset
-values at 2 samples per symbol and the largest clamp (q = 14) that is 13,306 vectors, or 53,200
-symbols, at +220 ppm. Shorter records at positive offsets can end with a count that is off by
-more than one.
+A record closed at vector 0 with ``timing_hold`` clear reaches the handover in the same way, and
+its target then walks from ``G(h)`` to F at ``2**-q`` turn per vector. The count holds while the
+timing lies between 0 and 1 symbol after input sample 0. Within the bound above, ``G(h)`` lies
+within half a turn of the start, as does F, so the walk between them keeps the timing in that
+interval, and the count holds on a record of any length, with margin for the lag of the loop
+behind the walk. This needs the whole turns of ``G(h)``, taken from the prediction, which is right
+while ``Pr`` lies within half a turn of the phase measured at the handover. The walk ends on the
+sampling point ``timing_target / 2**16`` symbol after input sample 0. A target near 0 or a whole
+symbol leaves no margin for the jitter of the loop at the end of the record, and the count can
+then be off by a little more than one.
+
+A record whose loop is open at vector 0 starts on input sample 0. While the loop stays open, its
+count is that of the programmed ratio (Sample positions), and a commit that closes the loop
+later in the record comes with no bound on the count.
 
 Registers
 ^^^^^^^^^
