@@ -19,11 +19,11 @@ def valid_outputs(count, step, start=0):
 
 
 def start_position(step, blk_sets, commit_vidx=()):
-    # a held record, loop closed and target held from vector 0 on, starts half a symbol in
+    # a record closed at vector 0 starts half a symbol in
     if not blk_sets:
         return 0
     first = dict(vn_config.BLK_DEFAULTS, **settings_of(blk_sets, commit_vidx, 0))
-    return step if first["timing_hold"] and first["timing_closed"] else 0
+    return step if first["timing_closed"] else 0
 
 
 def interpolate(samples, positions):
@@ -193,9 +193,11 @@ class PullIn:
         self.lag = int(first["timing_pull_lag"])
         self.smooth_shift = int(first["timing_smooth_shift"])
         self.enable = int(first["timing_pull_enable"])
+        self.closed = int(first["timing_closed"])
         self.hold = int(first["timing_hold"] and first["timing_closed"])
         self.weights = WEIGHTS[:4] + (0,) * 6 if first["timing_diagonal"] else WEIGHTS
-        self.final = int(first["timing_target"]) << 16
+        # the walk's end against a reference taken half a symbol in, when the record starts there
+        self.final = (int(first["timing_target"]) << 16) - (self.closed << 31)
         ramp_shift = int(first["timing_ramp_shift"])
         if ramp_shift == 0:
             clamp = int(first["timing_clamp"])
@@ -205,11 +207,10 @@ class PullIn:
         self.handover = self.pull + HANDOVER
 
         # provisional rate from sub-blocks a and 0, acting from vector v_p, and the first
-        # sub-block of the residual rate. A record that is not held (HOLD clear or the loop open at
-        # vector 0) takes the rate from the lag sum over the whole pull-in, and every sub-block
-        # lies before v_p.
+        # sub-block of the residual rate. A record whose loop is open at vector 0 takes the rate
+        # from the lag sum over the whole pull-in, and every sub-block lies before v_p.
         self.lag_a = (self.lag + 1) >> 1
-        if self.hold:
+        if self.closed:
             self.provisional_start = ((self.lag_a + 1) << self.sub_log2) + PROVISIONAL_DELAY
             self.residual_first = self.lag_a + 1 + -(-PROVISIONAL_DELAY >> self.sub_log2)
         else:
@@ -273,7 +274,7 @@ class PullIn:
                 if (n + 1) % (1 << self.sub_log2) == 0:
                     self.sums.append(norm16(self.block))
                     self.block = np.zeros(20, dtype=np.int64)
-                    if self.hold and len(self.sums) == self.lag_a + 1:
+                    if self.closed and len(self.sums) == self.lag_a + 1:
                         self.form_provisional()
                 if n + 1 == self.pull:
                     self.form_reference()
