@@ -105,8 +105,8 @@ module vn_resampler
   logic                  loop_push;
   logic [   RATIO_W-1:0] loop_step;
   logic [   RATIO_W+1:0] loop_step7;
-  logic                  held_start;
-  logic                  hold_q;
+  logic                  start_closed;
+  logic                  start_closed_q;
 
   assign start_clamp = blk_act_i.timing_closed ? blk_act_i.timing_clamp : '0;
 
@@ -119,7 +119,7 @@ module vn_resampler
       .start_i      (rec_start_i && !clear_i),
       .ratio_i      (rec_cfg_i.ratio),
       .start_clamp_i(start_clamp),
-      .hold_i       (held_start),
+      .half_i       (start_closed),
       .advance_i    (nco_advance),
       .loop_push_i  (loop_push),
       .loop_step_i  (loop_step),
@@ -167,35 +167,35 @@ module vn_resampler
   assign commit_block = (vidx_q & ((VIDX_W'(1) << block_log2_i) - VIDX_W'(1))) == '0;
   assign commit_place = issue_data && commit_req_i && !commit_hold_q && commit_block;
 
-  // held record by the copy of vector 0, the pending set when it carries the marker
-  assign held_start = (commit_req_i && !commit_hold_q) ?
-      blk_pend_i.timing_hold && blk_pend_i.timing_closed :
-      blk_act_i.timing_hold && blk_act_i.timing_closed;
+  // loop closed in the copy of vector 0, the pending set when it carries the marker
+  assign start_closed = (commit_req_i && !commit_hold_q) ?
+      blk_pend_i.timing_closed :
+      blk_act_i.timing_closed;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q      <= REC_IDLE;
-      flush_left_q <= '0;
-      vidx_q       <= '0;
-      issued_q     <= 1'b0;
-      hold_q       <= 1'b0;
+      state_q        <= REC_IDLE;
+      flush_left_q   <= '0;
+      vidx_q         <= '0;
+      issued_q       <= 1'b0;
+      start_closed_q <= 1'b0;
     end else if (clear_i) begin
-      state_q      <= REC_IDLE;
-      flush_left_q <= '0;
-      vidx_q       <= '0;
-      issued_q     <= 1'b0;
-      hold_q       <= 1'b0;
+      state_q        <= REC_IDLE;
+      flush_left_q   <= '0;
+      vidx_q         <= '0;
+      issued_q       <= 1'b0;
+      start_closed_q <= 1'b0;
     end else if (rec_start_i) begin
-      state_q      <= REC_DATA;
-      flush_left_q <= '0;
-      vidx_q       <= '0;
-      issued_q     <= 1'b0;
+      state_q        <= REC_DATA;
+      flush_left_q   <= '0;
+      vidx_q         <= '0;
+      issued_q       <= 1'b0;
     end else begin
       issued_q <= issue_data || issue_flush;
       if (issue_data) begin
         vidx_q <= vidx_q + VIDX_W'(1);
         if (vidx_q == '0) begin
-          hold_q <= held_start;
+          start_closed_q <= start_closed;
         end
         if (last) begin
           state_q      <= REC_FLUSH;
@@ -557,7 +557,7 @@ module vn_resampler
       .blk_pend_i   (blk_pend_i),
       .blk_act_i    (blk_act_i),
       .step_rec_i   (step_rec),
-      .hold_i       (hold_q),
+      .closed_i     (start_closed_q),
       .tones_i      (tones_o),
       .used_i       (tones_used),
       .valid_o      (pull_valid),
@@ -650,6 +650,6 @@ module vn_resampler
   `VN_COVER(rs_cover_err, vec_o.valid && vec_o.side.err)
   `VN_COVER(rs_cover_half_rate, half_rate && issue_data)
   `VN_COVER(rs_cover_commit_sor, vec_o.valid && vec_o.side.commit && vec_o.side.sor)
-  `VN_COVER(rs_cover_held_start, issue_data && skip != '0)
+  `VN_COVER(rs_cover_half_start, issue_data && skip != '0)
 
 endmodule

@@ -15,7 +15,7 @@ module vn_rs_nco
     input logic               start_i,
     input logic [RATIO_W-1:0] ratio_i,
     input logic [       15:0] start_clamp_i,
-    input logic               hold_i,
+    input logic               half_i,
     input logic               advance_i,
 
     input logic               loop_push_i,
@@ -170,13 +170,13 @@ module vn_rs_nco
   assign step_next  = from_loop ? queue_step : step_rec_q;
   assign step7_next = from_loop ? queue_step7 : step7_rec_q;
 
-  // a held record starts one output sample in, with its own first vector
-  logic [POS_W-1:0] held_end;
+  // a record closed at vector 0 starts one output sample in, with its own first vector
+  logic [POS_W-1:0] half_end;
   logic first_q;
-  logic held_first;
-  logic [RATIO_FRAC-1:0] held_phase_q, held_phase_next_q;
-  logic [5:0] held_stride_q, held_need_q;
-  logic [2:0] held_skip_q;
+  logic half_first;
+  logic [RATIO_FRAC-1:0] half_phase_q, half_phase_next_q;
+  logic [5:0] half_stride_q, half_need_q;
+  logic [2:0] half_skip_q;
   logic [RATIO_FRAC-1:0] phase_next;
 
   assign start_end  = POS_W'(step_rec_q) << 3;
@@ -184,9 +184,9 @@ module vn_rs_nco
   assign next_end   = POS_W'(phase_next) + (POS_W'(step_next) << 3);
   assign next_last  = 6'((POS_W'(phase_next) + POS_W'(step7_next)) >> RATIO_FRAC);
 
-  assign held_end   = start_end + POS_W'(step_rec_q);
-  assign held_first = first_q && hold_i;
-  assign phase_next = held_first ? held_phase_next_q : phase_next_q;
+  assign half_end   = start_end + POS_W'(step_rec_q);
+  assign half_first = first_q && half_i;
+  assign phase_next = half_first ? half_phase_next_q : phase_next_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -197,11 +197,11 @@ module vn_rs_nco
       step_q            <= '0;
       count_q           <= '0;
       first_q           <= 1'b0;
-      held_phase_q      <= '0;
-      held_phase_next_q <= '0;
-      held_stride_q     <= '0;
-      held_need_q       <= '0;
-      held_skip_q       <= '0;
+      half_phase_q      <= '0;
+      half_phase_next_q <= '0;
+      half_stride_q     <= '0;
+      half_need_q       <= '0;
+      half_skip_q       <= '0;
     end else if (init_q == INIT_MULTIPLE) begin
       phase_q           <= '0;
       phase_next_q      <= start_end[RATIO_FRAC-1:0];
@@ -210,11 +210,11 @@ module vn_rs_nco
       step_q            <= step_rec_q;
       count_q           <= '0;
       first_q           <= 1'b1;
-      held_phase_q      <= step_rec_q[RATIO_FRAC-1:0];
-      held_phase_next_q <= held_end[RATIO_FRAC-1:0];
-      held_stride_q     <= held_end[RATIO_FRAC+:6];
-      held_need_q       <= need_of(held_end[RATIO_FRAC+:6], start_end[RATIO_FRAC+:6]);
-      held_skip_q       <= step_rec_q[RATIO_FRAC+:3];
+      half_phase_q      <= step_rec_q[RATIO_FRAC-1:0];
+      half_phase_next_q <= half_end[RATIO_FRAC-1:0];
+      half_stride_q     <= half_end[RATIO_FRAC+:6];
+      half_need_q       <= need_of(half_end[RATIO_FRAC+:6], start_end[RATIO_FRAC+:6]);
+      half_skip_q       <= step_rec_q[RATIO_FRAC+:3];
     end else if (advance_i) begin
       phase_q      <= phase_next;
       phase_next_q <= next_end[RATIO_FRAC-1:0];
@@ -229,10 +229,10 @@ module vn_rs_nco
   end
 
   assign step_o   = step_q;
-  assign phase_o  = held_first ? held_phase_q : phase_q;
-  assign stride_o = held_first ? held_stride_q : stride_q;
-  assign need_o   = held_first ? held_need_q : need_q;
-  assign skip_o   = held_first ? held_skip_q : '0;
+  assign phase_o  = half_first ? half_phase_q : phase_q;
+  assign stride_o = half_first ? half_stride_q : stride_q;
+  assign need_o   = half_first ? half_need_q : need_q;
+  assign skip_o   = half_first ? half_skip_q : '0;
 
   // checks
   `VN_ASSERT(rs_nco_advance_ready, advance_i |-> ready_o)
@@ -244,8 +244,8 @@ module vn_rs_nco
   `VN_ASSERT(rs_nco_stride_min, ready_o |-> stride_o >= s_min_o)
   `VN_ASSERT(rs_nco_need_range, ready_o |-> need_q <= 6'd33 && need_q > stride_q)
   `VN_ASSERT(
-      rs_nco_held_range,
-      ready_o && first_q |-> held_stride_q >= 6'd5 && held_stride_q <= 6'd36 && held_need_q <= 6'd37 && held_need_q > held_stride_q && held_skip_q <= 3'd4)
-  `VN_ASSERT(rs_nco_held_skip, ready_o && first_q |-> held_stride_q >= 6'(held_skip_q) + 6'd4)
+      rs_nco_half_range,
+      ready_o && first_q |-> half_stride_q >= 6'd5 && half_stride_q <= 6'd36 && half_need_q <= 6'd37 && half_need_q > half_stride_q && half_skip_q <= 3'd4)
+  `VN_ASSERT(rs_nco_half_skip, ready_o && first_q |-> half_stride_q >= 6'(half_skip_q) + 6'd4)
 
 endmodule

@@ -18,6 +18,7 @@ package vn_rs_pkg;
     logic [3:0]  smooth;
     logic        diagonal;
     logic [15:0] target;
+    logic        closed;
     logic        hold;
     logic [15:0] clamp;
   } vn_rs_pull_cfg_t;

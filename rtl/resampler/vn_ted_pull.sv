@@ -17,7 +17,7 @@ module vn_ted_pull
     input vn_blk_cfg_t               blk_act_i,
     // verilator lint_on UNUSEDSIGNAL
     input logic        [RATIO_W-1:0] step_rec_i,
-    input logic                      hold_i,
+    input logic                      closed_i,
 
     input vn_rs_tones_t tones_i,
     input logic         used_i,
@@ -110,6 +110,7 @@ module vn_ted_pull
           blk_pend_i.timing_smooth_shift,
           blk_pend_i.timing_diagonal,
           blk_pend_i.timing_target,
+          blk_pend_i.timing_closed,
           blk_pend_i.timing_hold && blk_pend_i.timing_closed,
           blk_pend_i.timing_clamp
       };
@@ -123,6 +124,7 @@ module vn_ted_pull
           blk_act_i.timing_smooth_shift,
           blk_act_i.timing_diagonal,
           blk_act_i.timing_target,
+          blk_act_i.timing_closed,
           blk_act_i.timing_hold && blk_act_i.timing_closed,
           blk_act_i.timing_clamp
       };
@@ -153,15 +155,15 @@ module vn_ted_pull
   assign first_block = 3'((5'(copy.lag) + 5'd1) >> 1);
   assign provisional_base = (index_t'(first_block) + index_t'(1)) << copy.sub_log2;
 
-  // without HOLD every sub-block lies before the split and the lag sum starts at g, as in the
-  // former pull-in
+  // with the loop open at vector 0 every sub-block lies before the split and the lag sum starts
+  // at g
   always_comb begin
     block_t edge_blocks, split_block;
     edge_blocks = (copy.sub_log2 >= 4'd6) ? block_t'(1) : block_t'(7'd64 >> copy.sub_log2);
     split_block = block_t'(first_block) + block_t'(1) + edge_blocks;
-    post_block = copy.hold ? split_block : '1;
-    pre_blocks = !copy.hold ? '1 : (copy.sub_log2 > 4'd6) ? split_block - block_t'(1) : split_block;
-    residual_block = (copy.hold ? split_block : '0) + block_t'(copy.lag);
+    post_block = copy.closed ? split_block : '1;
+    pre_blocks = !copy.closed ? '1 : (copy.sub_log2 > 4'd6) ? split_block - block_t'(1) : split_block;
+    residual_block = (copy.closed ? split_block : '0) + block_t'(copy.lag);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -203,7 +205,7 @@ module vn_ted_pull
       handover_q <= pull_d + index_t'(HANDOVER);
       track_q <= pull_d + index_t'(HANDOVER + HOLD);
       provisional_vector_q <= provisional_base + index_t'(PROVISIONAL);
-      provisional_start_q <= copy.hold ? provisional_base + index_t'(PROVISIONAL - DELAY) : '1;
+      provisional_start_q <= copy.closed ? provisional_base + index_t'(PROVISIONAL - DELAY) : '1;
       first_block_q <= first_block;
       post_block_q <= post_block;
       pre_blocks_q <= pre_blocks;
@@ -569,8 +571,8 @@ module vn_ted_pull
   logic signed [RATIO_W:0] rate_sum;
 
   assign first_ready    = atan_valid && atan_first_q[ATAN_LATENCY-1];
-  // the provisional rate is 0 without HOLD
-  assign rate_phase     = (cfg_q.enable && (cfg_q.hold || !first_ready)) ? atan_phase : '0;
+  // the provisional rate is 0 with the loop open at vector 0
+  assign rate_phase     = (cfg_q.enable && (cfg_q.closed || !first_ready)) ? atan_phase : '0;
   assign residual_ready = atan_valid && atan_rate_q[ATAN_LATENCY-1];
   assign rate_sum       = (RATIO_W + 1)'(rate_first_q) + (RATIO_W + 1)'(rate_residual_q);
 
@@ -956,6 +958,7 @@ module vn_ted_pull
       .ramp_i    (copy_ramp),
       .clamp_i   (cfg_q.clamp),
       .final_i   (cfg_q.target),
+      .closed_i  (cfg_q.closed),
       .hold_i    (cfg_q.hold),
       .step_rec_i(step_rec_i),
       .predict_i (predict_q),
@@ -987,7 +990,7 @@ module vn_ted_pull
   `VN_ASSERT(pull_provisional_ready,
              tag_out.valid && tag_out.mode == LOOP_PROVISIONAL |-> provisional_ready_q)
   `VN_ASSERT(pull_load_ready, hand_event |-> load_ready_q && predict_ready_q)
-  `VN_ASSERT(pull_hold_copy, event_used && !tones_i.sor |-> cfg_q.hold == hold_i)
+  `VN_ASSERT(pull_closed_copy, event_used && !tones_i.sor |-> cfg_q.closed == closed_i)
   `VN_ASSERT(pull_first_before_residual, residual_valid_q |-> first_done_q)
   `VN_ASSERT(pull_predict_pair, predict_valid == predict_first_valid)
   `VN_ASSERT(pull_first_alone, sum_first |-> !rate_start_q)

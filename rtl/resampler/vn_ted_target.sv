@@ -14,6 +14,7 @@ module vn_ted_target
     input logic        [        4:0] ramp_i,
     input logic        [       15:0] clamp_i,
     input logic        [       15:0] final_i,
+    input logic                      closed_i,
     input logic                      hold_i,
     input logic        [RATIO_W-1:0] step_rec_i,
     input logic signed [       23:0] predict_i,
@@ -69,7 +70,10 @@ module vn_ted_target
   target_t place_now, distance_now;
   target_t up_place_d, down_place_d, up_distance_d, down_distance_d;
 
-  assign final_place = target_t'({final_i, 16'd0});
+  // a record closed at vector 0 is measured from half a symbol in, which puts its end half a
+  // turn lower
+  assign final_place = closed_i ? target_t'($signed({~final_i[15], final_i[14:0], 16'd0})) :
+                                  target_t'({final_i, 16'd0});
   assign ramp_step   = target_t'(1) << (6'd32 - 6'(ramp_q));
 
   always_comb begin
