@@ -670,27 +670,34 @@ the simulator, and the others under Verilator.
        close the timing loop (``timing_kp_shift`` 10, ``timing_ki_shift`` 16) against a sample
        clock offset by plus and minus 200 ppm with the largest clamp and by 50 ppm with a clamp of
        16,384 at 2 samples per symbol, and by plus and minus 100 ppm at 3.3 samples per symbol. The
-       loop records hold the target at their reset values, except two that walk it (HOLD clear),
-       and two more take sub-blocks of 128 vectors, one of which holds v_p, and 8 sub-blocks, where
-       the rate is the provisional one alone. Four held records of 0 to 3 samples cover records
-       without a valid output sample. The model must track each offset to within half of it over
-       the last 200 vectors. TIMING_INTEG
-       must stay within the clamp and equal the model's after every record. The per-tributary tones
-       of every data vector on ``tones_o``, with their marks and the clock they leave, are compared
-       with the model's tones.
+       loop records hold the target at their reset values, except three that walk it (HOLD clear).
+       One of these, at +200 ppm with ``timing_ramp_shift`` 10 and ``timing_target`` 0x3000, lands
+       on the end of its walk, which lies below zero against the start half a symbol in. Two more
+       take sub-blocks of 128 vectors, one of which holds v_p, and 8 sub-blocks, where the rate is
+       the provisional one alone. Four records of 0 to 3 samples, closed at vector 0 and two of
+       them with HOLD clear, cover records without a valid output sample. The model must track each
+       offset to within half of it over the last 200 vectors. TIMING_INTEG must stay within the
+       clamp and equal the model's after every record. The per-tributary tones of every data vector
+       on ``tones_o``, with their marks and the clock they leave, are compared with the model's
+       tones.
 
        The second (``tb_ted.sv``, ``gen_ted.py``) drives ``vn_ted`` and ``vn_ted_pull`` alone with
        13-bit samples over the whole range of the type. Every tone with its clock, marks and use
        flag, every loop event's mode, the provisional correction from vector v_p - 32 on, the phase
-       of every vector from the handover on and the rate are compared with the model. The records
-       cover random, edge and paired samples, cross tones exactly at 16 * 8191**2, a record of
-       24,000 vectors whose smoother passes 2**44, two records of 65,700 vectors with sub-blocks of
-       2**15 vectors, ``timing_pull_sub_log2`` 0 with lag 1 and vectors on every clock (design
-       review 37), a record at the reset values with a residual rate and six random pull-in
-       records. In one of the long records the tones turn, so that the reference depends on the
-       stride of 2**16 times the rate between the two sub-block centres. The generator fails when
-       the tone or smoother bound is not reached, when the turning record gives no rate or when
-       the reset-value record forms no residual rate.
+       of every vector from the handover on, the target of every tracked vector and the rate are
+       compared with the model. The records cover random, edge and paired samples, cross tones
+       exactly at 16 * 8191**2, a record of 24,000 vectors whose smoother passes 2**44, two records
+       of 65,700 vectors with sub-blocks of 2**15 vectors, ``timing_pull_sub_log2`` 0 with lag 1
+       and vectors on every clock (design review 37), a record at the reset values with a residual
+       rate and 12 random pull-in records. In one of the long records the tones turn, so that the
+       reference depends on the stride of 2**16 times the rate between the two sub-block centres. A
+       second record at the reset values and a third with sub-blocks of one vector run with the
+       loop open at vector 0. The random records draw the loop open at vector 0 in one of four,
+       HOLD, ``timing_target`` and ``timing_ramp_shift`` 0 to 7, and every other one runs 100 to
+       300 vectors past the pull-in. The generator fails when the tone or smoother bound is not
+       reached, when the turning record gives no rate, when the reset-value record forms no
+       residual rate, when the open one forms no rate or a provisional rate, or when the walk of
+       the cross-tone record or of either reset-value record does not land.
    * - ``test-aaf``
      - ``vn_aaf`` alone, one stimulus line per clock. The expected groups come from
        ``vn_aaf.py`` of the model, and their clocks from the filter's latency in the

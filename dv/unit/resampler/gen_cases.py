@@ -231,10 +231,15 @@ def main():
                         pull={"timing_diagonal": 1, "timing_pull_lag": 7, "timing_target": 0x1234,
                               "timing_hold": 0})
 
-        # held records too short for a valid sample, a sub-block holding v_p, and the
-        # provisional rate alone, with no sub-block pair after v_p
+        # a walk that lands on its end, against the reference half a symbol in
+        write_loop_case(out, rng, 2.0, 200, 7000, 65535, full_groups=True, seed=24,
+                        pull={"timing_ramp_shift": 10, "timing_target": 0x3000, "timing_hold": 0})
+
+        # records closed at vector 0 too short for a valid sample, a sub-block holding v_p, and
+        # the provisional rate alone, with no sub-block pair after v_p
         for count in (0, 1, 2, 3):
-            write_case(out, rng, ratio_of(2.0), count, loop={"timing_closed": 1, "timing_clamp": 65535})
+            write_case(out, rng, ratio_of(2.0), count,
+                       loop={"timing_closed": 1, "timing_clamp": 65535, "timing_hold": count % 2})
         write_loop_case(out, rng, 2.0, 180, 6000, 65535, full_groups=True, seed=22, ki=19,
                         pull={"timing_pull_sub_log2": 7, "timing_pull_blocks": 5, "timing_pull_lag": 1})
         write_loop_case(out, rng, 2.0, -190, 6000, 65535, gap_percent=10, seed=23, ki=19,

@@ -9,6 +9,7 @@ import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
 
+import vn_config  # noqa: E402
 import vn_resampler  # noqa: E402
 
 RS_SAMP_W = 13
@@ -16,8 +17,10 @@ TONE_W = 31
 SAMP_HIGH = (1 << (RS_SAMP_W - 1)) - 1
 SAMP_LOW = -(1 << (RS_SAMP_W - 1))
 STEP = 0x2000_0000
+CLAMP = 0x4000
 PULL_FIELDS = ("timing_pull_sub_log2", "timing_pull_blocks", "timing_pull_lag", "timing_smooth_shift",
-               "timing_diagonal", "timing_pull_enable")
+               "timing_diagonal", "timing_pull_enable", "timing_closed", "timing_hold", "timing_target",
+               "timing_ramp_shift")
 
 
 def pairs(count, shifts, flip=1):
@@ -53,7 +56,7 @@ def make_samples(rng, vectors, kind):
 
 
 def write_record(out, rng, vectors, kind, *, gap=0, flush=2, sub_log2=3, blocks=4, lag=1,
-                 smooth=6, diagonal=0, enable=1):
+                 smooth=6, diagonal=0, enable=1, closed=1, hold=1, target=0x8000, ramp=0):
     samples = make_samples(rng, vectors, kind)
     tones, _ = vn_resampler.tributary_tones(samples, np.zeros((4, 3), dtype=np.int64))
     limit = 1 << (TONE_W - 1)
@@ -62,11 +65,19 @@ def write_record(out, rng, vectors, kind, *, gap=0, flush=2, sub_log2=3, blocks=
 
     first = {"timing_pull_sub_log2": sub_log2, "timing_pull_blocks": blocks, "timing_pull_lag": lag,
              "timing_smooth_shift": smooth, "timing_diagonal": diagonal, "timing_pull_enable": enable,
-             "timing_closed": 1}
+             "timing_closed": closed, "timing_hold": hold, "timing_target": target,
+             "timing_ramp_shift": ramp, "timing_clamp": CLAMP}
     loop = vn_resampler.PullIn(STEP, first)
     used = vectors - 1
     phases = loop.detect(0, tones[:used]) if used else np.zeros(0, dtype=np.int64)
     handover = loop.handover
+
+    # target of every tracked vector, held or walked
+    targets = np.zeros(vectors, dtype=np.int64)
+    settings = dict(vn_config.BLK_DEFAULTS, **first)
+    for n in range(used):
+        loop.update(n, int(phases[n]), settings)
+        targets[n] = loop.goal >> 16
 
     # the detector gives the provisional correction before the loop filter's clamp
     correction = (-loop.provisional * STEP) >> 34
@@ -80,7 +91,7 @@ def write_record(out, rng, vectors, kind, *, gap=0, flush=2, sub_log2=3, blocks=
         parts = " ".join(f"{int(tones[n, part * 10 + e]) & ((1 << TONE_W) - 1):08x}"
                          for e in range(10) for part in range(2))
         phase = int(phases[n]) & 0xFFFF if n < used else 0
-        out.write(f"V {bits} {words}\nT {parts} {phase:04x}\n")
+        out.write(f"V {bits} {words}\nT {parts} {phase:04x} {int(targets[n]) & 0xFFFF:04x}\n")
     return tones, loop
 
 
@@ -98,10 +109,13 @@ def main():
         for vectors in (1, 2, 3):
             write_record(out, rng, vectors, "edge", gap=1)
 
-        # cross tones at their bound of 16 * 8191**2
-        tones, _ = write_record(out, rng, 200, "pairs", sub_log2=2, blocks=3, lag=2, smooth=4)
+        # cross tones at their bound of 16 * 8191**2, and a walk to the end of the record
+        tones, loop = write_record(out, rng, 200, "pairs", sub_log2=2, blocks=3, lag=2, smooth=4,
+                                   hold=0, target=0x9000, ramp=3)
         if int(np.max(np.abs(tones))) != 16 * (SAMP_HIGH - SAMP_LOW) ** 2:
             raise SystemExit("pairs record misses the tone bound")
+        if loop.goal != loop.final:
+            raise SystemExit("pairs record ends before the walk lands")
 
         # smoother and sub-block sums near their bound of 2**45 with the longest averages
         _, loop = write_record(out, rng, 24000, "pairs", sub_log2=12, blocks=4, lag=1, smooth=15)
@@ -118,24 +132,37 @@ def main():
         if abs(loop.rate) < 1 << 12:
             raise SystemExit("turning record gives no rate")
 
-        # the reset values, with a residual rate from the sub-blocks after v_p
-        _, loop = write_record(out, rng, 900, "drift", sub_log2=6, blocks=12, lag=4, smooth=6)
+        # the reset values, with a residual rate from the sub-blocks after v_p and a walk that
+        # lands, then with the loop open at vector 0, where the lag sum covers the whole pull-in
+        _, loop = write_record(out, rng, 900, "drift", sub_log2=6, blocks=12, lag=4, smooth=6,
+                               hold=0, target=0x2000, ramp=4)
         if loop.residual == 0 or loop.provisional == 0:
             raise SystemExit("reset-value record forms no residual rate")
+        if loop.goal != loop.final:
+            raise SystemExit("reset-value record ends before the walk lands")
+        _, loop = write_record(out, rng, 900, "drift", sub_log2=6, blocks=12, lag=4, smooth=6,
+                               closed=0, target=0x2000, ramp=4)
+        if loop.rate == 0 or loop.provisional != 0 or loop.goal != loop.final:
+            raise SystemExit("open reset-value record forms no rate or ends before the walk lands")
 
         # sub-blocks of one vector, so the lag passes run on consecutive clocks
         write_record(out, rng, 120, "random", sub_log2=0, blocks=6, lag=1, smooth=3)
         write_record(out, rng, 120, "edge", sub_log2=0, blocks=12, lag=1, smooth=0)
+        write_record(out, rng, 120, "random", sub_log2=0, blocks=6, lag=1, smooth=3, closed=0)
 
-        # random records with the pull-in
-        for _ in range(6):
+        # random records with the pull-in, the loop open or closed at vector 0 and the target
+        # held or walked, every other one long enough to track
+        for k in range(12):
             blocks = int(rng.integers(2, 13))
             sub_log2 = int(rng.integers(0, 4))
-            vectors = int(rng.integers(10, (blocks << sub_log2) + 200))
+            pull = blocks << sub_log2
+            vectors = int(rng.integers(10, pull + 200) if k % 2 else rng.integers(pull + 100, pull + 300))
             write_record(out, rng, vectors, ("random", "edge", "pairs")[int(rng.integers(0, 3))],
                          gap=int(rng.integers(0, 2)), sub_log2=sub_log2, blocks=blocks,
                          lag=int(rng.integers(1, blocks)), smooth=int(rng.integers(0, 16)),
-                         diagonal=int(rng.integers(0, 2)), enable=int(rng.integers(0, 4) != 0))
+                         diagonal=int(rng.integers(0, 2)), enable=int(rng.integers(0, 4) != 0),
+                         closed=int(rng.integers(0, 4) != 0), hold=int(rng.integers(0, 2)),
+                         target=int(rng.integers(0, 1 << 16)), ramp=int(rng.integers(0, 8)))
 
 
 if __name__ == "__main__":

@@ -47,7 +47,7 @@ module tb_ted;
       .blk_pend_i   (blk),
       .blk_act_i    (blk),
       .step_rec_i   (RATIO_W'(32'h2000_0000)),
-      .hold_i       (blk.timing_hold && blk.timing_closed),
+      .closed_i     (blk.timing_closed),
       .tones_i      (tones),
       .used_i       (tones_used),
       .valid_o      (pull_valid),
@@ -73,6 +73,10 @@ module tb_ted;
   int                 smooth;
   int                 diagonal;
   int                 enable;
+  int                 closed;
+  int                 hold;
+  int                 target;
+  int                 ramp_shift;
   logic [RATIO_W-1:0] expect_rate;
   logic [RATIO_W-1:0] expect_provisional;
 
@@ -80,6 +84,7 @@ module tb_ted;
   samp_set_t          exp_samp  [];
   tone_set_t          exp_tone  [];
   logic [       15:0] exp_phase [];
+  logic [       15:0] exp_target[];
   int                 sent_clock[];
 
   // scoreboard
@@ -103,7 +108,7 @@ module tb_ted;
   endfunction
 
   function automatic vn_rs_loop_e mode_of(int n);
-    if (n < provisional_start - 32) return LOOP_NONE;
+    if (n < provisional_start - 32 || (closed == 0 && n < handover)) return LOOP_NONE;
     if (n < handover) return LOOP_PROVISIONAL;
     if (n == handover) return LOOP_LOAD;
     if (n < handover + 16) return LOOP_HOLD;
@@ -153,6 +158,11 @@ module tb_ted;
                   $sformatf("phase of vector %0d: %h, expected %h", n, pull_phase,
                             exp_phase[n]));
           end
+          if (n >= handover + 16) begin
+            check(pull_target == exp_target[n],
+                  $sformatf("target of vector %0d: %h, expected %h", n, pull_target,
+                            exp_target[n]));
+          end
           seen_pull++;
         end
       end
@@ -170,14 +180,16 @@ module tb_ted;
     code  = $fscanf(fd, " %s", tag);
     if (code != 1) return;
     if (tag != "R") $fatal(1, "case file out of step: %s", tag);
-    code = $fscanf(fd, " %d %d %d %d %d %d %d %d %d %d %d %h %h", vectors, gap, flush_vectors,
-                   handover, provisional_start, sub_log2, blocks, lag, smooth, diagonal, enable,
-                   expect_rate, expect_provisional);
-    if (code != 13) $fatal(1, "bad record line");
+    code = $fscanf(fd, " %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %h %h", vectors, gap,
+                   flush_vectors, handover, provisional_start, sub_log2, blocks, lag, smooth,
+                   diagonal, enable, closed, hold, target, ramp_shift, expect_rate,
+                   expect_provisional);
+    if (code != 17) $fatal(1, "bad record line");
     exp_bits   = new[vectors];
     exp_samp   = new[vectors];
     exp_tone   = new[vectors];
     exp_phase  = new[vectors];
+    exp_target = new[vectors];
     sent_clock = new[vectors];
     for (int n = 0; n < vectors; n++) begin
       code = $fscanf(fd, " V %d", value);
@@ -198,6 +210,9 @@ module tb_ted;
       code = $fscanf(fd, " %h", value);
       if (code != 1) $fatal(1, "bad phase of vector %0d", n);
       exp_phase[n] = 16'(value);
+      code = $fscanf(fd, " %h", value);
+      if (code != 1) $fatal(1, "bad target of vector %0d", n);
+      exp_target[n] = 16'(value);
     end
     found = 1'b1;
   endtask
@@ -216,8 +231,10 @@ module tb_ted;
     blk.timing_smooth_shift = 4'(smooth);
     blk.timing_diagonal = diagonal != 0;
     blk.timing_pull_enable = enable != 0;
-    blk.timing_hold = 1'b1;
-    blk.timing_closed = 1'b1;
+    blk.timing_closed = closed != 0;
+    blk.timing_hold = hold != 0;
+    blk.timing_target = 16'(target);
+    blk.timing_ramp_shift = 5'(ramp_shift);
 
     @(negedge clk);
     clear = 1'b1;
