@@ -28,6 +28,8 @@ module vn_ted_target
 );
 
   localparam int unsigned TARGET_W = 40;
+  // three eighths of a turn, in units of 2**-16 turn
+  localparam logic signed [23:0] HELD_LIMIT = 24'sd24576;
 
   typedef logic signed [TARGET_W-1:0] target_t;
 
@@ -61,9 +63,9 @@ module vn_ted_target
   // The next steps up and down are formed ahead, so that a tracked vector only selects one and
   // the walk keeps up with one vector per clock.
   logic signed [15:0] wrap_q;
-  logic signed [23:0] turns_q;
-  logic [2:0] hand_step_q;
-  target_t place_q, distance_q;
+  logic signed [23:0] turns_q, held_turns;
+  logic [3:0] hand_step_q;
+  target_t place_q, end_q, distance_q;
   target_t up_place_q, down_place_q, up_distance_q, down_distance_q;
   logic up_q, down_q;
   target_t final_place, ramp_step;
@@ -76,8 +78,12 @@ module vn_ted_target
                                   target_t'({final_i, 16'd0});
   assign ramp_step   = target_t'(1) << (6'd32 - 6'(ramp_q));
 
+  // a held target walks back only from beyond three eighths of a turn
+  assign held_turns = (turns_q > HELD_LIMIT) ? HELD_LIMIT :
+                      (turns_q < -HELD_LIMIT) ? -HELD_LIMIT : turns_q;
+
   always_comb begin
-    if (hand_step_q[2]) begin
+    if (hand_step_q[3]) begin
       place_now    = place_q;
       distance_now = distance_q;
     end else if (up_q) begin
@@ -86,11 +92,8 @@ module vn_ted_target
     end else if (down_q) begin
       place_now    = down_place_q;
       distance_now = down_distance_q;
-    end else if (hold_i) begin
-      place_now    = place_q;
-      distance_now = '0;
     end else begin
-      place_now    = final_place;
+      place_now    = end_q;
       distance_now = '0;
     end
   end
@@ -137,6 +140,7 @@ module vn_ted_target
       turns_q         <= '0;
       hand_step_q     <= '0;
       place_q         <= '0;
+      end_q           <= '0;
       distance_q      <= '0;
       up_place_q      <= '0;
       down_place_q    <= '0;
@@ -149,6 +153,7 @@ module vn_ted_target
       turns_q         <= '0;
       hand_step_q     <= '0;
       place_q         <= '0;
+      end_q           <= '0;
       distance_q      <= '0;
       up_place_q      <= '0;
       down_place_q    <= '0;
@@ -157,7 +162,7 @@ module vn_ted_target
       up_q            <= 1'b0;
       down_q          <= 1'b0;
     end else begin
-      hand_step_q <= {hand_step_q[1:0], hand_i};
+      hand_step_q <= {hand_step_q[2:0], hand_i};
       if (hand_i) begin
         wrap_q <= phase_i - predict_i[15:0];
       end
@@ -165,10 +170,13 @@ module vn_ted_target
         turns_q <= predict_i + 24'(wrap_q);
       end
       if (hand_step_q[1]) begin
-        place_q    <= target_t'({turns_q, 16'd0});
-        distance_q <= hold_i ? '0 : final_place - target_t'({turns_q, 16'd0});
+        place_q <= target_t'({turns_q, 16'd0});
+        end_q   <= hold_i ? target_t'({held_turns, 16'd0}) : final_place;
       end
-      if (hand_step_q[2] || track_i) begin
+      if (hand_step_q[2]) begin
+        distance_q <= end_q - place_q;
+      end
+      if (hand_step_q[3] || track_i) begin
         up_place_q      <= up_place_d;
         down_place_q    <= down_place_d;
         up_distance_q   <= up_distance_d;
@@ -183,11 +191,14 @@ module vn_ted_target
   assign busy_o   = ramp_search_q || hand_step_q != '0;
 
   `VN_ASSERT(target_one_event, !(hand_i && track_i))
-  `VN_ASSERT(target_walk_step, track_i && (up_q || down_q) |-> place_now != final_place)
-  `VN_ASSERT(target_held, track_i && hold_i |-> !up_q && !down_q && place_now == place_q)
+  `VN_ASSERT(target_walk_step, track_i && (up_q || down_q) |-> place_now != end_q)
+  `VN_ASSERT(target_held_end,
+             hand_step_q[3] && hold_i |-> (end_q == place_q) ==
+             ($signed(place_q[TARGET_W-1:16]) >= -HELD_LIMIT && $signed(place_q[TARGET_W-1:16]) <= HELD_LIMIT))
   `VN_ASSERT_KNOWN(target_known, track_i ? target_o : '0)
   `VN_COVER(target_cover_walk, track_i && (up_q || down_q))
   `VN_COVER(target_cover_landed, track_i && !up_q && !down_q && !hold_i)
+  `VN_COVER(target_cover_held_walk, track_i && hold_i && (up_q || down_q))
   `VN_COVER(target_cover_held, track_i && hold_i)
 
 endmodule
