@@ -411,18 +411,19 @@ model measurements under ``make test-model``.
      - Without the walk, a record that keeps or loads coefficients starts on another half-sample
        grid than the one they were adapted on.
      - Kept and loaded coefficients unusable
-     - Not built. HOLD (BLK_TIMING_TARGET, reset 1) selects the held timing. With HOLD clear a
-       record keeps the former pull-in and the walk to TARGET, which kept and loaded coefficients
+     - Not built. HOLD (BLK_TIMING_TARGET, reset 1) holds the target at the handover. With HOLD
+       clear the target walks to TARGET after the same pull-in, which kept and loaded coefficients
        need until the stored tone reference is built.
      - None yet
    * - 42
      - A provisional rate applied in the middle of a pull-in block reads about half the rate and
        loads the integrator short, so the timing passes half a symbol.
      - Count invariant broken at the ends of the range
-     - With HOLD set, the provisional rate comes from the lag product of sub-blocks a = ceil(g / 2)
-       and 0 and acts from vector v_p = (a + 1) * 2**u + 64, after the last sub-block it reads.
+     - With the loop closed at vector 0, the provisional rate comes from the lag product of
+       sub-blocks a = ceil(g / 2) and 0 and acts from vector v_p = (a + 1) * 2**u + 64, after the
+       last sub-block it reads.
        The residual rate comes only from sub-blocks that start at or after v_p, the reference
-       and the handover prediction follow the two rates piecewise, and a held record starts half
+       and the handover prediction follow the two rates piecewise, and the record starts half
        a symbol in. The specification states v_p, the drift and the shortest record for which the
        count holds. The residual reads up to 35 ppm off at the ends of the range, which the loop
        takes out after the handover.
