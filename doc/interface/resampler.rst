@@ -395,8 +395,7 @@ record, so a commit changes them only for the next record and never restarts the
    * - ``timing_ramp_shift``
      - q
      - vector 0
-     - Walk of the target, 2**-q turn per vector at most. 0 selects the derived value. Not used
-       in a held record.
+     - Walk of the target, 2**-q turn per vector at most. 0 selects the derived value.
 
 A commit is rejected (REJ_TIMING_PULL) when g is 0 or not below B, or B is above 12.
 
@@ -617,13 +616,15 @@ Tracking
 #. Phase. For n >= h, ``V(n) = sum over e of w_e * Mn_e(n-1) * conj(R_e)`` and
    ``now(n) = atan(norm16(V(n).re, V(n).im))``. Note that vector n is measured on the smoothed
    matrix before its own tones enter it.
-#. Target. In a held record ``G(n) = G(h)`` for every n >= h. In every other record G holds
-   ``G(h)`` up to vector h + 15, and for n >= h + 16
-   ``G(n) = G(n-1) + min(max(F - G(n-1), -2**(32-q)), 2**(32-q))``. F is the phase of a sampling
-   point ``timing_target / 2**16`` symbol after input sample 0, measured against a reference taken
-   from the start of the record: ``F = timing_target * 2**16 - 2**31`` in a record closed at
-   vector 0, which starts half a symbol in, and ``F = timing_target * 2**16`` in one that starts
-   on input sample 0. When ``timing_ramp_shift`` is 0, q is the smallest integer
+#. Target. G holds ``G(h)`` up to vector h + 15, and for n >= h + 16 it walks to its end W,
+   ``G(n) = G(n-1) + min(max(W - G(n-1), -2**(32-q)), 2**(32-q))``. In a held record
+   ``W = min(max(G(h), -3 * 2**29), 3 * 2**29)``, so the target stays at ``G(h)`` unless the
+   handover found the timing more than three eighths of a symbol from the start. In every other
+   record W is F, the phase of a sampling point ``timing_target / 2**16`` symbol after input
+   sample 0, measured against a reference taken from the start of the record:
+   ``F = timing_target * 2**16 - 2**31`` in a record closed at vector 0, which starts half a
+   symbol in, and ``F = timing_target * 2**16`` in one that starts on input sample 0. W is a
+   40-bit two's complement number. When ``timing_ramp_shift`` is 0, q is the smallest integer
    from 1 to 31 with ``C0 * 2**q >= 2 * step``, or 31 when there is none, where C0 is the clamp
    of the copy of vector 0. This walks the target by an eighth of the drift that the clamp can
    take out.
@@ -755,9 +756,13 @@ with margin for the jitter of the loop and its overshoot after the handover. Wit
 0.25 symbol at both ends of the tracking range (plus and minus 244 ppm), which leaves 103 ppm for
 the error of the provisional rate, or 113 ppm at plus and minus 220 ppm. At 1.25 samples per symbol
 the range is 390 ppm, the drift up to v_p reaches 0.40 symbol and only 41 ppm is left. Within that
-bound the count holds at both ends of the range on every record, down to a single data vector, and
-beyond it a record that ends after the drift has passed half a symbol misses the count. The error
-of the provisional rate, a single product of sub-blocks a and 0, has not been measured over tone
+bound the count holds at both ends of the range on every record, down to a single data vector.
+When the provisional rate is further off and the drift passes three eighths of a symbol, the
+target walks back to three eighths at ``2**-q`` turn per vector. The count then holds from the
+point where the walk has brought the timing back within half a symbol of the start, so a record
+that ends before it can miss the count. The walk needs the whole turns of ``G(h)``, taken from the
+prediction, which is right while ``Pr`` lies within half a turn of the phase measured at the
+handover. The error of the provisional rate, a single product of sub-blocks a and 0, has not been measured over tone
 strength and noise in the block. The twin's runs of the held timing on acquisition draws are
 described in the verification plan (Held timing and the attempt budget).
 
@@ -766,8 +771,7 @@ its target then walks from ``G(h)`` to F at ``2**-q`` turn per vector. The count
 timing lies between 0 and 1 symbol after input sample 0. Within the bound above, ``G(h)`` lies
 within half a turn of the start, as does F, so the walk between them keeps the timing in that
 interval, and the count holds on a record of any length, with margin for the lag of the loop
-behind the walk. This needs the whole turns of ``G(h)``, taken from the prediction, which is right
-while ``Pr`` lies within half a turn of the phase measured at the handover. The walk ends on the
+behind the walk. This too needs the whole turns of ``G(h)``. The walk ends on the
 sampling point ``timing_target / 2**16`` symbol after input sample 0. A target near 0 or a whole
 symbol leaves no margin for the jitter of the loop at the end of the record, and the count can
 then be off by a little more than one.

@@ -141,6 +141,7 @@ CORRECTION_DELAY = 32
 PROVISIONAL_DELAY = 64
 PHASE_TURNS_W = 24
 TARGET_W = 40
+HELD_LIMIT = 3 << 29
 
 
 def tributary_tones(values, history):
@@ -224,6 +225,7 @@ class PullIn:
         self.rate = 0
         self.reference = None
         self.goal = 0
+        self.end = 0
         self.integ = 0
 
     def lag_rate(self, pairs, lag):
@@ -297,13 +299,14 @@ class PullIn:
             predicted = self.provisional * min(middle, self.provisional_start) + self.residual * middle
             p = wrap(predicted >> 16, PHASE_TURNS_W)
             self.goal = wrap(p + wrap16(now - p), PHASE_TURNS_W) << 16
+            # a held record walks back only from beyond three eighths of a turn
+            self.end = min(max(self.goal, -HELD_LIMIT), HELD_LIMIT) if self.hold else self.final
             self.integ = lim((-self.rate * self.step) >> 34) if cfg["timing_closed"] else 0
             return self.integ
         error = 0
         if n >= self.handover + HOLD:
-            if not self.hold:
-                step = min(max(wrap(self.final - self.goal, TARGET_W), -self.ramp), self.ramp)
-                self.goal = wrap(self.goal + step, TARGET_W)
+            step = min(max(wrap(self.end - self.goal, TARGET_W), -self.ramp), self.ramp)
+            self.goal = wrap(self.goal + step, TARGET_W)
             error = wrap16((self.goal >> 16) - now) << 12
         if not cfg["timing_closed"]:
             self.integ = 0
