@@ -44,6 +44,8 @@ def make_samples(rng, vectors, kind):
     count = 8 * vectors
     if kind == "drift":
         return drift(count, 0.5)
+    if kind == "drift_far":
+        return drift(count, 1.5)
     if kind == "random":
         return rng.integers(SAMP_LOW, SAMP_HIGH + 1, size=(4, count))
     if kind == "edge":
@@ -144,6 +146,13 @@ def main():
                                closed=0, target=0x2000, ramp=4)
         if loop.rate == 0 or loop.provisional != 0 or loop.goal != loop.final:
             raise SystemExit("open reset-value record forms no rate or ends before the walk lands")
+
+        # a held record without the pull-in whose handover finds the timing beyond three eighths
+        # of a turn, so the target walks back to the limit
+        _, loop = write_record(out, rng, 1400, "drift_far", sub_log2=6, blocks=12, lag=4, smooth=6,
+                               enable=0, ramp=8)
+        if abs(loop.end) != vn_resampler.HELD_LIMIT or loop.goal != loop.end:
+            raise SystemExit("held record ends before the walk to the limit lands")
 
         # sub-blocks of one vector, so the lag passes run on consecutive clocks
         write_record(out, rng, 120, "random", sub_log2=0, blocks=6, lag=1, smooth=3)
