@@ -544,7 +544,19 @@ module vn_foe_est
   end
 
   `VN_ASSERT_KNOWN(foe_est_valid_known, result_valid_o)
-  `VN_ASSERT(foe_est_atan_aligned, atan_valid == $past(norm_valid_q, ATAN_LATENCY))
   `VN_ASSERT_KNOWN(foe_est_tag_known, valid_q[SUM_STAGE] ? tag_sum : '0)
+
+`ifndef SYNTHESIS
+  // clears within the arctangent's latency, which empty its valid pipeline
+  logic [ATAN_LATENCY-1:0] atan_clear_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) atan_clear_q <= '0;
+    else atan_clear_q <= {atan_clear_q[ATAN_LATENCY-2:0], clear_i};
+  end
+
+  `VN_ASSERT(foe_est_atan_aligned,
+             atan_valid == ($past(norm_valid_q, ATAN_LATENCY) && atan_clear_q == '0))
+`endif
 
 endmodule
