@@ -791,9 +791,11 @@ the simulator, and the others under Verilator.
        blocks of 16 vectors and the block-length clamp. They also cover records back to back
        whose flush vectors leave after the next record's first block end is queued, a block end
        that the phase search never emits, and controller events of a record that arrive after
-       the next record has begun to enter. Every vector's frequency word and FOE_COARSE are
-       compared with a reference of the frequency section written apart from the model
-       (``dv/unit/foe/foe_ref.py``).
+       the next record has begun to enter. A sixth run (clears) cuts eight records with
+       ``clear_i`` in each clock from the one in which the coarse estimate of block end 63 enters
+       the arctangent to the one in which it leaves, and the unit's assertions must hold through
+       every clear. Every vector's frequency word and FOE_COARSE are compared with a reference of
+       the frequency section written apart from the model (``dv/unit/foe/foe_ref.py``).
    * - ``test-ingest``
      - ``vn_ingest`` through 40 hardware resets and clears with a random record set on
        ``rec_cfg_i`` and ``s_min_valid_i`` high. Without a record start the estimates stay at

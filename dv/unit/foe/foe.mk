@@ -1,7 +1,7 @@
 # frequency unit testbench, included from the top Makefile
 
 FOE_DIR   := $(BUILD)/unit/foe
-FOE_TESTS := coarse staged track records events
+FOE_TESTS := coarse staged track records events clears
 
 $(FOE_DIR)/coarse.stim: dv/unit/foe/gen_foe_tests.py dv/unit/foe/foe_ref.py
 	$(PYTHON) dv/unit/foe/gen_foe_tests.py $(FOE_DIR)

@@ -44,6 +44,11 @@ class Stream:
         if clocks:
             self.lines.append(f"G {clocks}")
 
+    def clear(self, offset):
+        # clear_i offset clocks after the next coarse estimate enters the arctangent
+        self.lines.append(f"C {offset}")
+        self.ref = FoeRef(self.ref.modulation)
+
     def event(self, vidx, stage, attempt=0, restart=0, timeout=0, earlier=False):
         # earlier marks a decision of the record before the one entering
         self.ref.push_event({"vidx": vidx, "stage": stage, "attempt": attempt, "restart": restart,
@@ -99,8 +104,10 @@ def phase_walk(rng, count, drift):
 
 
 def record(stream, rng, data, modulation, offset, snr_db=18, leadin=2, flush=10, gaps=0.3, drift=0.5,
-           commits=None, events=None, outliers=0.0, last_nvalid=8):
+           commits=None, events=None, outliers=0.0, last_nvalid=8, cut=None):
     # events maps a vector index to the events pushed just before that vector enters
+    # cut (vector, offset) ends the record after that vector with a clear, offset clocks after the
+    # next coarse estimate enters the arctangent
     commits = commits or {}
     events = events or {}
     count = data + flush
@@ -119,6 +126,9 @@ def record(stream, rng, data, modulation, offset, snr_db=18, leadin=2, flush=10,
         fields = side(sor=int(v == 0), commit=int(v in commits), eor=int(v == data - 1),
                       flush=int(v >= data), nvalid=last_nvalid if v == data - 1 else 8)
         stream.vector(fields, sym[v] if v < data else zero, phases[v])
+        if cut is not None and v == cut[0]:
+            stream.clear(cut[1])
+            return
     # the next record starts after this one has drained
     stream.gap(80)
 
@@ -223,10 +233,23 @@ def events_test(rng):
     return stream
 
 
+def clears_test(rng):
+    # Records cut by a clear while the estimate of block end 63 is in the arctangent, in each
+    # clock from the one in which it enters to the one in which it leaves, and a whole record
+    # after them. The estimate of block end 15 applies at vector 63 before each clear.
+    stream = Stream()
+    stream.modulation(0)
+    stream.set_act(mode=2, freq=0, log2=4)
+    for offset in range(8):
+        record(stream, rng, 100, 0, 0.007 * (offset - 3), snr_db=20, cut=(63, offset))
+    record(stream, rng, 300, 0, -0.012, snr_db=20)
+    return stream
+
+
 def main(folder):
     os.makedirs(folder, exist_ok=True)
     for name, build in (("coarse", coarse_test), ("staged", staged_test), ("track", track_test),
-                        ("records", records_test), ("events", events_test)):
+                        ("records", records_test), ("events", events_test), ("clears", clears_test)):
         build(np.random.default_rng(len(name) * 7919)).write(folder, name)
 
 

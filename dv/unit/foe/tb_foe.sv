@@ -7,6 +7,8 @@ module tb_foe;
   // frequency unit and phase search together, from a vector to the search's output
   localparam int unsigned SEARCH_DELAY = 29;
   localparam int unsigned LOOKAHEAD = 8;
+  // clocks from a block end vector to its coarse estimate at the arctangent, with room
+  localparam int unsigned ESTIMATE_WAIT = 64;
 
   logic                                         clk_i = 1'b0;
   logic                                         rst_ni = 1'b0;
@@ -47,9 +49,14 @@ module tb_foe;
   vn_vec_bps_t search_in;
   vn_vec_bps_t line[LOOKAHEAD];
 
+  // clear_i empties the pipeline, as in the phase search
   always_ff @(posedge clk_i) begin
-    search_q[0] <= search_in;
-    for (int d = 1; d < SEARCH_DELAY; d++) search_q[d] <= search_q[d-1];
+    if (clear_i) begin
+      for (int d = 0; d < SEARCH_DELAY; d++) search_q[d] <= '0;
+    end else begin
+      search_q[0] <= search_in;
+      for (int d = 1; d < SEARCH_DELAY; d++) search_q[d] <= search_q[d-1];
+    end
   end
 
   assign bps_in = search_q[SEARCH_DELAY-1];
@@ -64,7 +71,7 @@ module tb_foe;
 
   string stim_name, exp_name;
   int stim_fd, exp_fd;
-  int sent = 0, checked = 0, errors = 0;
+  int sent = 0, checked = 0, errors = 0, clears = 0;
 
   function automatic vn_side_t make_side(int fields[SIDE_N]);
     vn_side_t side;
@@ -112,7 +119,7 @@ module tb_foe;
     int side_fields[SIDE_N];
     int values[SYM_N];
     int phases[SLOT_N];
-    int count, modulation, clocks;
+    int count, modulation, clocks, offset;
     int unsigned vidx, stage, attempt, restart, timeout;
 
     if (!$value$plusargs("stim=%s", stim_name)) $fatal(1, "no +stim file given");
@@ -151,6 +158,31 @@ module tb_foe;
             @(posedge clk_i);
             @(negedge clk_i);
           end
+        end
+        "C": begin
+          // clear_i offset clocks after a coarse estimate enters the arctangent
+          void'($fscanf(stim_fd, "%d", offset));
+          clocks = 0;
+          while (!dut.u_est.norm_valid_q && clocks < ESTIMATE_WAIT) begin
+            @(posedge clk_i);
+            @(negedge clk_i);
+            clocks++;
+          end
+          if (!dut.u_est.norm_valid_q) begin
+            $display("error: clear %0d: no coarse estimate within %0d clocks", clears,
+                     ESTIMATE_WAIT);
+            errors++;
+          end
+          repeat (offset) begin
+            @(posedge clk_i);
+            @(negedge clk_i);
+          end
+          clear_i = 1'b1;
+          for (int d = 0; d < LOOKAHEAD; d++) line[d] = leadin_out();
+          @(posedge clk_i);
+          @(negedge clk_i);
+          clear_i = 1'b0;
+          clears++;
         end
         "E": begin
           void'($fscanf(stim_fd, "%d %d %d %d %d", vidx, stage, attempt, restart, timeout));
@@ -217,7 +249,8 @@ module tb_foe;
       $display("error: expected values left over after %0d vectors", sent);
       errors++;
     end
-    $display("tb_foe %s: %0d vectors, %0d checked, %0d errors", stim_name, sent, checked, errors);
+    $display("tb_foe %s: %0d vectors, %0d checked, %0d clears, %0d errors", stim_name, sent,
+             checked, clears, errors);
     if (errors != 0 || checked == 0) $fatal(1, "tb_foe failed");
     $finish;
   end
