@@ -474,3 +474,21 @@ model measurements under ``make test-model``.
      - The shift amount is formed in 5 bits.
      - The turning record with sub-blocks of 2**15 vectors of ``make test-resampler`` (timing
        detector)
+   * - 49
+     - A record with HOLD clear corrects nothing before vector h + 32, and only the walk of its
+       target at 2**-q turn per vector takes the drift back out, so records shorter than about
+       53,000 symbols at +220 ppm end more than one symbol over. A held record whose provisional
+       rate is far off passes half a symbol by the handover and keeps that timing.
+     - Count invariant broken on records that keep or load coefficients, and on some held records
+     - Every record closed at vector 0 starts half a symbol in and runs the pull-in with the
+       provisional rate. HOLD only selects the target, held or walked to TARGET. A held target
+       beyond three eighths of a turn walks back to that limit.
+     - pull_count_walk, both builds; the held record beyond the limit of ``make test-resampler``
+       (timing detector)
+   * - 50
+     - ``foe_est_atan_aligned`` compares the arctangent's valid with the normalized valid of 7
+       clocks before, although a clear in between empties the arctangent.
+     - Assertion on legal input after a soft reset
+     - The assertion allows for a clear within the arctangent's latency. The other assertions
+       that compare a signal across a pipeline that a clear empties were read and need no change.
+     - ``clears`` of ``make test-foe``
