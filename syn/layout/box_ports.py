@@ -2,7 +2,8 @@
 """Turn the black-box instances of a synthesized netlist into ports of its top module.
 
 With --pins, give every pin of every box a port of its own instead, in a reference written with
-the boxes or in a routed netlist whose boxes became ports."""
+the boxes or in a routed netlist whose boxes became ports. With --wrap as well, put the boxes
+back around such a routed netlist for simulation."""
 
 import argparse
 import pathlib
@@ -157,6 +158,7 @@ class Plan:
 
 
 BOX_HEADER = re.compile(r"^module (\S+?) ?\(")
+BOX_PARAMETERS = re.compile(r"^// (\S+): (\S+) (#\(.*\))$")
 DECLARATION = re.compile(r"^ *(input|output|wire) (?:\[(\d+):(\d+)\] )?(\S+) ?;$")
 CONSTANT = re.compile(r"^\d+'(b[01xz]+|h[0-9a-fA-Fxz]+)$")
 
@@ -190,6 +192,16 @@ def read_box_pins(path):
             if pin_direction(pin) != direction:
                 raise NetlistError(f"{cell}.{pin} is an {direction}, against its suffix")
     return modules
+
+
+def read_box_parameters(path):
+    """Module and parameter list of every box named box__hash in a file of box definitions."""
+    found = {}
+    for line in path.read_text().splitlines():
+        match = BOX_PARAMETERS.match(line)
+        if match:
+            found[match.group(1)] = (match.group(2), match.group(3))
+    return found
 
 
 def pin_port(name, pin):
@@ -328,6 +340,58 @@ def routed_pins(lines, plan, box_pins):
     return rewrite(lines, dropped, added, assigns)
 
 
+def declare(direction, width, name):
+    return f"  {direction} {'' if width == 1 else f'[{width - 1}:0] '}{spaced(name)};"
+
+
+def connect(pins):
+    return ",\n".join(f"    .{pin}({spaced(net)})" for pin, net in pins)
+
+
+def wrapper(lines, plan, boxes, box_pins, box_parameters, netlist_boxes):
+    """The unit as the RTL has it, from a routed netlist with one port for each box pin and the boxes.
+
+    The routed module is renamed to unit__routed. A box with parameters is a module of its own
+    that sets them on the box, or that leaves them out for a box taken from its own netlist."""
+    start = next(index for index, line in enumerate(lines) if line.startswith("module "))
+    top = lines[start].split()[1].split("(")[0]
+    routed = f"{top}__routed"
+    lines = lines[:start] + [lines[start].replace(f"module {top} ", f"module {routed} ", 1)] + lines[start + 1:]
+
+    added = box_pin_ports(plan.instances, box_pins)
+    ports = []
+    for match in map(DECLARATION.match, lines):
+        if match and match.group(1) != "wire" and match.group(4) not in added:
+            ports.append((match.group(1), declared_width(match), match.group(4)))
+    if {name for _, _, name in ports} != set(plan.ports):
+        raise NetlistError("the routed netlist has other ports than the netlist with the boxes")
+
+    text = [f"module {top} (" + ",\n    ".join(spaced(name) for _, _, name in ports) + ");"]
+    text += [declare(direction, width, name) for direction, width, name in ports]
+    text += [declare("wire", width, port) for port, (_, width) in added.items()]
+    connections = [(name, name) for _, _, name in ports] + [(port, port) for port in added]
+    text += [f"  {routed} u_routed (", connect(connections), "  );"]
+    for cell, name, _ in plan.instances:
+        pins = [(pin, pin_port(name, pin)) for pin in box_pins[cell]]
+        text += [f"  {cell} {spaced(name)} (", connect(pins), "  );"]
+    text.append("endmodule")
+
+    for cell in sorted({cell for cell, _, _ in plan.instances}):
+        if cell in boxes:
+            continue
+        if cell not in box_parameters:
+            raise NetlistError(f"box {cell} has no parameters in the box definitions")
+        module, parameters = box_parameters[cell]
+        if module in netlist_boxes:
+            parameters = ""
+        pins = box_pins[cell]
+        text += ["", f"module {cell} (" + ", ".join(pins) + ");"]
+        text += [declare(direction, width, pin) for pin, (direction, width) in pins.items()]
+        setting = f"{parameters} " if parameters else ""
+        text += [f"  {module} {setting}u_box (", connect([(pin, pin) for pin in pins]), "  );", "endmodule"]
+    return lines, text
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("netlist", type=pathlib.Path)
@@ -337,6 +401,11 @@ def main():
                         help="give every pin of the boxes defined in BOXES a port of its own, and list the ports in OUT.ports")
     parser.add_argument("--boxed", type=pathlib.Path,
                         help="with --pins: the netlist is routed, and BOXED is its synthesized netlist with the boxes")
+    parser.add_argument("--wrap", type=pathlib.Path, metavar="WRAPPER",
+                        help="with --boxed: rename the routed module in OUT to UNIT__routed, and write the unit "
+                             "with it and its boxes to WRAPPER")
+    parser.add_argument("--netlist-box", action="append", default=[], metavar="BOX",
+                        help="with --wrap: a box taken from its own netlist, which has no parameters")
     args = parser.parse_args()
 
     lines = args.netlist.read_text().splitlines()
@@ -351,7 +420,12 @@ def main():
     if args.boxed is None:
         text = reference_pins(lines, args.boxes, box_pins)
     else:
-        text = routed_pins(lines, Plan(args.boxed.read_text().splitlines(), args.boxes), box_pins)
+        plan = Plan(args.boxed.read_text().splitlines(), args.boxes)
+        text = routed_pins(lines, plan, box_pins)
+        if args.wrap is not None:
+            text, unit = wrapper(text, plan, set(args.boxes), box_pins, read_box_parameters(args.pins),
+                                 set(args.netlist_box))
+            args.wrap.write_text("\n".join(unit) + "\n")
     args.out.write_text("\n".join(text) + "\n")
     ports = port_list(text)
     args.out.with_name(args.out.name + ".ports").write_text("\n".join(ports) + "\n")
