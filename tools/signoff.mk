@@ -1,4 +1,5 @@
-# sign-off around layout: routed netlists against the RTL, and gate-level runs of both builds
+# sign-off around layout: routed netlists against the RTL, and gate-level runs of both builds and
+# of routed units
 SIGNOFF_DIR = $(BUILD)/signoff
 PNR_EQUIV_DIR = $(SIGNOFF_DIR)/equiv
 PNR_EQUIV_THREADS ?= 2
@@ -14,10 +15,23 @@ GATE_TEST = short_records
 GATE_CASE = tb_short_records
 GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELLS = $(wildcard $(GATE_CELL_DIR)/asap7sc7p5t_*_RVT_TT_*.v)
+GATE_UNIT_DIR = $(GATE_DIR)/unit
+# GATE_UNIT_NETLIST takes another netlist of the unit than its routed one, and GATE_UNIT_BOXED
+# the netlist with the black boxes of that layout
+GATE_UNIT_NETLIST ?=
+GATE_UNIT_BOXED ?=
+GATE_UNIT_TB_vn_ted_pull = dv/unit/resampler/tb_ted.sv
+GATE_UNIT_CASES_vn_ted_pull = dv/unit/resampler/gen_ted.py --seed $(SEED)
+GATE_UNIT_TB_vn_resampler = dv/unit/resampler/tb_resampler.sv
+GATE_UNIT_CASES_vn_resampler = dv/unit/resampler/gen_cases.py --seed $(SEED) --random 24
 signoff_comma := ,
 signoff_space := $(subst ,, )
 
 pnr_final = $(PNR_DIR)/$(1)/results/asap7/$(1)/base/6_final.v
+gate_unit_netlist = $(or $(GATE_UNIT_NETLIST),$(call pnr_final,$(1)))
+gate_unit_top = $(basename $(notdir $(GATE_UNIT_TB_$(1))))
+gate_unit_boxed = $(or $(GATE_UNIT_BOXED),$(PNR_DIR)/$(1)/synth/boxed.v)
+gate_unit_box_netlists = $(strip $(foreach box,$(call pnr_boxes,$(1)),$(if $(wildcard $(call pnr_final,$(box))),$(box))))
 signoff_quoted = [$(subst $(signoff_space),$(signoff_comma)$(signoff_space),$(strip $(patsubst %,'%',$(1))))]
 
 .PHONY: pnr-equiv gate $(addprefix pnr-equiv-,$(PNR_UNITS))
@@ -183,4 +197,76 @@ gate-xstart-%: gate-list-%
 	seconds=$$(( $$(date +%s) - start )); \
 	echo "$$(cat $(GATE_DIR)/$*/xstart/result 2> /dev/null || echo FAIL) xstart in $$seconds s" \
 	  | tee $(GATE_DIR)/$*/xstart/verdict; \
+	exit $$status
+
+# A routed unit netlist inside the unit's own testbench, in place of the unit's RTL, with the
+# expected values that the model writes for the RTL run. Every other module comes from the RTL,
+# from which the files of the modules taken from netlists are left out, so a netlist without its
+# module cannot pass on the RTL. The platform's empty cells stand in for physical cells that a
+# netlist may keep. The clock tree runs without delays, which Poppy settles before any register
+# samples (checked on a chain of 12 buffers, where Icarus let the register take the new value).
+#
+# A unit laid out with black boxes gets them back around its routed netlist. box_ports.py gives
+# the netlist one port for each box pin, as for its proof, and writes the unit with the boxes on
+# these ports. A box is taken from its own routed netlist where that exists, else from the RTL
+# with the parameters that the reference's box definitions give.
+gate-unit-%:
+	test -n "$(GATE_UNIT_TB_$*)"
+	test -n "$(strip $(GATE_CELLS))"
+	rm -rf $(GATE_UNIT_DIR)/$*
+	mkdir -p $(GATE_UNIT_DIR)/$* $(GATE_UNIT_DIR)/cache
+	for netlist in $(call gate_unit_netlist,$*) $(foreach box,$(call gate_unit_box_netlists,$*),$(call pnr_final,$(box))); do \
+	  if ! test -s $$netlist; then \
+	    echo "not run: no routed netlist $$netlist" | tee $(GATE_UNIT_DIR)/$*/verdict; exit 1; \
+	  fi; \
+	done
+	if ! grep -q '^module $* *(' $(call gate_unit_netlist,$*); then \
+	  echo "not run: no module $* in $(call gate_unit_netlist,$*)" | tee $(GATE_UNIT_DIR)/$*/verdict; exit 1; \
+	fi
+	$(if $(call pnr_boxes,$*), \
+	  if ! test -s $(call gate_unit_boxed,$*); then \
+	    echo "not run: no netlist with the black boxes $(call gate_unit_boxed,$*)" | tee $(GATE_UNIT_DIR)/$*/verdict; \
+	    exit 1; \
+	  fi; \
+	  { echo "+incdir+rtl/include"; \
+	    printf '%s\n' $(SYNTH_PKGS); \
+	    ls rtl/*/*.sv | grep -v '_pkg\.sv$$'; } > $(GATE_UNIT_DIR)/$*/ref.f; \
+	  gatesyn ref --top $* -o $(GATE_UNIT_DIR)/$*/ref_boxed.v \
+	    $(addprefix --blackbox ,$(SYNTH_MACROS) $(call pnr_boxes,$*)) --boxes-by-parameters \
+	    -f $(GATE_UNIT_DIR)/$*/ref.f > $(GATE_UNIT_DIR)/$*/ref.log 2>&1 \
+	    || { echo "not run: no box definitions (ref.log)" | tee $(GATE_UNIT_DIR)/$*/verdict; exit 1; }; \
+	  $(PYTHON) syn/layout/box_ports.py --pins $(GATE_UNIT_DIR)/$*/ref_boxed.v.boxes \
+	    --boxed $(call gate_unit_boxed,$*) --wrap $(GATE_UNIT_DIR)/$*/boxes.v \
+	    $(addprefix --netlist-box ,$(call gate_unit_box_netlists,$*)) \
+	    $(call gate_unit_netlist,$*) $(GATE_UNIT_DIR)/$*/routed.v $(call pnr_boxes,$*) \
+	    > $(GATE_UNIT_DIR)/$*/boxes.log 2>&1 \
+	    || { echo "not run: the boxes were not put back (boxes.log)" | tee $(GATE_UNIT_DIR)/$*/verdict; exit 1; })
+	{ echo "+incdir+rtl/include"; \
+	  printf '%s\n' $(SYNTH_PKGS); \
+	  printf -- '-v %s\n' $(GATE_CELLS) $(GATE_CELL_DIR)/empty.v; \
+	  ls rtl/*/*.sv | grep -v -e '_pkg\.sv$$' $(foreach module,$* $(call gate_unit_box_netlists,$*),-e '/$(module)\.sv$$'); \
+	  ls rtl/common/macros/*.sv; \
+	  $(if $(call pnr_boxes,$*), \
+	    echo $(GATE_UNIT_DIR)/$*/routed.v; \
+	    echo $(GATE_UNIT_DIR)/$*/boxes.v; \
+	    $(foreach box,$(call gate_unit_box_netlists,$*),echo $(call pnr_final,$(box));), \
+	    echo $(call gate_unit_netlist,$*);) \
+	  echo $(GATE_UNIT_TB_$*); } > $(GATE_UNIT_DIR)/$*/files.f
+	$(PYTHON) $(GATE_UNIT_CASES_$*) $(GATE_UNIT_DIR)/$*/cases.txt > $(GATE_UNIT_DIR)/$*/cases.log 2>&1 \
+	  || { echo "not run: the model wrote no cases" | tee $(GATE_UNIT_DIR)/$*/verdict; exit 1; }
+	start=$$(date +%s); status=0; \
+	poppy sim --timescale 1ns/1ps -nospecify --cache $(GATE_UNIT_DIR)/cache --top $(call gate_unit_top,$*) \
+	  -f $(GATE_UNIT_DIR)/$*/files.f +cases=$(GATE_UNIT_DIR)/$*/cases.txt --seed $(SEED) \
+	  > $(GATE_UNIT_DIR)/$*/sim.log 2>&1 || status=$$?; \
+	seconds=$$(( $$(date +%s) - start )); \
+	errors=$$(grep -c '^error:' $(GATE_UNIT_DIR)/$*/sim.log || true); \
+	summary=$$(grep -m 1 -E '^[a-z]+: [0-9]+ records, [0-9]+ checks$$' $(GATE_UNIT_DIR)/$*/sim.log || echo 'no summary'); \
+	if test $$status -eq 0 && test $$errors -eq 0 && grep -qx '1 passed, 0 failed' $(GATE_UNIT_DIR)/$*/sim.log; then \
+	  word=PASS; \
+	else \
+	  word="FAIL (exit $$status, $$errors error lines)"; status=1; \
+	fi; \
+	echo "$$word $(call gate_unit_top,$*) on $(call gate_unit_netlist,$*)$(if $(call pnr_boxes,$*), with \
+	  $(or $(call gate_unit_box_netlists,$*),no box) from netlists) in $$seconds s, $$summary" \
+	  | tee $(GATE_UNIT_DIR)/$*/verdict; \
 	exit $$status
