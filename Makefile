@@ -24,7 +24,8 @@ help:
 	@echo "mutants       mutant table, each row on a copy of the tree"
 	@echo "coverage      line and branch coverage and the plan's cover points over the top-level tests"
 	@echo "accuracy, acquisition, acquisition-twin, timing-twin   studies outside CI"
-	@echo "synth, pnr, pnr-equiv, gate   synthesis, layout and sign-off outside CI (tools/README.rst)"
+	@echo "synth, pnr, pnr-equiv, gate, gate-unit-<unit>   synthesis, layout and sign-off outside CI"
+	@echo "              (tools/README.rst)"
 
 # lint
 lint: lint-verilator lint-slang

@@ -5183,6 +5183,12 @@ initial state. The X-start testbenches hold reset, release it, and run register 
 answer SLVERR), and assert on every clock after the release that every ready, valid, response and
 interrupt output of the build is 0 or 1.
 
+``make gate-unit-vn_ted_pull`` and ``make gate-unit-vn_resampler`` run the unit testbenches
+``tb_ted`` and ``tb_resampler`` with the routed netlist of the unit in place of its RTL, from X,
+against the model's expected values. The boxes of ``vn_resampler`` are put back around its
+routed netlist, each from its own routed netlist where one exists and from the RTL otherwise, and
+a missing netlist, a mismatch or a run without the testbench's pass line fails.
+
 The bound monitors name RTL signals, so the gate-level test runs without them. The testbench then
 cannot count the bytes that entered ingest, so it prints that the count was not checked, and a
 test that cuts a record short fails instead.
@@ -5236,12 +5242,24 @@ test that cuts a record short fails instead.
      - pass on both builds, 12 records each compared with the model without a mismatch (734 s and
        560 s). The ingest byte count is reported as not checked.
      - ``make gate-test-mem``, ``make gate-test-stream``
+   * - Unit testbench on the routed netlist, vn_ted_pull and vn_resampler
+     - not run, because no routed netlist of the present RTL exists. On the layout's synthesized
+       netlist of vn_ted_pull (94,491 cells) ``tb_ted`` passes 20 records with 3,964,776 checks in
+       about 25 s, and one gate changed in a copy of it (an OR made an AND, or an XOR an XNOR)
+       fails it. The return of the boxes was run on a stand-in for the routed netlist of
+       vn_resampler, made from its word-level reference with the boxes turned into ports, and
+       ``tb_resampler`` passes 103 records with 1,755,078 checks on it, also with vn_ted_pull taken
+       from that synthesized netlist. One box-pin bit moved in the stand-in fails it
+     - ``make gate-unit-vn_ted_pull``, ``make gate-unit-vn_resampler``
 
 On the memory build synthesized before the short loop's registered read (Synthesis),
 ``short_records`` passed at gate level in 551 s with 12 records and no mismatch, and the start
 from X failed on the readback of INT_ENABLE (0x01ff07ff against the 0x00ff07ff of the gate
-testbench, which lacks the ACQ_FAILED bit). The stream build was not run. The rows above are of
-the earlier runs. The netlists of these runs were synthesized from the tree before the anti-alias filter, the
+testbench, which lacked ACQ_FAIL, bit 24). The register map makes bits 10:0 and 24:16 storage, so
+the testbench was at fault, and it now takes the mask from the register package. On the RTL of
+the stream build the start from X passes, and the former mask fails it on the same readback. It
+has not been run on a netlist since, and the stream build's netlist was not run. The build rows
+above are of the earlier runs. The netlists of these runs were synthesized from the tree before the anti-alias filter, the
 resampler, the MIMO input and the adaptation engine's MIMO history widened to 13 bits, and before
 the sequencer's commit assertion changed (an assertion is not synthesized) and, for the memory
 build, before the port delays moved to a virtual clock.

@@ -159,7 +159,7 @@ one grouped file per job and -Os each took about 25 minutes to compile.
 | `make mutants` | Every row of the mutant table, each fault on a copy of the tree (`dv/mutants/`) |
 | `make coverage` | Line and branch coverage over the top-level tests against 90%, and the plan's cover points (exclusions with reasons in `dv/coverage_exclusions.txt` and `dv/cover_exclusions.txt`, none so far) |
 | `make accuracy`, `make acquisition`, `make acquisition-twin`, `make timing-twin`, `make noise-budget` | Target studies outside CI (verification plan, Accuracy and Acquisition) |
-| `make synth`, `make pnr`, `make pnr-equiv`, `make gate` | Synthesis, layout, equivalence and gate-level checks outside CI (`tools/README.rst`, `syn/README.rst`) |
+| `make synth`, `make pnr`, `make pnr-equiv`, `make gate`, `make gate-unit-<unit>` | Synthesis, layout, equivalence and gate-level checks outside CI (`tools/README.rst`, `syn/README.rst`) |
 
 Build products go to `build/`. The tools and their commands are described in `tools/`.
 
@@ -184,7 +184,8 @@ Each figure is described in the verification plan with the tree it was measured 
 | Formal proofs | all pass | 19 of 19 | `make formal` |
 | Line and branch coverage, cover points | 90%, every point hit or excluded | 98.1% of lines, 97.6% of branches; cover points as in the verification plan | `make coverage` |
 | Mutant table, 30 one-line faults | every row killed or proved equivalent, at most two waived | 27 killed, 2 equivalent, 1 waived | `make mutants` |
-| Synthesized netlist: `short_records` and the start from X | pass | pass in both builds on an earlier tree; on the memory build before the short loop's registered read, `short_records` passes and the start from X fails on one readback (Known issues) | `make gate` |
+| Synthesized netlist: `short_records` and the start from X | pass | pass in both builds on an earlier tree; on the memory build before the short loop's registered read, `short_records` passes and the start from X failed on a stale expectation of the testbench, since corrected (Known issues) | `make gate` |
+| Routed netlist of vn_ted_pull and vn_resampler in its unit testbench | pass | not run, no routed netlist of the present RTL (verification plan, Netlist checks) | `make gate-unit-vn_ted_pull`, `make gate-unit-vn_resampler` |
 
 ## Known issues
 
@@ -204,7 +205,7 @@ One line each. The verification plan gives the figures and reasons in the sectio
 - The controller and stage 0 drop stale decisions with a 2-bit count of record starts and commits, which four commits within about 15 vectors would wrap.
 - The frequency unit's event fix relies on the adaptation engine's timing, which `foe_event_lag` asserts; a record tag on each event would not.
 - The commit-timing tests sweep exact clocks, so a one-clock shift of the pipeline could let them pass without reaching the fault.
-- Only the memory build was synthesized (16.2 GB, after four runs stopped by the out-of-memory killer), on the tree before the short loop's registered read; the core and the stream build were not, so their border paths have no timing. On that netlist `short_records` passes at gate level, and the start from X fails on INT_ENABLE's readback (0x01ff07ff against the gate testbench's 0x00ff07ff, which lacks the ACQ_FAILED bit; not checked further). Its timing as a whole is -1,072,140 ps on the unbuffered reset net of 109,272 pins.
+- Only the memory build was synthesized (16.2 GB, after four runs stopped by the out-of-memory killer), on the tree before the short loop's registered read; the core and the stream build were not, so their border paths have no timing. On that netlist `short_records` passes at gate level, and the start from X failed on INT_ENABLE's readback (0x01ff07ff against the gate testbench's 0x00ff07ff, which lacked ACQ_FAIL, bit 24); the testbench now takes the mask from the register package, and the start from X has not been run on a netlist since. Its timing as a whole is -1,072,140 ps on the unbuffered reset net of 109,272 pins.
 - The timing of a netlist as a whole takes every net unbuffered, so each unit with a wide net fails it (vn_bps -25,500 ps on the window pointer's 484 loads) and it cannot decide the builds until their netlists carry buffer trees.
 - vn_adapt's own logic misses setup by 2,684 ps in its unit layout, on the combinational select from the scheduler's butterfly target to the butterfly write bus, which a register on the select would close.
 - vn_mimo and vn_butterfly (about 17 GB each) were not laid out under the present constraints.
