@@ -5258,7 +5258,7 @@ On the memory build synthesized before the short loop's registered read (Synthes
 ``short_records`` passed at gate level in 551 s with 12 records and no mismatch, and the start
 from X failed on the readback of INT_ENABLE (0x01ff07ff against the 0x00ff07ff of the gate
 testbench, which lacked ACQ_FAIL, bit 24). The register map makes bits 10:0 and 24:16 storage, so
-the testbench was at fault, and it now takes the mask from the register package. On the RTL of
+the testbench was at fault, and it now expects that mask (0x01ff07ff). On the RTL of
 the stream build the start from X passes, and the former mask fails it on the same readback. It
 has not been run on a netlist since, and the stream build's netlist was not run. The build rows
 above are of the earlier runs. The netlists of these runs were synthesized from the tree before the anti-alias filter, the

@@ -7,6 +7,8 @@ package vn_gate_pkg;
   localparam logic [31:0] ID_RESET = 32'h564E_4551;
   localparam logic [31:0] STATUS_RESET = 32'h0000_2000;
   localparam logic [31:0] RATIO_RESET = 32'h1000_0000;
+  // bits 10:0 and 24:16 of the register map
+  localparam logic [31:0] INT_ENABLE_MASK = 32'h01FF_07FF;
   localparam logic [19:0] UNMAPPED = 20'h00018;
 
   // a few reads and writes of each kind while the tops watch their control outputs
@@ -18,7 +20,7 @@ package vn_gate_pkg;
     host.rd_expect(REG_REC_RATIO, RATIO_RESET, '1, "REC_RATIO");
 
     host.wr(REG_INT_ENABLE, '1);
-    host.rd_expect(REG_INT_ENABLE, 32'(vn_eq_regs_pkg::INT_ENABLE_MASK), '1, "INT_ENABLE written");
+    host.rd_expect(REG_INT_ENABLE, INT_ENABLE_MASK, '1, "INT_ENABLE written");
     host.wr(REG_INT_STATUS, '1);
     host.rd(REG_INT_STATUS, data);
 

@@ -205,7 +205,7 @@ One line each. The verification plan gives the figures and reasons in the sectio
 - The controller and stage 0 drop stale decisions with a 2-bit count of record starts and commits, which four commits within about 15 vectors would wrap.
 - The frequency unit's event fix relies on the adaptation engine's timing, which `foe_event_lag` asserts; a record tag on each event would not.
 - The commit-timing tests sweep exact clocks, so a one-clock shift of the pipeline could let them pass without reaching the fault.
-- Only the memory build was synthesized (16.2 GB, after four runs stopped by the out-of-memory killer), on the tree before the short loop's registered read; the core and the stream build were not, so their border paths have no timing. On that netlist `short_records` passes at gate level, and the start from X failed on INT_ENABLE's readback (0x01ff07ff against the gate testbench's 0x00ff07ff, which lacked ACQ_FAIL, bit 24); the testbench now takes the mask from the register package, and the start from X has not been run on a netlist since. Its timing as a whole is -1,072,140 ps on the unbuffered reset net of 109,272 pins.
+- Only the memory build was synthesized (16.2 GB, after four runs stopped by the out-of-memory killer), on the tree before the short loop's registered read; the core and the stream build were not, so their border paths have no timing. On that netlist `short_records` passes at gate level, and the start from X failed on INT_ENABLE's readback (0x01ff07ff against the gate testbench's 0x00ff07ff, which lacked ACQ_FAIL, bit 24); the testbench now expects the register map's mask, and the start from X has not been run on a netlist since. Its timing as a whole is -1,072,140 ps on the unbuffered reset net of 109,272 pins.
 - The timing of a netlist as a whole takes every net unbuffered, so each unit with a wide net fails it (vn_bps -25,500 ps on the window pointer's 484 loads) and it cannot decide the builds until their netlists carry buffer trees.
 - vn_adapt's own logic misses setup by 2,684 ps in its unit layout, on the combinational select from the scheduler's butterfly target to the butterfly write bus, which a register on the select would close.
 - vn_mimo and vn_butterfly (about 17 GB each) were not laid out under the present constraints.
