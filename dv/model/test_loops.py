@@ -381,12 +381,12 @@ class ProvisionalRateTest(unittest.TestCase):
         self.assertTrue(np.array_equal(loop.reference, vn_resampler.norm16(rest)))
 
     def test_against_the_twin(self):
-        # the twin's held loop on the same tones gives the same two rates and reference
+        # the twin's loop on the same tones gives the same two rates and reference
         blk = vn_config.blk_settings(timing(), {})
         for (sub_log2, blocks, lag), _ in self.SHAPES[:3]:
             cfg = dict(blk, timing_pull_sub_log2=sub_log2, timing_pull_blocks=blocks, timing_pull_lag=lag)
             loop, tones, _, _ = self.pulled(sub_log2, blocks, lag, 2.4e-4, seed=2)
-            twin = vn_twin_timing.HeldLoop(1.0, cfg)
+            twin = vn_twin_timing.Loop(1.0, cfg)
             for tone in tones:
                 twin.update(tone[:10] + 1j * tone[10:])
             label = f"u {sub_log2}, B {blocks}, g {lag}"

@@ -4,6 +4,7 @@ import numpy as np
 
 import vn_decide
 import vn_prbs
+import vn_resampler
 import vn_targets
 import vn_twin_acq
 import vn_twin_timing
@@ -265,6 +266,7 @@ class TwinTimingHoldTest(unittest.TestCase):
     def setUpClass(cls):
         cls.runs = {}
         filtered = None
+        cls.step = None
         for name, blk in (("walk", {}), ("held", {"timing_hold": 1, "timing_pull_blocks": 8}),
                           ("residual", {"timing_hold": 1, "timing_pull_blocks": 12})):
             entry = vn_twin_timing.planned(0, blk)
@@ -273,14 +275,15 @@ class TwinTimingHoldTest(unittest.TestCase):
                 channel = entry["channel"]
                 cls.ratio = float(channel["sps"]) * (1.0 + float(channel["ppm"]) * 1e-6)
                 cls.true_rate = -4 * float(channel["ppm"]) * 1e-6 / (1.0 + float(channel["ppm"]) * 1e-6)
+                cls.step = vn_resampler.clamp_step(cfg["ratio"]) / 2.0**28
             trace = {}
             vn_twin_timing.timing_loop(filtered, cfg["ratio"], entry["blk"], trace=trace)
             timing = trace["starts"] / cls.ratio - 4 * np.arange(len(trace["starts"]))
             cls.runs[name] = (trace, timing[:-1])
 
     def test_held_timing_stays_at_the_handover(self):
-        # the walk moves the sampling phase by most of a symbol after the handover, the held
-        # target keeps it within 0.15 symbol of where the pull-in left it
+        # the held target keeps the sampling phase within 0.15 symbol of where the pull-in left
+        # it, and the walk takes it from there to TARGET, half a symbol after input sample 0
         for name in ("held", "residual"):
             trace, timing = self.runs[name]
             handover = trace["handover"]
@@ -288,16 +291,23 @@ class TwinTimingHoldTest(unittest.TestCase):
             self.assertEqual(trace["walk_end"], handover)
             self.assertLess(np.max(np.abs(timing[handover:] - timing[handover])), 0.15, name)
         trace, timing = self.runs["walk"]
-        self.assertGreater(np.max(np.abs(timing[trace["pull"]:] - timing[trace["pull"]])), 0.5)
+        handover = trace["handover"]
+        tail = timing[3 * len(timing) // 4:]
+        label = f"timing {timing[handover]:.3f} at the handover, {np.mean(tail):.3f} at the end"
+        self.assertGreater(abs(timing[handover] - vn_twin_timing.TARGET), 0.1, label)
+        self.assertGreater(trace["walk_end"], handover + 16, label)
+        self.assertLess(trace["walk_end"], 3 * len(timing) // 4, label)
+        self.assertLess(abs(np.mean(tail) - vn_twin_timing.TARGET), 0.05, label)
 
-    def test_held_record_starts_half_a_symbol_in(self):
-        self.assertAlmostEqual(self.runs["walk"][1][0], 0.0, places=6)
-        self.assertLess(abs(self.runs["held"][1][0] - 0.5), 0.01)
+    def test_record_starts_half_a_symbol_in(self):
+        # the loop is closed from vector 0, so every record starts on the step, held or not
+        for name, (trace, _) in self.runs.items():
+            self.assertEqual(trace["starts"][0], self.step, name)
 
     def test_provisional_rate_from_v_p_to_the_handover(self):
         # the step takes the provisional rate from v_p on and the full rate 32 vectors after the
         # handover, both against the clock offset
-        for name in ("held", "residual"):
+        for name in ("walk", "held", "residual"):
             trace = self.runs[name][0]
             steps = trace["steps"]
             nominal = steps[0]

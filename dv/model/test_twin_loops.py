@@ -121,13 +121,14 @@ class TimingGapTest(unittest.TestCase):
         self.assertTrue(np.allclose(figures["model"], narrow[0]) and np.allclose(figures["twin"], narrow[1]), line)
 
     def test_symbol_instant_target(self):
-        # the walk (HOLD clear) with the target at the start phase (the symbol instant here), a walk
-        # that ends inside the record and the figures taken after it: the loops cost the model less
-        # than the bound of TwinTest
+        # the walk (HOLD clear) to a target at the start phase, which the channel's half symbol of
+        # delay makes the symbol instant, a walk that ends inside the record and the figures taken
+        # after it: the loops cost the model less than the bound of TwinTest
         lines, costs = [], []
         for modulation, snr_db, ppm in (("qpsk", 14, 100), ("qam16", 18, -100)):
-            blk = dict(TIMING, timing_target=0, timing_ramp_shift=12, timing_hold=0)
-            record, sent, true_ratio = record_of(modulation, snr_db, {"ppm": ppm}, blk, symbols=16384)
+            blk = dict(TIMING, timing_target=32768, timing_ramp_shift=12, timing_hold=0)
+            record, sent, true_ratio = record_of(modulation, snr_db, {"ppm": ppm}, blk, symbols=16384,
+                                                 timing_offset=-0.5)
             _, model, _ = model_run(record, true_ratio)
             twin = vn_twin.Twin().run(record)
             stop = sent.shape[1] - 64

@@ -37,8 +37,9 @@ def run(channel, hold):
 
 class PullInTest(unittest.TestCase):
     def check(self, channel):
-        # the walk with the twin's 8 sub-blocks ends at the target, and the held loop, which starts
-        # half a symbol in, keeps the timing within half a symbol of its start
+        # both start half a symbol in. The walk with 8 sub-blocks, which leaves the rate to the
+        # provisional one, ends at the target, and the held loop keeps the timing within half a
+        # symbol of its start.
         for hold in (0, 1):
             result = run(channel, hold)
             count_error = result["symbols"] - result["expected"]

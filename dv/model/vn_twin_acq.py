@@ -92,7 +92,7 @@ ORACLES = {"": (False, False), "cal": (True, False), "freq": (False, True), "bot
 
 
 # the timing loop in front of the adaptive path, part of the cache's file names
-FRONT = "walk"
+FRONT = "halfwalk"
 TIMING = ("timing_ramp_shift", "timing_hold", "timing_pull_blocks")
 
 
@@ -799,7 +799,7 @@ class Case:
             return
         measure = self.smoothed()
         if self.stage == CMA:
-            # the timing loop walks its target for up to about 15,000 vectors after a record start,
+            # the timing loop walks its target for up to about 8,000 vectors after the handover,
             # which the decision-directed stage cannot follow, so the blind stage can be held to a
             # vector of the record or to a number of vectors after the walk has ended
             ended = (measure is not None and measure < s["cma_threshold"]) or self.stage_updates >= s["cma_limit"]

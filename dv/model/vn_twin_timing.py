@@ -62,80 +62,6 @@ def turns(value):
     return np.angle(value) / (2 * np.pi)
 
 
-class Loop:
-    # pull-in over the first vectors of a record, then the second-order loop on the phase of the
-    # smoothed tone matrix against the matrix referred back to vector 0
-
-    def __init__(self, step, blk):
-        self.cfg = settings(blk, step)
-        self.step = step
-        self.kp = 2.0 ** -int(blk["timing_kp_shift"])
-        self.ki = 2.0 ** -int(blk["timing_ki_shift"])
-        self.clamp = int(blk["timing_clamp"]) / 2.0**28
-        self.weights = WEIGHTS * (np.arange(len(PAIRS)) < 4) if self.cfg["timing_diagonal"] else WEIGHTS
-        self.sub = self.cfg["timing_pull_sub"]
-        self.pull = self.sub * self.cfg["timing_pull_blocks"]
-        self.smooth = np.zeros(len(PAIRS), dtype=complex)
-        self.block = np.zeros(len(PAIRS), dtype=complex)
-        self.sums = []
-        self.reference = None
-        self.integ = 0.0
-        self.vector = 0
-        self.rate = None
-        self.target = 0.0
-        self.walk_end = None
-        self.errors = []
-
-    def limit(self, value):
-        return min(max(value, -self.clamp), self.clamp)
-
-    def update(self, tone):
-        n = self.vector
-        self.vector += 1
-        self.smooth = self.smooth * (1 - 2.0 ** -self.cfg["timing_smooth_shift"]) + tone
-        if n < self.pull:
-            return self.pull_in(n, tone)
-
-        # the target walks from the handover phase to its final value in turns since vector 0,
-        # slowly enough for the loop to follow, so the wrapped error never needs a turn count
-        ramp = 2.0 ** -self.cfg["timing_ramp_shift"]
-        self.target += min(max(self.cfg["timing_target"] - self.target, -ramp), ramp)
-        if self.walk_end is None and self.target == self.cfg["timing_target"]:
-            self.walk_end = n
-        now = turns(np.sum(self.weights * self.smooth * np.conj(self.reference)))
-        error = (self.target - now + 0.5) % 1.0 - 0.5
-        self.errors.append(error)
-        self.integ = self.limit(self.integ + error * self.ki)
-        return self.limit(error * self.kp + self.integ)
-
-    def pull_in(self, n, tone):
-        # sub-block sums with no smoother in front
-        self.block += tone
-        if (n + 1) % self.sub:
-            return 0.0
-        self.sums.append(self.block)
-        self.block = np.zeros(len(PAIRS), dtype=complex)
-        if n + 1 < self.pull:
-            return 0.0
-
-        # rotation per vector from the lag products, summed over the entries
-        lag = self.cfg["timing_pull_lag"]
-        sums = np.array(self.sums)
-        lagged = np.sum(self.weights[None, :] * sums[lag:] * np.conj(sums[:-lag]))
-        self.rate = turns(lagged) / (lag * self.sub)
-
-        # reference at vector 0: every sub-block turned back by the rotation since then
-        centers = np.arange(len(sums)) * self.sub + (self.sub - 1) / 2
-        self.reference = np.sum(sums * np.exp(-2j * np.pi * self.rate * centers)[:, None], axis=0)
-
-        # phase now, taken as the turn nearest to the predicted one
-        now = turns(np.sum(self.weights * self.smooth * np.conj(self.reference)))
-        predicted = self.rate * (n + 1 - 2 ** self.cfg["timing_smooth_shift"])
-        self.target = now + np.round(predicted - now)
-        self.integ = self.limit(-self.rate * self.step / 4)
-        return self.integ
-
-
 def wrap(value):
     return (value + 0.5) % 1.0 - 0.5
 
@@ -146,19 +72,45 @@ def normalized(entries):
     return entries / largest if largest > 0 else entries
 
 
-class HeldLoop(Loop):
+class Loop:
     # pull-in with a provisional rate part-way through and a residual rate after it, then the
-    # target held at the phase of the handover
+    # second-order loop on the phase of the smoothed tone matrix against the matrix referred back
+    # to vector 0, with the target held at the phase of the handover or walked to its final value
 
     def __init__(self, step, blk):
-        super().__init__(step, blk)
+        self.cfg = settings(blk, step)
+        self.step = step
+        self.kp = 2.0 ** -int(blk["timing_kp_shift"])
+        self.ki = 2.0 ** -int(blk["timing_ki_shift"])
+        self.clamp = int(blk["timing_clamp"]) / 2.0**28
+        self.weights = WEIGHTS * (np.arange(len(PAIRS)) < 4) if self.cfg["timing_diagonal"] else WEIGHTS
+        self.sub = self.cfg["timing_pull_sub"]
+        self.pull = self.sub * self.cfg["timing_pull_blocks"]
+        self.hold = bool(self.cfg["timing_hold"])
         lag = int(self.cfg["timing_pull_lag"])
         self.lag1 = (lag + 1) // 2
         self.v_p = (self.lag1 + 1) * self.sub + 64
         self.b_q = -(-self.v_p // self.sub)
         self.handover = self.pull + 63
+
+        # the record starts half a symbol in, so the final target lies half a turn behind the
+        # sampling point that TARGET names
+        self.final = self.cfg["timing_target"] - 0.5
+        self.smooth = np.zeros(len(PAIRS), dtype=complex)
+        self.block = np.zeros(len(PAIRS), dtype=complex)
+        self.sums = []
+        self.reference = None
+        self.integ = 0.0
+        self.vector = 0
         self.ra = 0.0
         self.r2 = 0.0
+        self.rate = None
+        self.target = 0.0
+        self.walk_end = None
+        self.errors = []
+
+    def limit(self, value):
+        return min(max(value, -self.clamp), self.clamp)
 
     def product(self, b, a):
         return np.sum(self.weights * self.sums[b] * np.conj(self.sums[a]))
@@ -187,13 +139,28 @@ class HeldLoop(Loop):
             middle = n - 2 ** shift
             predicted = self.ra * min(middle, self.v_p) + self.r2 * middle
             self.target = predicted + wrap(now - predicted)
-            self.walk_end = n
+            if self.hold:
+                self.walk_end = n
             self.integ = self.limit(-self.rate * self.step / 4)
             return self.integ
-        error = wrap(self.target - now) if n >= self.handover + 16 else 0.0
+        error = 0.0
+        if n >= self.handover + 16:
+            if self.walk_end is None:
+                self.walk(n)
+            error = wrap(self.target - now)
         self.errors.append(error)
         self.integ = self.limit(self.integ + error * self.ki)
         return self.limit(error * self.kp + self.integ)
+
+    def walk(self, n):
+        # in turns since vector 0 and slowly enough for the loop to follow, so the wrapped error
+        # never needs a turn count
+        ramp = 2.0 ** -self.cfg["timing_ramp_shift"]
+        if abs(self.final - self.target) <= ramp:
+            self.target = self.final
+            self.walk_end = n
+        else:
+            self.target += np.copysign(ramp, self.final - self.target)
 
     def pulled(self):
         # residual rate from the sub-blocks wholly after v_p, and the reference at vector 0 from
@@ -223,13 +190,12 @@ def timing_loop(samples, ratio, blk, trace=None):
     step_word = vn_resampler.clamp_step(ratio)
     s_min = max(step_word - int(blk["timing_clamp"]), vn_resampler.STEP_MIN) >> 25
     step, low, high = step_word / 2.0**28, s_min / 8.0, vn_resampler.STEP_MAX / 2.0**28
-    held = bool(blk.get("timing_hold", 0))
-    loop = (HeldLoop if held else Loop)(step, blk)
+    loop = Loop(step, blk)
     blocks, corrections, starts_all, steps_all = [], [], [], []
     history = np.zeros((4, 3))
 
-    # a held target starts the record half a symbol in
-    position, valid = (step if held else 0.0), 0
+    # the loop is closed from vector 0, so the record starts half a symbol in
+    position, valid = step, 0
     while not blocks or np.floor(position) < count:
         starts, steps = [], []
         n = len(starts_all)
@@ -255,10 +221,8 @@ def timing_loop(samples, ratio, blk, trace=None):
             corrections.append(loop.update(entries[:, k]))
     if trace is not None:
         trace.update({"starts": np.array(starts_all), "steps": np.array(steps_all), "rate": loop.rate,
-                      "errors": np.array(loop.errors), "pull": loop.pull,
-                      "walk_end": loop.walk_end})
-        if held:
-            trace.update({"provisional": loop.ra, "residual": loop.r2, "v_p": loop.v_p, "handover": loop.handover})
+                      "errors": np.array(loop.errors), "pull": loop.pull, "walk_end": loop.walk_end,
+                      "provisional": loop.ra, "residual": loop.r2, "v_p": loop.v_p, "handover": loop.handover})
     return np.concatenate(blocks, axis=1), valid
 
 
