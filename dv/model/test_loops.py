@@ -398,17 +398,17 @@ class ProvisionalRateTest(unittest.TestCase):
 
 
 class HeldTimingTest(unittest.TestCase):
-    def test_held_record_starts_half_a_symbol_in(self):
-        # at step 1.0 output sample j of a held record sits on input sample j + 1 up to the first
-        # correction, and the retired counts still cover the record from sample 0. An open record
-        # starts on sample 0 whatever HOLD.
+    def test_closed_record_starts_half_a_symbol_in(self):
+        # at step 1.0 output sample j of a record closed at vector 0 sits on input sample j + 1 up
+        # to the first correction whatever HOLD, and the retired counts still cover the record from
+        # sample 0. An open record starts on sample 0 whatever HOLD.
         rng = np.random.default_rng(6)
         for count in (0, 1, 2, 9, 500, 1800):
             samples = rng.integers(-2048, 2048, (4, count))
-            for closed, hold in ((1, 1), (1, 0), (0, 1)):
+            for closed, hold in ((1, 1), (1, 0), (0, 1), (0, 0)):
                 blk = vn_config.blk_settings(timing(closed=closed), {"timing_hold": hold})
                 vec = vn_resampler.process(samples, 1 << 28, (), False, [blk])
-                start = closed and hold
+                start = closed
                 label = (count, closed, hold)
                 data = vec.side["flush"] == 0
                 outputs = int(np.sum(vec.side["nvalid"][data]))
@@ -422,48 +422,62 @@ class HeldTimingTest(unittest.TestCase):
                 self.assertTrue(np.all(vec.data["retired"][data][:-1] >= vec.s_min), label)
 
     def test_fractional_ratio_start(self):
-        # at 3.3 samples per symbol the first position of a held record is the step itself
+        # at 3.3 samples per symbol the first position of a record closed at vector 0 is the step
+        # itself, with HOLD set or clear
         samples, ratio = ingest_samples(dict(CHANNEL, sps=3.3, symbols=600))
         step = vn_resampler.clamp_step(ratio)
-        vec = vn_resampler.process(samples, ratio, (), False, [timing()])
-        self.assertEqual(vec.start, step)
-        first = vn_resampler.interpolate(samples, np.array([step, step + 3 * step], dtype=np.int64))
-        self.assertTrue(np.array_equal(vec.data["samp"][0][:, [0, 3]], first))
         count = samples.shape[1]
-        self.assertEqual(int(np.sum(vec.side["nvalid"])), -(-(count << 28) // step) - 1)
-        self.assertEqual(int(vec.data["retired"].sum()), count)
+        for hold in (1, 0):
+            blk = vn_config.blk_settings(timing(), {"timing_hold": hold})
+            vec = vn_resampler.process(samples, ratio, (), False, [blk])
+            self.assertEqual(vec.start, step, hold)
+            first = vn_resampler.interpolate(samples, np.array([step, step + 3 * step], dtype=np.int64))
+            self.assertTrue(np.array_equal(vec.data["samp"][0][:, [0, 3]], first), hold)
+            self.assertEqual(int(np.sum(vec.side["nvalid"])), -(-(count << 28) // step) - 1, hold)
+            self.assertEqual(int(vec.data["retired"].sum()), count, hold)
 
     def test_target_held_from_the_handover(self):
-        # with HOLD the target never moves from the phase of the handover vector; without it the
-        # target walks to TARGET
+        # with HOLD the target never moves from the phase of the handover vector. Without it the
+        # target holds to vector h + 15 and then walks at 2**-14 turn per vector to TARGET less
+        # half a turn, because the record starts half a symbol in. TARGET 0x4000 ends the walk
+        # inside the record and 0x8000 does not.
         samples, ratio = ingest_samples(dict(CHANNEL, ppm=180, symbols=8000))
-        for hold in (1, 0):
-            blk = vn_config.blk_settings(timing(ki=18), {"timing_hold": hold})
+        ramp = 1 << (32 - 14)
+        for hold, target in ((1, 32768), (0, 32768), (0, 16384)):
+            blk = vn_config.blk_settings(timing(ki=18), {"timing_hold": hold, "timing_target": target})
             vec, trace = loop_trace(samples, ratio, [blk])
             goals = trace[:, 2]
+            label = (hold, target)
             if hold:
-                self.assertTrue(np.all(goals == goals[0]))
-                self.assertEqual(int(goals[0] >> 16) & 0xFFFF, int(trace[0, 1]) & 0xFFFF)
+                self.assertTrue(np.all(goals == goals[0]), label)
+                self.assertEqual(int(goals[0] >> 16) & 0xFFFF, int(trace[0, 1]) & 0xFFFF, label)
+                continue
+            final = (target << 16) - (1 << 31)
+            self.assertTrue(np.all(goals[:16] == goals[0]), label)
+            steps = np.diff(goals[15:])
+            self.assertTrue(np.array_equal(steps, np.clip(final - goals[15:-1], -ramp, ramp)), label)
+            self.assertEqual(int(np.max(np.abs(steps))), ramp, label)
+            if target == 16384:
+                self.assertEqual(int(goals[-1]), final, label)
             else:
-                steps = np.diff(goals[16:])
-                self.assertTrue(np.all(steps == steps[0]))
-                self.assertEqual(abs(int(steps[0])), 1 << (32 - 14))
-                self.assertLess(abs((32768 << 16) - int(goals[-1])), abs((32768 << 16) - int(goals[0])))
+                self.assertNotEqual(int(goals[-1]), final, label)
+                self.assertLess(abs(final - int(goals[-1])), abs(final - int(goals[0])), label)
 
     def test_short_records_keep_the_count(self):
         # the records of the known count limit: 6,000 to 12,000 symbols at +150 to +220 ppm, loop
-        # closed with the pull-in at its reset values
-        blk = timing(kp=11, ki=19)
+        # closed with the pull-in at its reset values, the target held or walked to half a symbol
         for seed, (ppm, symbols) in enumerate(((150, 6000), (172, 9961), (187, 8281), (195, 6832), (220, 8000),
                                                (220, 12000), (205, 7000))):
             channel = dict(CHANNEL, modulation="qam16" if seed % 2 else "qpsk", ppm=ppm, symbols=symbols,
                            snr_db=18, seed=40 + seed)
             samples, ratio = ingest_samples(channel)
-            vec = vn_resampler.process(samples, ratio, (), False, [blk])
             want = samples.shape[1] / (2.0 * (1 + ppm * 1e-6))
-            label = f"{ppm} ppm, {symbols} symbols: count {symbols_of(vec) - want:+.2f}"
-            self.assertLessEqual(abs(symbols_of(vec) - want), 1.0, label)
-            self.assertEqual(int(vec.data["retired"].sum()), samples.shape[1], label)
+            for hold in (1, 0):
+                blk = vn_config.blk_settings(timing(kp=11, ki=19), {"timing_hold": hold, "timing_target": 32768})
+                vec = vn_resampler.process(samples, ratio, (), False, [blk])
+                label = f"{ppm} ppm, {symbols} symbols, hold {hold}: count {symbols_of(vec) - want:+.2f}"
+                self.assertLessEqual(abs(symbols_of(vec) - want), 1.0, label)
+                self.assertEqual(int(vec.data["retired"].sum()), samples.shape[1], label)
 
     def test_target_widths(self):
         # 2**k above h: the prediction wraps at 24 bits of turns and the walk at 40 bits
