@@ -23,7 +23,7 @@ help:
 	@echo "formal        bounded and unbounded proofs, and their wrappers in the simulator"
 	@echo "mutants       mutant table, each row on a copy of the tree"
 	@echo "coverage      line and branch coverage and the plan's cover points over the top-level tests"
-	@echo "accuracy, acquisition, acquisition-twin, timing-twin   studies outside CI"
+	@echo "accuracy, acquisition, acquisition-twin, timing-twin, count-study   studies outside CI"
 	@echo "synth, pnr, pnr-equiv, gate, gate-unit-<unit>   synthesis, layout and sign-off outside CI"
 	@echo "              (tools/README.rst)"
 

@@ -18,8 +18,12 @@ ACQ_STAGES ?= 1
 
 # symbols of each steady-state record of the noise budget
 BUDGET_SYMBOLS ?= 40000
+# random records of the count study, and a revision whose resampler model runs beside the present
+# one (none when empty)
+COUNT_RECORDS ?= 1200
+COUNT_BEFORE ?=
 
-.PHONY: accuracy acquisition acquisition-twin timing-twin noise-budget
+.PHONY: accuracy acquisition acquisition-twin timing-twin count-study noise-budget
 
 accuracy: $(TB_OUT)/verilator/mem/stamp
 	$(PYTHON) dv/model/vn_targets.py accuracy --simulator "$(TARGETS_SIM)" --test $(TARGETS_TEST) \
@@ -40,6 +44,13 @@ acquisition-twin:
 # symbol of the channel's ratio and no slip
 timing-twin:
 	$(PYTHON) dv/model/vn_twin_timing.py --cases $(ACQ_CASES) --first $(ACQ_FIRST) --jobs $(ACQ_JOBS)
+
+# symbol count of the model's timing loop with HOLD clear and set, on random records at -230 to
+# +230 ppm and 100 to 40,000 symbols, clean, noisy and impaired
+count-study:
+	mkdir -p $(TARGETS_OUT)
+	$(PYTHON) dv/model/count_study.py --records $(COUNT_RECORDS) --jobs $(ACQ_JOBS) \
+	  $(if $(COUNT_BEFORE),--before $(COUNT_BEFORE)) --json $(TARGETS_OUT)/count_study.json
 
 # the fixed-point noise budget of the chain in the steady state, each unit against its unrounded
 # twin on the same input and against its share of the accuracy target, 16-QAM at 18 dB and 64-QAM
