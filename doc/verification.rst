@@ -377,13 +377,16 @@ Tests
        and -220 ppm (8,000), each also with half a symbol of I-Q skew in one polarization. Every
        record against the model, the symbol count within one of samples divided by the channel's
        true ratio, and TIMING_RATE within 25 ppm of the channel's clock offset, both from the
-       channel and not from the model.
+       channel and not from the model. The pull-in is that of ``pull_range_held``, so records 0
+       and 1 read 185.6 and -190.0 ppm and miss the rate check, and the test is listed as a known
+       failure.
      - Design review 20, tracking range
    * - ``pull_range_held``
      - both
-     - The records and checks of ``pull_range`` with HOLD at its reset value. Records 0 and 1 read
-       185.6 and -190.0 ppm in the model and miss the rate check, so the test is listed as a known
-       failure (see Held timing and the attempt budget).
+     - The records and checks of ``pull_range`` with HOLD at its reset value, which changes only
+       the target after the handover. Records 0 and 1 read 185.6 and -190.0 ppm in the model and
+       miss the rate check, so the test is listed as a known failure (see Held timing and the
+       attempt budget).
      - Held pull-in, tracking range
    * - ``pull_low``, ``pull_high``
      - both
@@ -392,19 +395,31 @@ Tests
      - Tracking range at both ends of the ratio
    * - ``pull_short``
      - memory
-     - One record of 8,000 symbols at +220 ppm, which the walk of the target left one symbol over,
-       against the model and with the symbol count within one of samples divided by the channel's
-       true ratio.
+     - One held record (HOLD at its reset value) of 8,000 symbols at +220 ppm against the model,
+       with the symbol count within one of samples divided by the channel's true ratio and
+       TIMING_RATE within 25 ppm of the channel's clock offset.
      - Count invariant on short records
    * - ``pull_count``
      - both
      - Four records of 6,000 to 9,960 symbols at +172 to +220 ppm and 2 samples per symbol, QPSK
        and 16-QAM, with the loop closed (``timing_kp_shift`` 11, ``timing_ki_shift`` 19, the
        largest clamp) and the pull-in at its reset values. Every record against the model, and the
-       symbol count within one of samples divided by the channel's true ratio. With HOLD clear
-       all four records end more than one symbol over in the model, and three of them with 8
-       sub-blocks.
+       symbol count within one of samples divided by the channel's true ratio. HOLD is at its
+       reset value. With HOLD clear the model gives the same counts, with 12 sub-blocks or 8.
      - Count invariant on short records at positive offsets
+   * - ``pull_count_walk``
+     - both
+     - Ten records with HOLD clear and TARGET at half a symbol, the setting of records that keep
+       or load coefficients, at +100 to +220 ppm and 2 samples per symbol, QPSK and 16-QAM, with
+       the loop and pull-in of ``pull_count``. Records 0 to 3 hold 16,857, 23,568, 9,293 and
+       31,808 samples at +187, +100, +120 and +202 ppm: a raised-cosine pulse of roll-off 1,
+       which samples symbols joined by straight lines, then root-raised-cosine pulses of roll-off
+       0.3 at 11 dB with a polarization rotation, 0.2 at 16 dB and 0.25 at 19 dB. Records 4 to 9
+       were drawn once with a fixed seed and hold 4,000 to 12,000 symbols. Every record against
+       the model, and the symbol count within one of samples divided by the channel's true ratio.
+       A start on input sample 0 leaves eight of the ten counts more than one over. A run takes
+       about 20 seconds in either build.
+     - Count invariant with HOLD clear
 
    * - ``adapt_cma``
      - both
@@ -554,8 +569,9 @@ Tests
        calibration short), after it (1024) and in the decision-directed stage (2048). Each enters
        stage 0 at its vector, runs its own tone and imbalance blocks with loads at the vectors the
        specification gives, and the record locks. The pull-in runs 8 sub-blocks of 64 vectors,
-       so it hands over at vector 575, and HOLD is clear, because records that load host
-       coefficients have no stored tone reference for a held timing (README, Known issues).
+       so it hands over at vector 575. HOLD is clear, because records that load host
+       coefficients have no stored tone reference for a held timing (README, Known issues), so
+       each record starts half a symbol in and walks its target to TARGET after the handover.
      - Design review 29
    * - ``cal_freeze``
      - both
@@ -1415,7 +1431,9 @@ locked hypothesis and the phase of the phase search are read with their own vect
 word takes effect 48 vectors after the block end that produced it. The checker is the checker of
 the model fed a vector at a time (``test_twin_acq.py`` compares the two on a stream with a loss of
 lock). The resampler output comes from the timing pull-in of ``vn_twin_timing.py``, computed once
-per case and cached in the build folder.
+per case and cached in the build folder. The runs with the walk in this section and its parts
+took a walk from input sample 0 with the rate of the whole pull-in, which the twin no longer
+runs, and were not repeated with the present walk.
 
 ``make acquisition-twin ACQ_CASES=200 ACQ_JOBS=2`` runs the draws of ``make acquisition``
 (``random_case`` of ``vn_targets.py``, unchanged) through the twin and prints, per case, the
@@ -2969,10 +2987,10 @@ at vector 3,072, which lies after the handover at vector 831 in every run below.
    * - Setting
      - Effect
    * - ``timing_hold``
-     - 1 runs the timing loop of the resampler specification (Closed timing loop, sections
-       Pull-in, Handover and Tracking) in place of the walk: output sample 0 half a symbol in, a
-       provisional rate from vector v_p, a residual rate from the sub-blocks after v_p, and the
-       target held at the phase of the handover vector h. 0 keeps the walk
+     - 1 holds the target at the phase of the handover vector h, and 0 walks it to TARGET. Either
+       way the loop follows the resampler specification (Closed timing loop, sections Pull-in,
+       Handover and Tracking), with output sample 0 half a symbol in, a provisional rate from
+       vector v_p and a residual rate from the sub-blocks after v_p
    * - ``timing_pull_blocks``
      - Sub-blocks of the pull-in in place of the draw's (0 keeps the draw's reset value, 12 since
        the reset value changed from 8)
@@ -3000,9 +3018,9 @@ ppm. With 12 sub-blocks, ``python3 dv/model/vn_twin_timing.py --cases 40 --jobs 
 within half a symbol of the start on 36 of draws 0 to 39. Draws 10 and 37 missed the count (1.09 and
 1.01 symbols off), and the timing of draws 13 and 38 ended more than half a symbol from the start,
 where the walk keeps all 200 draws within. On draw 0 the timing stays within 0.07 symbol of its
-handover value to the record's end, where the walk moves it by 0.91 symbol. Before the specification
-was available the twin used a provisional rate of its own (from six sub-blocks at half the lag),
-which is not kept, and no result below used it.
+handover value to the record's end, where the walk moves it by 0.20 symbol, back to TARGET.
+Before the specification was available the twin used a provisional rate of its own (from six
+sub-blocks at half the lag), which is not kept, and no result below used it.
 
 On the clean QPSK records of ``pull_range_held`` the residual rate reads against the error that
 the provisional rate left. At +220 ppm r_a reads 204.1 ppm and r2 -18.4 ppm where 15.9 ppm was
@@ -3366,6 +3384,49 @@ afresh) and 779 seconds (draws 200 to 399, all afresh) with ``ACQ_JOBS=2``. With
 output cached a draw takes about 3 seconds per job at the defaults and 5 to 7 with the short loop,
 and computing the held timing's output adds about 4.5.
 
+Symbol count of the model's timing loop
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``make count-study`` runs random records through the model's ingest, resampler and timing loop
+alone, each record once with HOLD clear and once with HOLD set, and counts the records whose
+symbol count lies within one of the samples divided by the channel's true ratio. The loop is
+closed from vector 0 with ``timing_kp_shift`` 11, ``timing_ki_shift`` 19, the largest clamp,
+TARGET at half a symbol, the derived walk and the pull-in at its reset values, at 2 samples per
+symbol with 8-bit samples. Each record draws a clock offset of -230 to +230 ppm, 100 to 40,000
+symbols, QPSK, 16-QAM or 64-QAM, a raised-cosine or root-raised-cosine pulse of roll-off 0.1 to
+0.5 and a start within half a symbol of a symbol instant. A third of the records are clean, a
+third have an SNR of 10 to 24 dB, and the last third add to that noise a random polarization
+rotation at both ends, up to 0.3 symbol of DGD and up to 0.3 symbol of skew on every tributary.
+``COUNT_BEFORE`` runs the resampler model of another revision beside the present one on the same
+records.
+
+.. list-table:: Records 0 to 1,199, ``make count-study ACQ_JOBS=3 COUNT_BEFORE=915da21^``
+   :header-rows: 1
+   :widths: 46 10 26 18
+
+   * - Model
+     - HOLD
+     - Within one (clean, noisy, impaired)
+     - Count error
+   * - Present
+     - clear
+     - 1,200 of 1,200 (400, 400, 400)
+     - -0.73 to +0.50
+   * - Present
+     - set
+     - 1,200 of 1,200 (400, 400, 400)
+     - -0.94 to +0.50
+   * - Revision 915da21^, where a record with HOLD clear starts on input sample 0 and takes its
+       rate from the whole pull-in
+     - clear
+     - 1,046 of 1,200 (352, 348, 346)
+     - -0.67 to +1.50
+
+With HOLD set both revisions give the same count on every record. The 154 misses of the earlier
+model all lie at positive offsets (+38 to +230 ppm) and on records of 2,345 to 39,939 symbols.
+With HOLD set, four records at -67 to -211 ppm and more than 33,000 symbols end between 0.81 and
+0.94 symbol under, which is the least margin of the run. The run took 4 minutes 22 seconds.
+
 Timing pull-in study in the twin
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -3389,23 +3450,26 @@ the four diagonal tones slipped by 19 and 21 symbols on two records with 0.5 sym
    * - Setting
      - Value
    * - Rate measure
-     - 8 sub-blocks of 64 vectors from the record start, lag products 4 sub-blocks (256 vectors)
-       apart, angle of their sum, with no smoother in front. Unambiguous up to 488 ppm.
+     - 12 sub-blocks of 64 vectors from the record start (the draws' reset value). A provisional
+       rate from sub-blocks 2 and 0 corrects the step from vector v_p = 256 on, and a residual
+       rate from the products 4 sub-blocks apart after v_p completes it.
    * - Integrator load
-     - at vector 511 with the step that the measured rate gives, acting from vector 544
+     - at the handover h = 831 with the step that the total rate gives, acting from vector 863
    * - Reference
-     - the sub-block sums turned back by the measured rate, so that the tone phase is referred to
-       vector 0
+     - the sub-block sums turned back by the piecewise phase of the two rates, so that the tone
+       phase is referred to vector 0
    * - Tracking
      - wrapped phase error between the tone matrix smoothed at 1/64 and the reference, against a
-       target that walks from the hand-over phase to half a symbol at 2**-13 turn per vector
+       target that walks from the handover phase to TARGET less half a turn at 2**-14 turn per
+       vector, or is held there with ``timing_hold`` 1
    * - Stated range
      - 7/8 of the clamp divided by the step: 213 ppm at 2 samples per symbol, +342 ppm at 1.25 and
        -53 ppm at 8 with the largest clamp
 
-The loop ends half a symbol later than the record start on purpose. The symbols out of a record
-equal ceil(samples / ratio - d), where d is the net change of timing over the record in symbols,
-so the count error lies in [-d, 1 - d), and only a net change between 0 and 1 keeps it within one.
+The record starts half a symbol in, and the walk ends half a symbol after input sample 0. The
+symbols out of a record equal ceil(samples / ratio - 1/2 - d), where d is the net change of
+timing over the record in symbols, so the count error lies in [-1/2 - d, 1/2 - d), and only a net
+change between -1/2 and 1/2 keeps it within one.
 
 .. list-table::
    :header-rows: 1
@@ -3417,28 +3481,28 @@ so the count error lies in [-d, 1 - d), and only a net change between 0 and 1 ke
      - Make target
    * - Acquisition draws whose symbol count is within one of samples / ratio, without a slip
      - 200 of 200
-     - 200 of 200, worst count error 0.544 (case 156). With the closed loop of ``vn_twin.py`` on
+     - 200 of 200, worst count error 0.597 (case 183). With the closed loop of ``vn_twin.py`` on
        the same front end, 79 of 200 miss.
      - ``make timing-twin ACQ_CASES=200 ACQ_JOBS=2``
    * - Residual timing jitter over the last quarter of a record
      -
-     - worst 0.056 symbol rms (case 111), 0.030 symbol rms over all draws
+     - worst 0.057 symbol rms (case 80), 0.029 symbol rms over all draws
      - ``make timing-twin ACQ_CASES=200 ACQ_JOBS=2``
    * - Error of the measured rate
      -
-     - 29.6 ppm rms, 110 ppm at most
+     - 58.0 ppm rms, 457 ppm at most
      - ``make timing-twin ACQ_CASES=200 ACQ_JOBS=2``
 
 ``test_twin_timing.py`` in ``make test-model`` runs three directed records that the closed loop
 of ``vn_twin.py`` misses by 14.1, -9.6 and 12.5 symbols (+210 ppm with half a symbol of I-Q skew on
 X, -210 ppm with 0.5 symbol of DGD and a polarization rotation, 1.25 samples per symbol at +340
-ppm), and asserts a count within one, a final timing within 0.2 symbol of the target and a
-residual jitter under 0.05 symbol. The weakest tone was swept by the roll-off at +210 ppm on two
-seeds only. Pull-in held down to a per-vector tone SNR of -22.8 dB and failed at -24.2 dB on one
-seed, against -15.8 to -20.9 dB over the acquisition draws, so a guaranteed figure is not stated
-yet. A record too short for the pull-in and the walk of the target (about 60,000 symbols at 2
-samples per symbol and 210 ppm) can still miss the count, and a commit that closes the loop in
-mid-record is not modelled.
+ppm), each with the walk and with the target held. It asserts a count within one, a final
+timing within 0.2 symbol of the target with the walk and within half a symbol of the start when
+held, and a residual jitter under 0.05 symbol. The weakest tone was swept by the roll-off at +210
+ppm on two seeds only. With the rate taken over the whole pull-in, pull-in held down to a
+per-vector tone SNR of -22.8 dB and failed at -24.2 dB on one seed, against -15.8 to -20.9 dB over
+the acquisition draws. The present pull-in has not been swept, so a guaranteed figure is not
+stated yet. A commit that closes the loop in mid-record is not modelled.
 
 Closed loops against the twin
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
