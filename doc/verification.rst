@@ -571,7 +571,10 @@ Tests
        specification gives, and the record locks. The pull-in runs 8 sub-blocks of 64 vectors,
        so it hands over at vector 575. HOLD is clear, because records that load host
        coefficients have no stored tone reference for a held timing (README, Known issues), so
-       each record starts half a symbol in and walks its target to TARGET after the handover.
+       each record starts half a symbol in and walks its target to TARGET after the handover. The
+       channel is half a symbol late, so that this start, where TARGET (half a symbol) keeps the
+       timing, lies on the symbol instants that the host's center taps expect. Without the delay
+       no record locks in the model.
      - Design review 29
    * - ``cal_freeze``
      - both
