@@ -2990,7 +2990,8 @@ at vector 3,072, which lies after the handover at vector 831 in every run below.
    * - Setting
      - Effect
    * - ``timing_hold``
-     - 1 holds the target at the phase of the handover vector h, and 0 walks it to TARGET. Either
+     - 1 holds the target at the phase of the handover vector h, or walks it back to three
+       eighths of a turn when it lies beyond, and 0 walks it to TARGET. Either
        way the loop follows the resampler specification (Closed timing loop, sections Pull-in,
        Handover and Tracking), with output sample 0 half a symbol in, a provisional rate from
        vector v_p and a residual rate from the sub-blocks after v_p
@@ -3016,14 +3017,16 @@ one, a single product at a lag of 2. On draws 7 and 10 that rate was 193 and 275
 below therefore sets the specification's reset value of 12 sub-blocks (``timing_pull_blocks`` 12, h
 = 831), which brought these two draws to 22 and 72 ppm. The provisional rate stays that single
 product, and its error of up to 275 ppm exceeds the 113 ppm that the specification allows it at 220
-ppm. With 12 sub-blocks, ``python3 dv/model/vn_twin_timing.py --cases 40 --jobs 2 --settings
-'{"timing_hold": 1, "timing_pull_blocks": 12}'`` kept the count within one symbol and the timing
-within half a symbol of the start on 36 of draws 0 to 39. Draws 10 and 37 missed the count (1.09 and
-1.01 symbols off), and the timing of draws 13 and 38 ended more than half a symbol from the start,
-where the walk keeps all 200 draws within. On draw 0 the timing stays within 0.07 symbol of its
-handover value to the record's end, where the walk moves it by 0.20 symbol, back to TARGET.
-Before the specification was available the twin used a provisional rate of its own (from six
-sub-blocks at half the lag), which is not kept, and no result below used it.
+ppm. With 12 sub-blocks, ``python3 dv/model/vn_twin_timing.py --cases 40 --jobs 3 --settings
+'{"timing_hold": 1, "timing_pull_blocks": 12}'`` keeps the count within one symbol and the timing
+within half a symbol of the start on all of draws 0 to 39 (worst count 0.84 symbol under, draw 12,
+33 seconds). A held target that never walks back from beyond three eighths of a turn misses 4 of
+them: draws 10 and 37 miss the count (1.09 and 1.01 symbols off), and the timing of draws 13 and
+38 ends more than half a symbol from the start. The walk keeps all 200 draws within. On draw 0
+the timing stays within 0.07 symbol of its handover value to the record's end, where the walk
+moves it by 0.20 symbol, back to TARGET. Before the specification was available the twin used a
+provisional rate of its own (from six sub-blocks at half the lag), which is not kept, and no
+result below used it.
 
 On the clean QPSK records of ``pull_range_held`` the residual rate reads against the error that
 the provisional rate left. At +220 ppm r_a reads 204.1 ppm and r2 -18.4 ppm where 15.9 ppm was
@@ -3418,17 +3421,23 @@ records.
    * - Present
      - set
      - 1,200 of 1,200 (400, 400, 400)
-     - -0.94 to +0.50
+     - -0.81 to +0.50
    * - Revision 915da21^, where a record with HOLD clear starts on input sample 0 and takes its
        rate from the whole pull-in
      - clear
      - 1,046 of 1,200 (352, 348, 346)
      - -0.67 to +1.50
+   * - Revision 915da21^, where a held target never walks
+     - set
+     - 1,200 of 1,200 (400, 400, 400)
+     - -0.94 to +0.50
 
-With HOLD set both revisions give the same count on every record. The 154 misses of the earlier
-model all lie at positive offsets (+38 to +230 ppm) and on records of 2,345 to 39,939 symbols.
-With HOLD set, four records at -67 to -211 ppm and more than 33,000 symbols end between 0.81 and
-0.94 symbol under, which is the least margin of the run. The run took 4 minutes 22 seconds.
+The 154 misses of the earlier model with HOLD clear all lie at positive offsets (+38 to +230 ppm)
+and on records of 2,345 to 39,939 symbols. With HOLD set the two revisions differ on three
+records (-67 to -206 ppm, more than 33,000 symbols), where the held timing passed three eighths
+of a symbol and ended 0.88 to 0.94 symbol under, and the walk back brings their count errors to
+between +0.06 and +0.12. The least margin of the present model with HOLD set is then record 106 (-211 ppm, 39,299
+symbols) at 0.81 symbol under. The run took 4 minutes 16 seconds.
 
 Timing pull-in study in the twin
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -3464,7 +3473,8 @@ the four diagonal tones slipped by 19 and 21 symbols on two records with 0.5 sym
    * - Tracking
      - wrapped phase error between the tone matrix smoothed at 1/64 and the reference, against a
        target that walks from the handover phase to TARGET less half a turn at 2**-14 turn per
-       vector, or is held there with ``timing_hold`` 1
+       vector. With ``timing_hold`` 1 the target stays at the handover phase, or walks back to
+       three eighths of a turn from beyond it
    * - Stated range
      - 7/8 of the clamp divided by the step: 213 ppm at 2 samples per symbol, +342 ppm at 1.25 and
        -53 ppm at 8 with the largest clamp

@@ -463,6 +463,34 @@ class HeldTimingTest(unittest.TestCase):
                 self.assertNotEqual(int(goals[-1]), final, label)
                 self.assertLess(abs(final - int(goals[-1])), abs(final - int(goals[0])), label)
 
+    def test_held_target_walks_back_beyond_three_eighths(self):
+        # a held target that the handover finds beyond three eighths of a turn walks back to it
+        # at the ramp from vector h + 16, one found within stays, and the twin's loop agrees
+        blk = vn_config.blk_settings(timing(), {"timing_hold": 1})
+        limit = 3 << 29
+        for now in (0x7000, -0x7000, 0x5000):
+            loop = vn_resampler.PullIn(1 << 28, blk)
+            loop.provisional, loop.residual, loop.rate = 0, 0, 0
+            twin = vn_twin_timing.Loop(1.0, blk)
+            twin.vector = twin.handover
+            twin.reference = np.ones(10, dtype=complex)
+            twin.smooth = np.exp(2j * np.pi * now / 65536) * np.ones(10)
+            twin.rate = 0.0
+            self.assertEqual(twin.handover, loop.handover)
+            end = min(max(now << 16, -limit), limit)
+            goal = now << 16
+            for n in range(loop.handover, loop.handover + 1200):
+                loop.update(n, now, blk)
+                twin.update(np.zeros(10, dtype=complex))
+                if n >= loop.handover + 16:
+                    goal += min(max(end - goal, -loop.ramp), loop.ramp)
+                label = (now, n)
+                self.assertEqual(loop.goal, goal, label)
+                self.assertAlmostEqual(twin.target, goal / 2**32, places=9, msg=label)
+            self.assertEqual(loop.goal, end, now)
+            walk = -(-abs(end - (now << 16)) // loop.ramp)
+            self.assertEqual(twin.walk_end, loop.handover + (15 + walk if walk else 0), now)
+
     def test_short_records_keep_the_count(self):
         # the records of the known count limit: 6,000 to 12,000 symbols at +150 to +220 ppm, loop
         # closed with the pull-in at its reset values, the target held or walked to half a symbol

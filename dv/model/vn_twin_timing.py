@@ -18,6 +18,7 @@ import vn_twin
 PAIRS = ((0, 0), (1, 1), (2, 2), (3, 3), (0, 1), (0, 2), (0, 3), (1, 2), (1, 3), (2, 3))
 WEIGHTS = np.array([1.0, 1.0, 1.0, 1.0, 2.0, 2.0, 2.0, 2.0, 2.0, 2.0])
 DELAY = 32
+HELD_LIMIT = 0.375
 
 # pull-in and tracking settings, which a block-class set can override
 TARGET = 0.5
@@ -76,6 +77,7 @@ class Loop:
     # pull-in with a provisional rate part-way through and a residual rate after it, then the
     # second-order loop on the phase of the smoothed tone matrix against the matrix referred back
     # to vector 0, with the target held at the phase of the handover or walked to its final value
+    # (a held target walks back only from beyond three eighths of a turn)
 
     def __init__(self, step, blk):
         self.cfg = settings(blk, step)
@@ -140,7 +142,9 @@ class Loop:
             predicted = self.ra * min(middle, self.v_p) + self.r2 * middle
             self.target = predicted + wrap(now - predicted)
             if self.hold:
-                self.walk_end = n
+                self.final = min(max(self.target, -HELD_LIMIT), HELD_LIMIT)
+                if self.final == self.target:
+                    self.walk_end = n
             self.integ = self.limit(-self.rate * self.step / 4)
             return self.integ
         error = 0.0
