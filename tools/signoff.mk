@@ -8,6 +8,12 @@ PNR_EQUIV_WALL ?= 3600
 # RTL lacks. Set PNR_EQUIV_RESET empty for the stronger claim from any power-up.
 PNR_EQUIV_RESET ?= rst_ni: 0
 PNR_EQUIV_RESET_CYCLES ?= 2
+# Under golden_x: free the netlist has to agree with every value of an x of the reference, under
+# dont_care with one of them. vn_ted_pull reads its sub-block store past the last of its 12
+# entries when a record starts during the turn passes, and that x reaches phase_o, so its claim
+# holds under dont_care alone. Under free no answer came within the budget.
+PNR_EQUIV_GOLDEN_X ?= free
+PNR_EQUIV_GOLDEN_X_vn_ted_pull ?= dont_care
 GATE_DIR = $(SIGNOFF_DIR)/gate
 GATE_SYNTH_THREADS ?= 3
 GATE_TEST = short_records
@@ -18,6 +24,7 @@ signoff_comma := ,
 signoff_space := $(subst ,, )
 
 pnr_final = $(PNR_DIR)/$(1)/results/asap7/$(1)/base/6_final.v
+pnr_golden_x = $(or $(PNR_EQUIV_GOLDEN_X_$(1)),$(PNR_EQUIV_GOLDEN_X))
 signoff_quoted = [$(subst $(signoff_space),$(signoff_comma)$(signoff_space),$(strip $(patsubst %,'%',$(1))))]
 
 .PHONY: pnr-equiv gate $(addprefix pnr-equiv-,$(PNR_UNITS))
@@ -70,6 +77,8 @@ $(addprefix pnr-equiv-,$(PNR_UNITS)): pnr-equiv-%:
 	  --findings $(PNR_EQUIV_DIR)/$*/in/findings.txt -f $(PNR_EQUIV_DIR)/$*/in/files.f \
 	  > $(PNR_EQUIV_DIR)/$*/in/ref.log 2>&1 \
 	  || { echo "not run: the reference was not written" | tee $(PNR_EQUIV_DIR)/$*/verdict; exit 1; }
+	$(if $(filter dont_care,$(call pnr_golden_x,$*)), \
+	  grep '^x ' $(PNR_EQUIV_DIR)/$*/in/findings.txt | sed 's/^x /x taken as any value: /' || true)
 	$(if $(call pnr_boxes,$*), \
 	  cd $(PNR_EQUIV_DIR)/$*/in && \
 	  { $(PYTHON) $(abspath syn/layout/box_ports.py) --pins ref_boxed.v.boxes ref_boxed.v ref.v $(call pnr_boxes,$*) \
@@ -89,7 +98,7 @@ $(addprefix pnr-equiv-,$(PNR_UNITS)): pnr-equiv-%:
 	  echo "clock: ['clk_i']"; \
 	  echo "mode: replace"; \
 	  $(if $(PNR_EQUIV_RESET),echo "reset: {$(PNR_EQUIV_RESET)}"; echo "reset_cycles: $(PNR_EQUIV_RESET_CYCLES)";) \
-	  echo "golden_x: free"; \
+	  echo "golden_x: $(call pnr_golden_x,$*)"; \
 	  echo "coarse_cells: true"; \
 	  if test -d $(PNR_EQUIV_DIR)/$*/in/stages; then echo "hints: ['in/stages']"; fi; \
 	  echo "report_json: report.json"; \
