@@ -1304,16 +1304,19 @@ repeated since. Elsewhere the present tree in these sections is the tree of thos
      - Measured
      - Make target
    * - Cases locked within 100,000 symbols, draws 0 to 39, with the held timing (HOLD and 12
-       sub-blocks at their reset values), the phase-search limit of 127, the nearer candidate and
-       the fixes of design review rows 43 to 48
+       sub-blocks at their reset values) and its walk back from beyond three eighths of a turn,
+       the phase-search limit of 127, the nearer candidate and the fixes of design review rows 43
+       to 50
      - at least 196 of 200
-     - 18 of 40 (16-QAM 12 of 20, 64-QAM 6 of 20), against 17 of the same 40 (16 and 1) in the
-       200-case run below. Case 37 (+125 ppm) failed the model comparison on its symbol count alone (100,001
-       against 99,999.99), because the provisional rate left more than half a symbol of drift, and
-       every other case was bit-exact with the model. Misses by the twin's rule: a loaded skew more
-       than a quarter symbol off in 13 (16-QAM 6, 64-QAM 7), the frequency word off in 2 (64-QAM),
-       a closed eye in 5 (16-QAM 1, 64-QAM 4), and one 16-QAM miss by none of these. The 200-case
-       set was not run on this tree
+     - 19 of 40 (16-QAM 13 of 20, 64-QAM 6 of 20). Every case was bit-exact with the model, the
+       symbol count within one of the channel's ratio included. The walk back acts in draws 8, 10,
+       12, 13, 15, 22, 29, 30, 37 and 38, whose handover phase lies beyond three eighths of a turn
+       in the model, and of these 12, 13, 22, 37 and 38 locked. The other 30 draws run exactly as
+       before the walk back, when 18 of the 40 locked (12 and 6) and case 37 (+125 ppm) failed
+       the model comparison on its symbol count alone (100,001 against 99,999.99). Misses by the
+       twin's rule: a loaded skew more than a quarter symbol off in 14 (16-QAM 7, 64-QAM 7), the
+       frequency word off in 3 (64-QAM) and a closed eye in 4 (64-QAM). The 200-case set was not
+       run on this tree
      - ``make acquisition ACQ_CASES=40 ACQ_JOBS=4``
    * - Cases locked within 100,000 symbols on the present tree, with the 13-bit samples, staged
        acquisition with stage 0 at the settings of the table above
@@ -4404,9 +4407,13 @@ line that the target prints, with every net routed and no router DRC violation. 
 counted among the cells. The rows of vn_ctrl, the own logic of vn_eq_core, vn_ingest, vn_bps,
 vn_resampler, vn_adapt_grad and vn_adapt_short, and of the resampler's submodules, vn_aaf,
 vn_bps_window, vn_adapt_seq, vn_adapt_sched, vn_adapt_hist, vn_adapt_grad_drain,
-vn_adapt_grad_mimo, vn_adapt_grad_bfly, vn_foe and vn_decide are of the present RTL. The other rows were measured in
+vn_adapt_grad_mimo, vn_adapt_grad_bfly, vn_foe and vn_decide are of the present RTL. Of these,
+vn_resampler (own logic), vn_rs_nco and vn_ted_pull were laid out again after the change of the
+pull-in for records with HOLD clear and the held target's walk back, and vn_foe's only change
+since its layout is an assertion, which synthesis leaves out. The other rows were measured in
 the round before, on files that have not changed since. The packages have gained the HOLD bit of
-the block settings and the RAM wrapper an early read that these units leave off. The equivalence
+the block settings, a field of the pull-in settings that only vn_ted_pull reads, and the RAM
+wrapper an early read that these units leave off. The equivalence
 of the routed netlists with the RTL is listed under Netlist checks.
 
 .. list-table::
@@ -4755,13 +4762,13 @@ of the routed netlists with the RTL is listed under Netlist checks.
      - 24.7
      - pass
    * - vn_resampler (own logic)
-     - 34,944
-     - 8,150
-     - 4,066
-     - 110.1
-     - 65.0
-     - 279.1
-     - 27.8
+     - 34,491
+     - 7,758
+     - 3,985
+     - 74.6
+     - 70.8
+     - 262.9
+     - 28.0
      - pass
    * - vn_adapt_sched
      - 102,765
@@ -4827,13 +4834,13 @@ of the routed netlists with the RTL is listed under Netlist checks.
      - 15.4
      - pass
    * - vn_ted_pull
-     - 107,120
-     - 5,009
-     - 14,583
-     - 83.8
-     - 71.3
-     - 776.1
-     - 27.9
+     - 107,833
+     - 5,337
+     - 14,617
+     - 112.8
+     - 72.6
+     - 789.5
+     - 27.7
      - pass
    * - vn_rs_buffer
      - 100,842
@@ -5294,14 +5301,17 @@ test that cuts a record short fails instead.
      - no answer within 1,500 s (vn_adapt_err none within 3,088 s either), so not proved
      - ``make pnr-equiv-vn_adapt_err``, ``make pnr-equiv-vn_foe``
    * - Routed netlist equal to its RTL from reset, units laid out on the present RTL without
-       black boxes: vn_ctrl, vn_decide, vn_foe, vn_aaf, vn_farrow, vn_rs_nco, vn_rs_loop,
+       black boxes: vn_ctrl, vn_decide, vn_foe, vn_aaf, vn_farrow, vn_rs_nco (3 s on its present
+       layout), vn_rs_loop,
        vn_rs_buffer, vn_ted, vn_bps_window, vn_adapt_seq, vn_adapt_sched, vn_adapt_hist,
        vn_adapt_grad_drain and vn_adapt_grad_mimo (15 units)
      - equivalent, 5 s to 361 s each
      - ``make pnr-equiv-<unit>``
    * - Routed netlist equal to its RTL from reset, vn_ted_pull
-     - no answer within 3,183 s (the budget), so not proved. A second run that let registers
-       without reset power up as chosen after reset, a weaker claim, ended on a full disk
+     - equivalent in 79 s on the present layout, with the unknown value of a read past the last
+       entry of the sub-block store taken as any value (tools/README.rst gives the setting and
+       why). With that value held unknown no answer came within the budget (3,183 s on the
+       layout before)
      - ``make pnr-equiv-vn_ted_pull``
    * - Routed netlist equal to its RTL from reset, units laid out in the round before without
        black boxes
@@ -5312,7 +5322,7 @@ test that cuts a record short fails instead.
    * - Routed netlist equal to its RTL from reset, the own logic of units laid out with black
        boxes, compared at the box pins: vn_eq_core, vn_ingest, vn_bps, vn_resampler and
        vn_adapt_grad
-     - equivalent, 10 s to 842 s each. The boxes are proved in their own layouts. Two faults
+     - equivalent, 10 s to 842 s each (vn_resampler 117 s on its present layout). The boxes are proved in their own layouts. Two faults
        planted in copies of the routed netlist of vn_bps as a deliberate test of the check (two
        nets swapped at a box port, one register input inverted) were each found different
      - ``make pnr-equiv-<unit>``
@@ -5329,13 +5339,13 @@ test that cuts a record short fails instead.
        560 s). The ingest byte count is reported as not checked.
      - ``make gate-test-mem``, ``make gate-test-stream``
    * - Unit testbench on the routed netlist, vn_ted_pull and vn_resampler
-     - not run, because no routed netlist of the present RTL exists. On the layout's synthesized
-       netlist of vn_ted_pull (94,491 cells) ``tb_ted`` passes 20 records with 3,964,776 checks in
-       about 25 s, and one gate changed in a copy of it (an OR made an AND, or an XOR an XNOR)
-       fails it. The return of the boxes was run on a stand-in for the routed netlist of
-       vn_resampler, made from its word-level reference with the boxes turned into ports, and
-       ``tb_resampler`` passes 103 records with 1,755,078 checks on it, also with vn_ted_pull taken
-       from that synthesized netlist. One box-pin bit moved in the stand-in fails it
+     - pass on the present layouts. ``tb_ted`` passes 29 records with 4,079,412 checks on the
+       routed netlist of vn_ted_pull in 46 s, and ``tb_resampler`` 104 records with 1,869,290
+       checks on the routed netlist of vn_resampler's own logic, with vn_rs_nco and vn_ted_pull
+       from their routed netlists and the other boxes from the RTL, in 32 s. On the layout's
+       synthesized netlist of vn_ted_pull of the tree before, one gate changed in a copy (an OR
+       made an AND, or an XOR an XNOR) fails ``tb_ted``, and one box-pin bit moved in a stand-in
+       for the routed netlist of vn_resampler fails ``tb_resampler``
      - ``make gate-unit-vn_ted_pull``, ``make gate-unit-vn_resampler``
 
 On the memory build synthesized before the short loop's registered read (Synthesis),

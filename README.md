@@ -71,9 +71,10 @@ Built and checked at the top level of both builds against the bit-exact referenc
   NCO for 1.25 to 8 samples per symbol, flush vectors and the valid-sample count on the last vector. The timing loop
   forms a band-edge tone per real tributary and the ten entries of their 4x4 tone matrix, pulls in
   the clock offset at the record start from the angle of lag products of sub-block sums, corrects
-  the step with a provisional rate part-way through, loads its integrator and a target held at the
-  handover phase (a held record starts half a symbol in; with HOLD clear the target walks to half a
-  symbol), and then tracks with a second-order loop on
+  the step with a provisional rate part-way through, loads its integrator and a target at the
+  handover phase (a closed record starts half a symbol in; with HOLD the target stays there unless
+  it lies beyond three eighths of a symbol, and with HOLD clear it walks to TARGET), and then
+  tracks with a second-order loop on
   the phase of the smoothed matrix against the pull-in reference, with a clamp that also sets the
   output credits and corrections applied 32 vectors later. The tones leave on a port of their own.
 - 4x4 real MIMO filter (1 to 15 taps) and 2x2 complex butterfly (3 to 31 taps, three-multiplier
@@ -171,12 +172,13 @@ Each figure is described in the verification plan with the tree it was measured 
 | --- | --- | --- | --- |
 | Throughput, memory build, 1,000,000 symbols, 2 samples per symbol, 8-bit samples, 200-clock read latency, 10% of beats stalled | at least 3.8 symbols per clock per polarization | 3.99 with the loops open and 3.99 closed, bit-exact with the model, on the tree before the held timing | `make throughput` |
 | Accuracy: output SNR against the double-precision twin, 16-QAM at 18 dB, 64-QAM at 24 dB | within 0.3 dB | Not met. 16-QAM locked from symbol 73,820: 14.43 / 14.73 dB against the twin's 1.77 / 14.87 dB (X / Y), so only Y is compared with a converged twin (0.14 dB below it). 64-QAM does not lock in the block or the twin | `make accuracy` |
-| Acquisition within 100,000 symbols from center taps, 200 seeded draws | at least 196 of 200 | Not met. 18 of draws 0 to 39 with the held timing (16-QAM 12, 64-QAM 6), against 17 of the same 40 before it (16, 1), every case but one bit-exact with the model; 88 of 200 on the tree before the held timing | `make acquisition ACQ_CASES=40 ACQ_JOBS=4` |
+| Acquisition within 100,000 symbols from center taps, 200 seeded draws | at least 196 of 200 | Not met. 19 of draws 0 to 39 with the held timing (16-QAM 13, 64-QAM 6), every case bit-exact with the model, symbol count included; 88 of 200 on the tree before the held timing | `make acquisition ACQ_CASES=40 ACQ_JOBS=4` |
 | Acquisition of the same draws by the double-precision twin | at least 196 of 200 | Not met: 122 of 200, on the tree before the held timing | `make acquisition-twin ACQ_CASES=200 ACQ_JOBS=2` |
-| Symbol count within one of samples divided by the true ratio, short held records at +172 to +220 ppm | every record | Met in both builds | `make test-pull_count-mem`, `make test-pull_count-stream` |
+| Symbol count within one of samples divided by the true ratio, short records at +100 to +220 ppm, held and with HOLD clear | every record | Met in both builds | `make test-pull_count-<build>`, `make test-pull_count_walk-<build>` |
+| Symbol count within one, 1,200 random records of 100 to 40,000 symbols at -230 to +230 ppm in the model, HOLD clear and set | every record | Met, 1,200 of 1,200 each | `make count-study` |
 | Setup slack, ASAP7 slow corner, 2,500 ps, synthesis estimate | 0 ps or more | Every unit met (worst vn_foe 1.0 ps) before the short loop's registered read; the memory build misses on its timing as a whole, the other two not synthesized (verification plan, Synthesis) | `make synth` |
-| Layout: routed, no DRC violation, no negative setup or hold slack at both corners | every unit | 52 of 55 units met under the present constraints, 25 of them on the present RTL; vn_adapt (own logic) missed setup, vn_mimo and vn_butterfly not laid out (verification plan, Layout) | `make pnr-<unit>` |
-| Routed netlist equal to its RTL | every laid-out unit | 22 of the 25 layouts of the present RTL proved, the boxed ones at their box pins; vn_ted_pull undecided, vn_adapt_grad_bfly not run; vn_adapt_cal_image and vn_adapt_err of the round before undecided (verification plan, Netlist checks) | `make pnr-equiv-<unit>` |
+| Layout: routed, no DRC violation, no negative setup or hold slack at both corners | every unit | 52 of 55 units met under the present constraints, 25 of them on the present RTL (vn_resampler, vn_rs_nco and vn_ted_pull after the last timing-loop change); vn_adapt (own logic) missed setup, vn_mimo and vn_butterfly not laid out (verification plan, Layout) | `make pnr-<unit>` |
+| Routed netlist equal to its RTL | every laid-out unit | 23 of the 25 layouts of the present RTL proved, the boxed ones at their box pins, vn_ted_pull with an unknown value of its RTL taken as any value; vn_adapt_grad_bfly not run; vn_adapt_cal_image and vn_adapt_err of the round before undecided (verification plan, Netlist checks) | `make pnr-equiv-<unit>` |
 | Fixed-point loss of the chain against the twin, steady state | at most 0.3 dB | at most 0.028 dB | `make noise-budget` |
 | Fixed-point loss of each unit against its share | within its share | Not met: the ingest gain stage 0.0202 dB against 0.02 dB | `make noise-budget` |
 | Loss of the phase-search distance quantization | at most 0.1 dB | at most 0.04 dB | `make test-model` |
@@ -185,22 +187,22 @@ Each figure is described in the verification plan with the tree it was measured 
 | Line and branch coverage, cover points | 90%, every point hit or excluded | 98.1% of lines, 97.6% of branches; cover points as in the verification plan | `make coverage` |
 | Mutant table, 30 one-line faults | every row killed or proved equivalent, at most two waived | 27 killed, 2 equivalent, 1 waived | `make mutants` |
 | Synthesized netlist: `short_records` and the start from X | pass | pass in both builds on an earlier tree; on the memory build before the short loop's registered read, `short_records` passes and the start from X failed on a stale expectation of the testbench, since corrected (Known issues) | `make gate` |
-| Routed netlist of vn_ted_pull and vn_resampler in its unit testbench | pass | not run, no routed netlist of the present RTL (verification plan, Netlist checks) | `make gate-unit-vn_ted_pull`, `make gate-unit-vn_resampler` |
+| Routed netlist of vn_ted_pull and vn_resampler in its unit testbench | pass | pass on the present layouts | `make gate-unit-vn_ted_pull`, `make gate-unit-vn_resampler` |
 
 ## Known issues
 
 One line each. The verification plan gives the figures and reasons in the sections concerned.
 
-- Acquisition target not met: 18 of draws 0 to 39 with the held timing, 88 of 200 before it, and the twin 122 of 200 (verification plan, Acquisition).
-- Acquisition case 37 (+125 ppm) ends with 100,001 symbols against 99,999.99, because the held timing's provisional rate leaves more than half a symbol of drift.
-- With the held timing the rate reads up to 35 ppm off at the ends of the range, from the cubic interpolator's band-edge delay error as the fraction sweeps after v_p, so `pull_range_held` fails its 25 ppm check (known failure; a correction is studied in the verification plan, not built).
+- Acquisition target not met: 19 of draws 0 to 39 with the held timing, 88 of 200 before it, and the twin 122 of 200 (verification plan, Acquisition).
+- With the provisional rate the rate reads up to 35 ppm off at the ends of the range, from the cubic interpolator's band-edge delay error as the fraction sweeps after v_p, so `pull_range` and `pull_range_held` fail their 25 ppm check (known failures; a correction is studied in the verification plan, not built).
+- A held record whose provisional rate is far off and that ends before its target has walked back within half a symbol of the start can still miss the count. The walk back acts on the measured handover phase, which reads 0.41 turn in acquisition draw 119 at -6 ppm, where the clock offset explains almost none of it (not studied).
 - At exactly 8 and 1.25 samples per symbol the NCO clamp can drop the provisional correction while the rate still counts it (up to 38 ppm off in a model study, no test).
 - The 64-QAM accuracy record does not lock in the block or the twin, so its accuracy is not measured.
 - The single gradient engine for the short loop with the first stage adapting (design review row 40) is not built.
-- The step of a held record to a stored tone reference for kept or loaded coefficients (design review row 41) is not built, so such records should clear HOLD (`cal_commit`'s three records, which load host coefficients, lock only with HOLD clear; whether row 41 is the whole cause was not studied).
+- The step of a held record to a stored tone reference for kept or loaded coefficients (design review row 41) is not built, so such records should clear HOLD.
+- Acquisition from center taps fails when the records sample the symbol transitions: `cal_commit`'s records, which start half a symbol in, lock with HOLD set or clear only once the channel is delayed by half a symbol, and lock with neither on the undelayed channel.
 - The records' stage limits exceed the specification's attempt budget of 5,400 vectors (`test_acq.BudgetTest`, an expected failure).
 - The provisional rate is a single product of two sub-blocks, and its error over tone strength and noise has not been measured; no weakest tone is stated for the held pull-in.
-- With HOLD clear the walk keeps the former limit, and short records at positive offsets can miss the count.
 - When a forced and an automatic commit fall within 96 vectors of one update, the RTL (latest commit's mode), the model (first commit) and the specification (any automatic commit) disagree on dropping its increments; no test reaches it.
 - The controller and stage 0 drop stale decisions with a 2-bit count of record starts and commits, which four commits within about 15 vectors would wrap.
 - The frequency unit's event fix relies on the adaptation engine's timing, which `foe_event_lag` asserts; a record tag on each event would not.
@@ -209,7 +211,7 @@ One line each. The verification plan gives the figures and reasons in the sectio
 - The timing of a netlist as a whole takes every net unbuffered, so each unit with a wide net fails it (vn_bps -25,500 ps on the window pointer's 484 loads) and it cannot decide the builds until their netlists carry buffer trees.
 - vn_adapt's own logic misses setup by 2,684 ps in its unit layout, on the combinational select from the scheduler's butterfly target to the butterfly write bus, which a register on the select would close.
 - vn_mimo and vn_butterfly (about 17 GB each) were not laid out under the present constraints.
-- The routed netlist of vn_ted_pull is not proved equal to its RTL (no answer within 3,183 s).
+- vn_ted_pull's turn passes read past the last entry of its sub-block store when a record starts while they run, so an unknown value reaches `phase_o` and its routed netlist is proved equal to the RTL only with that value taken as any value.
 - Hold repair fills the glue units with buffers (38,389 of 38,893 cells in vn_adapt_cal).
 - The ingest gain stage saturates at 12 bits and exceeds its noise share by 0.0002 dB.
 - The model's closed loops fall short of the twin by more than 0.3 dB (`test_loops.TwinTest`, an expected failure).
