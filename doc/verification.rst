@@ -2237,7 +2237,8 @@ Timing walk and the blind stage
 
 This study ran on the walk of records with HOLD clear as it was before the held timing, when such
 records started on input sample 0 and had no provisional rate. A record with HOLD clear now runs
-the held pull-in and walks at most half a turn, and the study was not repeated.
+the held pull-in and walks from the handover phase to TARGET, both within about half a turn of
+the start, and the study was not repeated.
 
 The decision-directed stage fails after the short blind loop because the timing loop has not
 settled when it starts. After the pull-in the target of the timing loop walks from the phase at
