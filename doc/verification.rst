@@ -716,7 +716,13 @@ the simulator, and the others under Verilator.
        300 vectors past the pull-in. The generator fails when the tone or smoother bound is not
        reached, when the turning record gives no rate, when the reset-value record forms no
        residual rate, when the open one forms no rate or a provisional rate, or when the walk of
-       the cross-tone record or of either reset-value record does not land.
+       the cross-tone record or of either reset-value record does not land. A held record without
+       the pull-in, whose handover lies beyond three eighths of a turn, walks back to that limit.
+       ``make -C dv/unit/resampler test-ted-follow`` runs four records that end 14 to 23 vectors
+       after their pull-in, each followed without a clear by a record with 2 sub-blocks that
+       starts while the first one's turn passes still run. It fails, because those passes go on
+       under the second record's settings and meet its first lag pass (``pull_pass_one``), so it
+       is a known failure kept out of ``make test`` (README, Known issues).
    * - ``test-aaf``
      - ``vn_aaf`` alone, one stimulus line per clock. The expected groups come from
        ``vn_aaf.py`` of the model, and their clocks from the filter's latency in the

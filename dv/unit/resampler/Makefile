@@ -18,7 +18,7 @@ MODEL_TED := $(ROOT)/dv/model/vn_resampler.py $(ROOT)/dv/unit/resampler/gen_ted.
 VERILATOR_FLAGS := --binary --timing --assert -j $(VL_JOBS) -Wno-fatal -Wno-lint -Wno-style \
 	--timescale 1ns/1ps --x-assign unique --x-initial unique -I$(ROOT)/rtl/include
 
-.PHONY: test test-resampler test-ted clean
+.PHONY: test test-resampler test-ted test-ted-follow clean
 
 test: test-resampler test-ted
 
@@ -28,6 +28,15 @@ test-resampler: $(BUILD)/obj/Vtb_resampler $(BUILD)/cases_$(SEED).txt
 # the detector alone, so its widths see the whole 13-bit sample range
 test-ted: $(BUILD)/ted/Vtb_ted $(BUILD)/ted_cases_$(SEED).txt
 	cd $(BUILD) && ./ted/Vtb_ted +cases=ted_cases_$(SEED).txt +verilator+seed+$(SEED) +verilator+rand+reset+2
+
+# records that start while the pull-in passes of the one before run, a known failure kept out of
+# test (verification plan, Unit testbenches)
+test-ted-follow: $(BUILD)/ted/Vtb_ted $(BUILD)/ted_follow_$(SEED).txt
+	cd $(BUILD) && ./ted/Vtb_ted +cases=ted_follow_$(SEED).txt +verilator+seed+$(SEED) +verilator+rand+reset+2
+
+$(BUILD)/ted_follow_$(SEED).txt: $(MODEL_TED)
+	mkdir -p $(BUILD)
+	$(PYTHON) $(ROOT)/dv/unit/resampler/gen_ted.py --seed $(SEED) --follow $@
 
 $(BUILD)/cases_$(SEED).txt: $(MODEL)
 	mkdir -p $(BUILD)

@@ -58,7 +58,8 @@ def make_samples(rng, vectors, kind):
 
 
 def write_record(out, rng, vectors, kind, *, gap=0, flush=2, sub_log2=3, blocks=4, lag=1,
-                 smooth=6, diagonal=0, enable=1, closed=1, hold=1, target=0x8000, ramp=0):
+                 smooth=6, diagonal=0, enable=1, closed=1, hold=1, target=0x8000, ramp=0,
+                 follow=0):
     samples = make_samples(rng, vectors, kind)
     tones, _ = vn_resampler.tributary_tones(samples, np.zeros((4, 3), dtype=np.int64))
     limit = 1 << (TONE_W - 1)
@@ -85,7 +86,7 @@ def write_record(out, rng, vectors, kind, *, gap=0, flush=2, sub_log2=3, blocks=
     correction = (-loop.provisional * STEP) >> 34
     pull = " ".join(str(int(first[name])) for name in PULL_FIELDS)
     out.write(f"R {vectors} {gap} {flush} {handover} {loop.provisional_start} {pull} "
-              f"{int(loop.rate) & 0xFFFF_FFFF:08x} {correction & 0xFFFF_FFFF:08x}\n")
+              f"{int(loop.rate) & 0xFFFF_FFFF:08x} {correction & 0xFFFF_FFFF:08x} {follow}\n")
     for n in range(vectors):
         bits = int(n == 0) | (int(n == vectors - 1) << 1)
         words = " ".join(f"{int(v) & ((1 << RS_SAMP_W) - 1):04x}"
@@ -100,9 +101,21 @@ def write_record(out, rng, vectors, kind, *, gap=0, flush=2, sub_log2=3, blocks=
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--follow", action="store_true",
+                        help="only records that the next one follows while their passes run")
     parser.add_argument("out", type=pathlib.Path)
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
+
+    if args.follow:
+        # records that end soon after their pull-in, each followed at once by one with fewer
+        # sub-blocks, which starts while the turn passes of the one before still run
+        with args.out.open("w") as out:
+            for extra in range(14, 26, 3):
+                write_record(out, rng, 12 + extra, "random", sub_log2=0, blocks=12, lag=5,
+                             smooth=3, follow=1)
+                write_record(out, rng, 100, "drift", sub_log2=3, blocks=2, lag=1, smooth=4)
+        return
 
     with args.out.open("w") as out:
         # tones over the whole 13-bit range, with gaps between vectors

@@ -77,6 +77,10 @@ module tb_ted;
   int                 hold;
   int                 target;
   int                 ramp_shift;
+  int                 follow;
+  bit                 following;
+  bit                 tones_skip;
+  bit                 pull_skip;
   logic [RATIO_W-1:0] expect_rate;
   logic [RATIO_W-1:0] expect_provisional;
 
@@ -119,7 +123,10 @@ module tb_ted;
   always @(posedge clk) begin
     clock_count++;
     if (rst_ni && active) begin
-      if (tones.valid) begin
+      // the last events of a record that the next one followed at once are not checked
+      if (tones.valid && tones_skip && !tones.sor) begin
+      end else if (tones.valid) begin
+        tones_skip = 1'b0;
         if (seen_tones >= sent) begin
           fail($sformatf("tones of vector %0d ahead of the vector", seen_tones));
         end else begin
@@ -140,7 +147,9 @@ module tb_ted;
           seen_tones++;
         end
       end
-      if (pull_valid) begin
+      if (pull_valid && pull_skip && !pull_sor) begin
+      end else if (pull_valid) begin
+        pull_skip = 1'b0;
         if (seen_pull >= vectors - 1) begin
           fail($sformatf("loop event %0d beyond the used vectors", seen_pull));
         end else begin
@@ -180,11 +189,11 @@ module tb_ted;
     code  = $fscanf(fd, " %s", tag);
     if (code != 1) return;
     if (tag != "R") $fatal(1, "case file out of step: %s", tag);
-    code = $fscanf(fd, " %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %h %h", vectors, gap,
+    code = $fscanf(fd, " %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %h %h %d", vectors, gap,
                    flush_vectors, handover, provisional_start, sub_log2, blocks, lag, smooth,
                    diagonal, enable, closed, hold, target, ramp_shift, expect_rate,
-                   expect_provisional);
-    if (code != 17) $fatal(1, "bad record line");
+                   expect_provisional, follow);
+    if (code != 18) $fatal(1, "bad record line");
     exp_bits   = new[vectors];
     exp_samp   = new[vectors];
     exp_tone   = new[vectors];
@@ -236,11 +245,16 @@ module tb_ted;
     blk.timing_target = 16'(target);
     blk.timing_ramp_shift = 5'(ramp_shift);
 
-    @(negedge clk);
-    clear = 1'b1;
-    @(negedge clk);
-    clear  = 1'b0;
-    active = 1'b1;
+    // a following record starts while the pull-in passes of the one before still run
+    if (!following) begin
+      @(negedge clk);
+      clear = 1'b1;
+      @(negedge clk);
+      clear = 1'b0;
+    end
+    tones_skip = following;
+    pull_skip  = following;
+    active     = 1'b1;
 
     for (int n = 0; n < vectors + flush_vectors; n++) begin
       vec = '0;
@@ -260,18 +274,22 @@ module tb_ted;
       repeat (gap) @(negedge clk);
     end
 
-    start_clock = clock_count;
-    while ((seen_tones < vectors || seen_pull < vectors - 1) &&
-           clock_count - start_clock < DRAIN) begin
-      @(negedge clk);
+    // a record followed at once leaves its last events and its rate unchecked
+    following = follow != 0;
+    if (!following) begin
+      start_clock = clock_count;
+      while ((seen_tones < vectors || seen_pull < vectors - 1) &&
+             clock_count - start_clock < DRAIN) begin
+        @(negedge clk);
+      end
+      repeat (DRAIN) @(negedge clk);
+      check(seen_tones == vectors,
+            $sformatf("tones of %0d vectors, expected %0d", seen_tones, vectors));
+      check(seen_pull == vectors - 1,
+            $sformatf("%0d loop events, expected %0d", seen_pull, vectors - 1));
+      check(pull_rate == expect_rate,
+            $sformatf("rate %h, expected %h", pull_rate, expect_rate));
     end
-    repeat (DRAIN) @(negedge clk);
-    check(seen_tones == vectors,
-          $sformatf("tones of %0d vectors, expected %0d", seen_tones, vectors));
-    check(seen_pull == vectors - 1,
-          $sformatf("%0d loop events, expected %0d", seen_pull, vectors - 1));
-    check(pull_rate == expect_rate,
-          $sformatf("rate %h, expected %h", pull_rate, expect_rate));
     active = 1'b0;
     records++;
   endtask

@@ -211,7 +211,7 @@ One line each. The verification plan gives the figures and reasons in the sectio
 - The timing of a netlist as a whole takes every net unbuffered, so each unit with a wide net fails it (vn_bps -25,500 ps on the window pointer's 484 loads) and it cannot decide the builds until their netlists carry buffer trees.
 - vn_adapt's own logic misses setup by 2,684 ps in its unit layout, on the combinational select from the scheduler's butterfly target to the butterfly write bus, which a register on the select would close.
 - vn_mimo and vn_butterfly (about 17 GB each) were not laid out under the present constraints.
-- A record that starts while the previous record's turn passes run (within about 35 clocks of its pull-in's end) changes their sub-block count, so vn_ted_pull reads past the last entry of its sub-block store, `phase_o` is unknown for 4 clocks and `pull_turn_index` can fire; its routed netlist is proved equal to the RTL only with that value taken as any value. A count kept by the passes and a guarded read would mend it (not made, no test reaches it).
+- A record that starts while the previous record's pull-in passes run (within about 40 clocks of that record's pull-in end) lets those passes go on under its own settings: they meet its first lag pass and fire `pull_pass_one`, and can read past the last entry of the sub-block store, so `phase_o` is unknown for 4 clocks. The routed netlist of vn_ted_pull is therefore proved equal to its RTL only with that value taken as any value. `make -C dv/unit/resampler test-ted-follow` fails on it (known failure, outside `make test`); ending those passes at a record start is the mend, not made.
 - Hold repair fills the glue units with buffers (38,389 of 38,893 cells in vn_adapt_cal).
 - The ingest gain stage saturates at 12 bits and exceeds its noise share by 0.0002 dB.
 - The model's closed loops fall short of the twin by more than 0.3 dB (`test_loops.TwinTest`, an expected failure).
