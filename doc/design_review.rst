@@ -492,3 +492,9 @@ model measurements under ``make test-model``.
      - The assertion allows for a clear within the arctangent's latency. The other assertions
        that compare a signal across a pipeline that a clear empties were read and need no change.
      - ``clears`` of ``make test-foe``
+   * - 51
+     - A record that starts within about 40 clocks of the previous record's pull-in end lets the
+       lag, rate and turn passes of that pull-in go on under the new record's settings.
+     - Assertions on legal input (``pull_pass_one``), an unknown ``phase_o`` for 4 clocks
+     - Not mended. The passes of a record should end at the next record's start.
+     - ``test-ted-follow`` of the resampler's unit testbenches, a known failure
