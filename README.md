@@ -170,7 +170,7 @@ Each figure is described in the verification plan with the tree it was measured 
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Throughput, memory build, 1,000,000 symbols, 2 samples per symbol, 8-bit samples, 200-clock read latency, 10% of beats stalled | at least 3.8 symbols per clock per polarization | 3.99 with the loops open and 3.99 closed, bit-exact with the model, on the tree before the held timing | `make throughput` |
+| Throughput, memory build, 1,000,000 symbols, 2 samples per symbol, 8-bit samples, 200-clock read latency, 10% of beats stalled | at least 3.8 symbols per clock per polarization | 3.99 with the loops open and 3.99 closed (3.992 each), bit-exact with the model | `make throughput` |
 | Accuracy: output SNR against the double-precision twin, 16-QAM at 18 dB, 64-QAM at 24 dB | within 0.3 dB | Not met. 16-QAM locked from symbol 73,820: 14.43 / 14.73 dB against the twin's 1.77 / 14.87 dB (X / Y), so only Y is compared with a converged twin (0.14 dB below it). 64-QAM does not lock in the block or the twin | `make accuracy` |
 | Acquisition within 100,000 symbols from center taps, 200 seeded draws | at least 196 of 200 | Not met. 19 of draws 0 to 39 with the held timing (16-QAM 13, 64-QAM 6), every case bit-exact with the model, symbol count included; 88 of 200 on the tree before the held timing | `make acquisition ACQ_CASES=40 ACQ_JOBS=4` |
 | Acquisition of the same draws by the double-precision twin | at least 196 of 200 | Not met: 122 of 200, on the tree before the held timing | `make acquisition-twin ACQ_CASES=200 ACQ_JOBS=2` |
