@@ -147,7 +147,7 @@ The test command, run by CI on a clean clone, is:
 make -j6 lint elab && make -j6 throughput test formal mutants coverage
 ```
 
-A run of `.ci/run` on a clean clone with an empty HOME took 30 minutes (1,817 s) on this 8-core machine when idle, on an earlier, shorter tree; the present tree passed in 64 minutes (3,817 s) while layout and synthesis runs shared the machine. The top-level models are compiled file by file at -O1, because at Verilator's default of
+A run of `.ci/run` on a clean clone with an empty HOME took about 26 minutes on the present tree on this 8-core machine, with few other runs beside it. The top-level models are compiled file by file at -O1, because at Verilator's default of
 one grouped file per job and -Os each took about 25 minutes to compile.
 
 | Target | What it runs |
