@@ -58,6 +58,9 @@ def pulse(times, shape, rolloff):
         if beta > 0:
             value = np.where(edge, np.pi / 4.0 * np.sinc(1.0 / (2.0 * beta)), value)
         return value
+    if shape == "line":
+        # symbols joined by straight lines, the roll-off unused
+        return np.maximum(0.0, 1.0 - np.abs(t))
     if shape != "rrc":
         raise ValueError(f"unknown pulse {shape}")
     if beta == 0:
