@@ -327,8 +327,8 @@ give the same record on every machine.
      - Samples per symbol, 1.25 to 8.
    * - ``pulse``, ``rolloff``, ``span``
      - ``rrc``, 0.1, 32
-     - Pulse shape (``rc`` has no intersymbol interference at the symbol instants), roll-off and
-       length in symbols.
+     - Pulse shape, roll-off and length in symbols. ``rc`` has no intersymbol interference at
+       the symbol instants, and ``line`` joins the symbols by straight lines and takes no roll-off.
    * - ``prbs_x``, ``prbs_y``
      - ``prbs15``
      - Polynomial of each polarization. ``prbs_seed_x`` and ``prbs_seed_y`` fix the start state
