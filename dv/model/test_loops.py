@@ -351,8 +351,7 @@ class ProvisionalRateTest(unittest.TestCase):
                 self.assertEqual(loop.rate, loop.provisional + loop.residual, label)
 
     def test_reference_is_the_matrix_at_vector_0(self):
-        # sub-blocks turned back by the piecewise phase add up coherently to the matrix at vector 0,
-        # the one holding v_p being left out
+        # sub-block 0 turned back by the rate gives the matrix at vector 0
         for (sub_log2, blocks, lag), _ in self.SHAPES:
             for rate in (3.1e-4, -1.2e-4):
                 if abs(rate) * (lag << sub_log2) >= 0.5:
@@ -364,21 +363,34 @@ class ProvisionalRateTest(unittest.TestCase):
                 self.assertGreater(abs(match), 0.999, label)
                 self.assertLess(abs(np.angle(match)) / (2 * np.pi), 2**-9, label)
 
-    def test_straddling_sub_block_left_out(self):
-        # with u = 7 sub-block 2 holds v_p = 320; a reference that kept it would differ
-        loop, tones, _, _ = self.pulled(7, 5, 1, 3.1e-4)
+    def test_reference_from_sub_block_0(self):
+        # the turn is worked out from its table definition, at (2**u - 1) / 2 vectors of the
+        # total rate. The sum of sub-blocks 0, 1, 3 and 4 that the reference once took, with
+        # sub-block 2 holding v_p = 320, must not match.
+        loop, _, _, _ = self.pulled(7, 5, 1, 3.1e-4)
         sums = np.array(loop.sums)
+
+        def turn(phase):
+            index = ((phase % 2**33 + 2**22) >> 23) % 1024
+            m = index % 256
+            c = int(np.floor(16384 * np.cos(2 * np.pi * m / 1024) + 0.5))
+            s = int(np.floor(16384 * np.sin(2 * np.pi * m / 1024) + 0.5))
+            return ((c, -s), (-s, -c), (-c, s), (s, c))[index // 256]
+
+        def turned(b, phase):
+            w_re, w_im = turn(phase)
+            z_re, z_im = sums[b, :10], sums[b, 10:]
+            return np.concatenate([z_re * w_re - z_im * w_im, z_re * w_im + z_im * w_re])
+
+        self.assertTrue(np.array_equal(loop.reference, vn_resampler.norm16(turned(0, loop.rate * 127))))
         rest = np.zeros(20, dtype=np.int64)
         for b in (0, 1, 3, 4):
             centre = (2 * b + 1) * 128 - 1
             if b < 2:
-                phase = (loop.rate * centre) % 2**33
+                rest += turned(b, loop.rate * centre)
             else:
-                phase = (2 * loop.provisional * 320 + loop.residual * centre) % 2**33
-            w_re, w_im = vn_resampler.turn_back(((phase + 2**22) >> 23) % 1024)
-            z_re, z_im = sums[b, :10], sums[b, 10:]
-            rest += np.concatenate([z_re * w_re - z_im * w_im, z_re * w_im + z_im * w_re])
-        self.assertTrue(np.array_equal(loop.reference, vn_resampler.norm16(rest)))
+                rest += turned(b, 2 * loop.provisional * 320 + loop.residual * centre)
+        self.assertFalse(np.array_equal(loop.reference, vn_resampler.norm16(rest)))
 
     def test_against_the_twin(self):
         # the twin's loop on the same tones gives the same two rates and reference
@@ -490,6 +502,19 @@ class HeldTimingTest(unittest.TestCase):
             self.assertEqual(loop.goal, end, now)
             walk = -(-abs(end - (now << 16)) // loop.ramp)
             self.assertEqual(twin.walk_end, loop.handover + (15 + walk if walk else 0), now)
+
+    def test_target_kept_an_eighth_from_either_end(self):
+        # TARGET below 0x2000 walks to 0x2000 and above 0xE000 to 0xE000, in the model and the
+        # twin, closed at vector 0 or not
+        ends = ((0, 0x2000), (0x1000, 0x2000), (0x2000, 0x2000), (0x2001, 0x2001), (0x8000, 0x8000),
+                (0xE000, 0xE000), (0xF000, 0xE000), (0xFFFF, 0xE000))
+        for target, end in ends:
+            for closed in (1, 0):
+                blk = vn_config.blk_settings(timing(closed=closed), {"timing_hold": 0, "timing_target": target})
+                loop = vn_resampler.PullIn(1 << 28, blk)
+                self.assertEqual(loop.final, (end << 16) - (closed << 31), (target, closed))
+            twin = vn_twin_timing.Loop(1.0, vn_config.blk_settings(timing(), {"timing_target": target}))
+            self.assertEqual(twin.final, end / 65536 - 0.5, target)
 
     def test_short_records_keep_the_count(self):
         # the records of the known count limit: 6,000 to 12,000 symbols at +150 to +220 ppm, loop

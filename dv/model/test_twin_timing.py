@@ -64,6 +64,25 @@ class PullInTest(unittest.TestCase):
     def test_lowest_ratio(self):
         self.check({"sps": 1.25, "ppm": 340.0, "skew": [-0.2, 0.3, 0.1, -0.35], "dgd": 0.2})
 
+    def test_reference_takes_the_rate_error_of_sub_block_0(self):
+        # a matrix turning at a known rate, with the provisional rate put off by a known error
+        # before the pull-in ends. The reference turns by the error over half of sub-block 0,
+        # (64 - 1) / 2 vectors, and not by the error over the later sub-blocks.
+        rng = np.random.default_rng(3)
+        pattern = rng.uniform(0.3, 1.0, 10) * np.exp(2j * np.pi * rng.uniform(0, 1, 10))
+        blk = vn_config.blk_settings(None, dict(LOOP, timing_pull_blocks=8))
+        for rate, error in ((2.0e-4, 3.0e-5), (-3.5e-4, -4.0e-5), (1.0e-4, 0.0)):
+            loop = vn_twin_timing.Loop(1.0, blk)
+            for n in range(loop.pull):
+                if n == loop.pull - 1:
+                    loop.ra += error
+                loop.update(pattern * np.exp(2j * np.pi * rate * n))
+            self.assertEqual(loop.r2, 0.0)
+            self.assertAlmostEqual(loop.rate, rate + error, places=12)
+            weights = vn_twin_timing.WEIGHTS
+            turn = np.angle(np.sum(weights * loop.reference * np.conj(pattern))) / (2 * np.pi)
+            self.assertAlmostEqual(turn, -error * 31.5, places=9, msg=(rate, error))
+
     def test_tone_turns_with_delay(self):
         # one sample of delay, half a symbol, turns a tributary's tone by half a turn
         rows = np.zeros((4, 8 * 64))

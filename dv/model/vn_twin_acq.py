@@ -92,7 +92,8 @@ ORACLES = {"": (False, False), "cal": (True, False), "freq": (False, True), "bot
 
 
 # the timing loop in front of the adaptive path, part of the cache's file names
-FRONT = "halfwalk"
+FRONT = "ref0walk"
+HELD_FRONT = "ref0held"
 TIMING = ("timing_ramp_shift", "timing_hold", "timing_pull_blocks")
 
 
@@ -124,7 +125,7 @@ def front(seed, cache=None, timing=None):
     # shift other than 0 replaces the derived walk of the timing target, a held target replaces
     # the walk, and a number of pull-in sub-blocks other than 0 replaces the draw's
     timing = {name: int(value) for name, value in (timing or {}).items() if name in TIMING and value}
-    stem = f"case_{seed}_" + ("held" if timing.get("timing_hold") else FRONT)
+    stem = f"case_{seed}_" + (HELD_FRONT if timing.get("timing_hold") else FRONT)
     if timing.get("timing_ramp_shift") and not timing.get("timing_hold"):
         stem += f"_ramp{timing['timing_ramp_shift']}"
     if timing.get("timing_pull_blocks"):
