@@ -498,3 +498,13 @@ model measurements under ``make test-model``.
      - Assertions on legal input (``pull_pass_one``), an unknown ``phase_o`` for 4 clocks
      - Not mended. The passes of a record should end at the next record's start.
      - ``test-ted-follow`` of the resampler's unit testbenches, a known failure
+   * - 52
+     - With HOLD clear the walk ends on TARGET itself, so a target near 0 or a whole symbol leaves
+       no margin. The reference, the sub-block sums turned back to vector 0 by the pull-in rate,
+       carries the rate's error times each sub-block's distance from vector 0, which put the end
+       of the walk up to 0.09 symbol beyond TARGET at 140 ppm, on the side of the offset.
+     - Count invariant broken with HOLD clear and TARGET near either end of the symbol
+     - The reference is sub-block 0 alone. TARGET acts from 0x2000 to 0xE000, an eighth of a
+       symbol from either end.
+     - pull_count_ends, both builds; the target and reference records of ``make test-resampler``
+       (timing detector); ``make count-study``

@@ -424,7 +424,8 @@ the 64-QAM values).
      - BLK_TIMING_TARGET
      - 0x80008000
      - Bits 15:0 TARGET, bits 20:16 RAMP_SHIFT of the timing loop, bit 31 HOLD (timing target
-       held at the handover rather than walked to TARGET, see Resampler and timing).
+       held at the handover rather than walked to TARGET, see Resampler and timing). TARGET acts
+       from 0x2000 to 0xE000, and a value outside acts as the nearer of the two.
    * - 0x58
      - BLK_CAL
      - 0x081872A0

@@ -313,8 +313,8 @@ delay or I-Q skew only fixes the pattern of magnitudes and phases across the ent
 
 Each record runs the loop in two phases. During the pull-in the entries of the first P data
 vectors are summed in sub-blocks. The rotation between sub-blocks a lag apart gives the clock
-offset as a rate, the sub-block sums turned back by that rate give a reference matrix for vector
-0, and the integrator is loaded with the step that cancels the rate. From the handover vector on,
+offset as a rate, the first sub-block turned back by that rate gives a reference matrix for
+vector 0, and the integrator is loaded with the step that cancels the rate. From the handover vector on,
 a second-order loop steers the phase of the smoothed matrix against the reference toward a
 target. A record whose copy of vector 0 has ``timing_closed`` set starts half a symbol in, and a
 provisional rate from its first sub-blocks corrects the step from vector v_p on, well before the
@@ -390,8 +390,8 @@ record, so a commit changes them only for the next record and never restarts the
    * - ``timing_target``
      - none
      - vector 0
-     - Final sampling phase after input sample 0, a full turn (one symbol) being 2**16. Not used
-       in a held record.
+     - Final sampling phase after input sample 0, a full turn (one symbol) being 2**16. Values
+       below 0x2000 act as 0x2000 and values above 0xE000 as 0xE000. Not used in a held record.
    * - ``timing_ramp_shift``
      - q
      - vector 0
@@ -539,27 +539,21 @@ Pull-in
         - 4681
         - 4369
 
-#. Reference. Because the provisional rate acts from vector v_p on, the entries turn by r per
-   vector up to v_p and by r2 per vector after it. The centre of sub-block b lies
-   ``c_b = b * 2**u + (2**u - 1) / 2`` vectors after vector 0, and its phase ``A_b`` is taken in
-   units of 2**-33 turn:
-
-   * ``A_b = (r * ((2b + 1) * 2**u - 1)) mod 2**33`` when ``(b + 1) * 2**u <= v_p``,
-   * ``A_b = (2 * r_a * v_p + r2 * ((2b + 1) * 2**u - 1)) mod 2**33`` when ``b * 2**u >= v_p``,
-   * otherwise the sub-block holds v_p inside it and is left out of Y (``W_b = 0``).
-
-   Then ``K_b = floor((A_b + 2**22) / 2**23) mod 1024``, ``Q = floor(K_b / 256)`` and
-   ``m = K_b mod 256``. With ``Cm = C(m)`` and ``Sm = S(m)`` from the frequency unit's table
-   (``FOE_COS`` and ``FOE_SIN`` of ``vn_carrier_tab_pkg``), the turn ``W_b``, about
-   ``16384 * exp(-2j * pi * K_b / 1024)``, is exactly:
+#. Reference. The reference is sub-block 0 turned back to vector 0 by the rate. Its centre lies
+   ``(2**u - 1) / 2`` vectors after vector 0, before v_p in every record, and its phase is
+   ``A = (r * (2**u - 1)) mod 2**33`` in units of 2**-33 turn. Then ``K = floor((A + 2**22) /
+   2**23) mod 1024``, ``Q = floor(K / 256)`` and ``m = K mod 256``. With ``Cm = C(m)`` and
+   ``Sm = S(m)`` from the frequency unit's table (``FOE_COS`` and ``FOE_SIN`` of
+   ``vn_carrier_tab_pkg``), the turn ``W``, about ``16384 * exp(-2j * pi * K / 1024)``, is
+   exactly:
 
    .. list-table::
       :header-rows: 1
       :widths: 20 40 40
 
       * - Q
-        - ``W_b.re``
-        - ``W_b.im``
+        - ``W.re``
+        - ``W.im``
       * - 0
         - ``Cm``
         - ``-Sm``
@@ -573,8 +567,9 @@ Pull-in
         - ``Sm``
         - ``Cm``
 
-   ``Y_e = sum over b = 0 to B - 1 of Zn_b,e * W_b`` (each part within plus or minus 2**34), and
-   the reference ``R`` is ``norm16`` of the ten entries of ``Y``.
+   ``Y_e = Zn_0,e * W`` (each part within plus or minus 2**30), and the reference ``R`` is ``norm16`` of the ten entries of ``Y``. The
+   later sub-blocks are left out of the reference, because turning them back would add the rate's
+   error times their distance from vector 0 (see Range).
 
 Handover
 ^^^^^^^^
@@ -620,11 +615,12 @@ Tracking
    ``G(n) = G(n-1) + min(max(W - G(n-1), -2**(32-q)), 2**(32-q))``. In a held record
    ``W = min(max(G(h), -3 * 2**29), 3 * 2**29)``, so the target stays at ``G(h)`` unless the
    handover found the timing more than three eighths of a symbol from the start. In every other
-   record W is F, the phase of a sampling point ``timing_target / 2**16`` symbol after input
-   sample 0, measured against a reference taken from the start of the record:
-   ``F = timing_target * 2**16 - 2**31`` in a record closed at vector 0, which starts half a
-   symbol in, and ``F = timing_target * 2**16`` in one that starts on input sample 0. W is a
-   40-bit two's complement number. When ``timing_ramp_shift`` is 0, q is the smallest integer
+   record W is F, the phase of a sampling point ``t / 2**16`` symbol after input sample 0,
+   measured against the reference taken at the start of the record, where
+   ``t = min(max(timing_target, 0x2000), 0xE000)`` keeps the point an eighth of a symbol from
+   either end: ``F = t * 2**16 - 2**31`` in a record closed at vector 0, which starts half a
+   symbol in, and ``F = t * 2**16`` in one that starts on input sample 0. W is a 40-bit two's
+   complement number. When ``timing_ramp_shift`` is 0, q is the smallest integer
    from 1 to 31 with ``C0 * 2**q >= 2 * step``, or 31 when there is none, where C0 is the clamp
    of the copy of vector 0. This walks the target by an eighth of the drift that the clamp can
    take out.
