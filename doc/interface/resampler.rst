@@ -612,7 +612,9 @@ Tracking
    ``now(n) = atan(norm16(V(n).re, V(n).im))``. Note that vector n is measured on the smoothed
    matrix before its own tones enter it.
 #. Target. G holds ``G(h)`` up to vector h + 15, and for n >= h + 16 it walks to its end W,
-   ``G(n) = G(n-1) + min(max(W - G(n-1), -2**(32-q)), 2**(32-q))``. In a held record
+   ``G(n) = G(n-1) + min(max(W - G(n-1), -2**(32-q)), 2**(32-q))`` when ``|E(n-1)| < 2**25``,
+   and ``G(n) = G(n-1)`` otherwise, so the walk waits while the loop lags it by an eighth of a
+   turn or more. In a held record
    ``W = min(max(G(h), -3 * 2**29), 3 * 2**29)``, so the target stays at ``G(h)`` unless the
    handover found the timing more than three eighths of a symbol from the start. In every other
    record W is F, the phase of a sampling point ``t / 2**16`` symbol after input sample 0,
@@ -724,6 +726,9 @@ and ``timing_kp_shift`` = 10, a ``timing_ki_shift`` of 16 leaves the loop poorly
 step swings by 150 to 190 ppm rms around offsets of 50 and -120 ppm. On the same QPSK records at
 2 samples per symbol the step stays within 21 to 45 ppm rms with 18, and within 15 to 23 ppm rms
 with 20. While the target walks, the step also carries the walk, up to ``2**-q * step / 4``.
+Where the clamp leaves less than that beside the offset, the loop falls behind the walk until the
+walk waits for it, so the walk slows to the pace the loop can follow and the timing stays between
+``G(h)`` and W.
 
 A vector spans four symbols, so a relative offset d turns the entries by ``4 * d`` turn per
 vector. The provisional rate is read without ambiguity while ``|rho_a|`` stays below half a turn,

@@ -144,6 +144,7 @@ TARGET_W = 40
 HELD_LIMIT = 3 << 29
 TARGET_LOW = 0x2000
 TARGET_HIGH = 0xE000
+WALK_ROOM = 1 << 13
 
 
 def tributary_tones(values, history):
@@ -231,6 +232,7 @@ class PullIn:
         self.goal = 0
         self.end = 0
         self.integ = 0
+        self.room = True
 
     def lag_rate(self, pairs, lag):
         re = im = 0
@@ -301,9 +303,13 @@ class PullIn:
             return self.integ
         error = 0
         if n >= self.handover + HOLD:
-            step = min(max(wrap(self.end - self.goal, TARGET_W), -self.ramp), self.ramp)
-            self.goal = wrap(self.goal + step, TARGET_W)
-            error = wrap16((self.goal >> 16) - now) << 12
+            # the walk waits while the loop lags it by an eighth of a turn or more
+            if self.room:
+                step = min(max(wrap(self.end - self.goal, TARGET_W), -self.ramp), self.ramp)
+                self.goal = wrap(self.goal + step, TARGET_W)
+            lag = wrap16((self.goal >> 16) - now)
+            self.room = abs(lag) < WALK_ROOM
+            error = lag << 12
         if not cfg["timing_closed"]:
             self.integ = 0
             return 0
