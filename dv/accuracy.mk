@@ -18,10 +18,11 @@ ACQ_STAGES ?= 1
 
 # symbols of each steady-state record of the noise budget
 BUDGET_SYMBOLS ?= 40000
-# random records of the count study, and a revision whose resampler model runs beside the present
-# one (none when empty)
+# records of the count study, a revision whose resampler model runs beside the present one (none
+# when empty), and further options of count_study.py (classes, targets, HOLD, pulses)
 COUNT_RECORDS ?= 1200
 COUNT_BEFORE ?=
+COUNT_FLAGS ?=
 
 .PHONY: accuracy acquisition acquisition-twin timing-twin count-study noise-budget
 
@@ -45,12 +46,14 @@ acquisition-twin:
 timing-twin:
 	$(PYTHON) dv/model/vn_twin_timing.py --cases $(ACQ_CASES) --first $(ACQ_FIRST) --jobs $(ACQ_JOBS)
 
-# symbol count of the model's timing loop with HOLD clear and set, on random records at -230 to
-# +230 ppm and 100 to 40,000 symbols, clean, noisy and impaired
+# symbol count and final sampling point of the model's timing loop with HOLD clear at five targets
+# and with HOLD set, on line-pulse records cut next to a whole symbol count and on random records
+# at -230 to +230 ppm and 100 to 40,000 symbols, clean, noisy and impaired, with the pull-in rate
+# and the detector's S-curve
 count-study:
 	mkdir -p $(TARGETS_OUT)
 	$(PYTHON) dv/model/count_study.py --records $(COUNT_RECORDS) --jobs $(ACQ_JOBS) \
-	  $(if $(COUNT_BEFORE),--before $(COUNT_BEFORE)) --json $(TARGETS_OUT)/count_study.json
+	  $(if $(COUNT_BEFORE),--before $(COUNT_BEFORE)) $(COUNT_FLAGS) --json $(TARGETS_OUT)/count_study.json
 
 # the fixed-point noise budget of the chain in the steady state, each unit against its unrounded
 # twin on the same input and against its share of the accuracy target, 16-QAM at 18 dB and 64-QAM
