@@ -141,9 +141,9 @@ CORRECTION_DELAY = 32
 PROVISIONAL_DELAY = 64
 PHASE_TURNS_W = 24
 TARGET_W = 40
-HELD_LIMIT = 3 << 29
-TARGET_LOW = 0x2000
-TARGET_HIGH = 0xE000
+HELD_LIMIT = 5 << 28
+TARGET_LOW = 0x3000
+TARGET_HIGH = 0xD000
 WALK_ROOM = 1 << 13
 
 
@@ -201,7 +201,7 @@ class PullIn:
         self.hold = int(first["timing_hold"] and first["timing_closed"])
         self.weights = WEIGHTS[:4] + (0,) * 6 if first["timing_diagonal"] else WEIGHTS
         # the walk's end against a reference taken half a symbol in, when the record starts there,
-        # with the target kept an eighth of a symbol from either end
+        # with the target kept three sixteenths of a symbol from either end
         target = min(max(int(first["timing_target"]), TARGET_LOW), TARGET_HIGH)
         self.final = (target << 16) - (self.closed << 31)
         ramp_shift = int(first["timing_ramp_shift"])
@@ -297,7 +297,7 @@ class PullIn:
             predicted = self.provisional * min(middle, self.provisional_start) + self.residual * middle
             p = wrap(predicted >> 16, PHASE_TURNS_W)
             self.goal = wrap(p + wrap16(now - p), PHASE_TURNS_W) << 16
-            # a held record walks back only from beyond three eighths of a turn
+            # a held record walks back only from beyond five sixteenths of a turn
             self.end = min(max(self.goal, -HELD_LIMIT), HELD_LIMIT) if self.hold else self.final
             self.integ = lim((-self.rate * self.step) >> 34) if cfg["timing_closed"] else 0
             return self.integ
