@@ -391,7 +391,7 @@ record, so a commit changes them only for the next record and never restarts the
      - none
      - vector 0
      - Final sampling phase after input sample 0, a full turn (one symbol) being 2**16. Values
-       below 0x2000 act as 0x2000 and values above 0xE000 as 0xE000. Not used in a held record.
+       below 0x3000 act as 0x3000 and values above 0xD000 as 0xD000. Not used in a held record.
    * - ``timing_ramp_shift``
      - q
      - vector 0
@@ -574,7 +574,7 @@ Pull-in
 Handover
 ^^^^^^^^
 
-The handover vector is ``h = P + 63``. The reference needs about 35 clocks after the last vector
+The handover vector is ``h = P + 63``. The reference needs about 25 clocks after the last vector
 of the pull-in, and the 64 vectors in between cover them when vectors arrive every clock. Before
 vector h, ``I(n) = 0``. The correction before vector h is the provisional one:
 
@@ -615,12 +615,12 @@ Tracking
    ``G(n) = G(n-1) + min(max(W - G(n-1), -2**(32-q)), 2**(32-q))`` when ``|E(n-1)| < 2**25``,
    and ``G(n) = G(n-1)`` otherwise, so the walk waits while the loop lags it by an eighth of a
    turn or more. In a held record
-   ``W = min(max(G(h), -3 * 2**29), 3 * 2**29)``, so the target stays at ``G(h)`` unless the
-   handover found the timing more than three eighths of a symbol from the start. In every other
+   ``W = min(max(G(h), -5 * 2**28), 5 * 2**28)``, so the target stays at ``G(h)`` unless the
+   handover found the timing more than five sixteenths of a symbol from the start. In every other
    record W is F, the phase of a sampling point ``t / 2**16`` symbol after input sample 0,
    measured against the reference taken at the start of the record, where
-   ``t = min(max(timing_target, 0x2000), 0xE000)`` keeps the point an eighth of a symbol from
-   either end: ``F = t * 2**16 - 2**31`` in a record closed at vector 0, which starts half a
+   ``t = min(max(timing_target, 0x3000), 0xD000)`` keeps the point three sixteenths of a symbol
+   from either end: ``F = t * 2**16 - 2**31`` in a record closed at vector 0, which starts half a
    symbol in, and ``F = t * 2**16`` in one that starts on input sample 0. W is a 40-bit two's
    complement number. When ``timing_ramp_shift`` is 0, q is the smallest integer
    from 1 to 31 with ``C0 * 2**q >= 2 * step``, or 31 when there is none, where C0 is the clamp
@@ -758,24 +758,28 @@ with margin for the jitter of the loop and its overshoot after the handover. Wit
 the error of the provisional rate, or 113 ppm at plus and minus 220 ppm. At 1.25 samples per symbol
 the range is 390 ppm, the drift up to v_p reaches 0.40 symbol and only 41 ppm is left. Within that
 bound the count holds at both ends of the range on every record, down to a single data vector.
-When the provisional rate is further off and the drift passes three eighths of a symbol, the
-target walks back to three eighths at ``2**-q`` turn per vector. The count then holds from the
+When the provisional rate is further off and the drift passes five sixteenths of a symbol, the
+target walks back to five sixteenths at up to ``2**-q`` turn per vector. The count then holds from the
 point where the walk has brought the timing back within half a symbol of the start, so a record
 that ends before it can miss the count. The walk needs the whole turns of ``G(h)``, taken from the
 prediction, which is right while ``Pr`` lies within half a turn of the phase measured at the
-handover. The error of the provisional rate, a single product of sub-blocks a and 0, has not been measured over tone
-strength and noise in the block. The twin's runs of the held timing on acquisition draws are
+handover. The error of the provisional rate, a single product of sub-blocks a and 0, was
+measured in the model alone (verification plan, Symbol count of the model's timing loop). The twin's runs of the held timing on acquisition draws are
 described in the verification plan (Held timing and the attempt budget).
 
 A record closed at vector 0 with ``timing_hold`` clear reaches the handover in the same way, and
-its target then walks from ``G(h)`` to F at ``2**-q`` turn per vector. The count holds while the
-timing lies between 0 and 1 symbol after input sample 0. Within the bound above, ``G(h)`` lies
-within half a turn of the start, as does F, so the walk between them keeps the timing in that
-interval, and the count holds on a record of any length, with margin for the lag of the loop
-behind the walk. This too needs the whole turns of ``G(h)``. The walk ends on the
-sampling point ``timing_target / 2**16`` symbol after input sample 0. A target near 0 or a whole
-symbol leaves no margin for the jitter of the loop at the end of the record, and the count can
-then be off by a little more than one.
+its target then walks from ``G(h)`` to F at up to ``2**-q`` turn per vector. The count holds while
+the timing lies between 0 and 1 symbol after input sample 0. Within the bound above, ``G(h)`` lies
+within half a turn of the start and F within five sixteenths, so the walk between them keeps the
+timing in that interval, and the wait keeps the loop within an eighth of a turn of the walk. This
+too needs the whole turns of ``G(h)``. Once the walk has ended, the loop holds the sampling point
+``t / 2**16`` symbol after input sample 0 up to two errors. The detector follows the timing only
+approximately across the symbol and through the interpolator, and the reference carries the
+rate's error over the ``(2**u - 1) / 2`` vectors by which sub-block 0 is turned back. The three
+sixteenths of a symbol that the limits on t keep from either end are for these errors and the
+jitter of the loop, so the count holds on a record of any length whatever ``timing_target`` is.
+The verification plan (Symbol count of the model's timing loop) gives the errors measured in the
+model.
 
 A record whose loop is open at vector 0 starts on input sample 0. While the loop stays open, its
 count is that of the programmed ratio (Sample positions), and a commit that closes the loop
