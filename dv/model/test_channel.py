@@ -32,6 +32,15 @@ class ChannelTest(unittest.TestCase):
         self.assertFalse(np.array_equal(first, third))
         self.assertEqual(first.shape, (990, 4))
 
+    def test_cut_record(self):
+        settings = {"symbols": 500, "ppm": 150, "snr_db": 14, "pulse": "line", "seed": 4}
+        full = vn_channel.generate(settings)["codes"]
+        cut = vn_channel.generate(dict(settings, samples=999))["codes"]
+        self.assertEqual(full.shape, (1000, 4))
+        self.assertTrue(np.array_equal(cut, full[:999]))
+        with self.assertRaises(ValueError):
+            vn_channel.generate(dict(settings, samples=1001))
+
     def test_skew_moves_one_tributary(self):
         base = vn_channel.generate({"symbols": 400, "pulse": "rc", "adc_bits": 10, "pack": 16})["codes"]
         lagged = vn_channel.generate({"symbols": 400, "pulse": "rc", "adc_bits": 10, "pack": 16,

@@ -35,6 +35,7 @@ DEFAULTS = {
     "adc_rms": None,
     "pack": 8,
     "seed": 1,
+    "samples": None,
 }
 
 
@@ -216,6 +217,12 @@ def generate(overrides=None):
         scale = float(cfg["adc_rms"]) * top / np.sqrt(0.5 + noise_var)
     offset = np.asarray(cfg["dc_offset"], dtype=float)[:, None] * top
     codes = np.clip(np.round(trib * scale + offset), -top, top - 1).astype(np.int64)
+
+    # a record cut short of its last samples, as a capture of any length ends
+    if cfg["samples"] is not None:
+        if not 0 < int(cfg["samples"]) <= count:
+            raise ValueError(f"samples {cfg['samples']} beyond the {count} of {cfg['symbols']} symbols")
+        codes = codes[:, :int(cfg["samples"])]
 
     return {
         "settings": cfg,
