@@ -82,6 +82,8 @@ TB_TESTS_CI += \
   pull_count:stream:pull_count:all \
   pull_count_walk:mem:pull_count_walk:all \
   pull_count_walk:stream:pull_count_walk:all \
+  pull_count_ends:mem:pull_count_ends:all \
+  pull_count_ends:stream:pull_count_ends:all \
   pull_range_held:mem:pull_range_held:all \
   pull_range_held:stream:pull_range_held:all
 TB_TESTS_CI += \

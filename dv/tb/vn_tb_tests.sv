@@ -269,7 +269,7 @@ package vn_tb_tests_pkg;
         "foe_short_blocks": data_test(0, 0);
         "srst_aided": srst_sweep(400, 80, 12);
         "commit_block_write": timed_commits(BLOCK_WRITE_GAP, 0, 6);
-        "pull_count", "pull_count_walk", "pull_range_held": loop_test();
+        "pull_count", "pull_count_walk", "pull_count_ends", "pull_range_held": loop_test();
         default: fail($sformatf("no test named %s", env.test_name));
       endcase
     endtask
