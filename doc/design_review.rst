@@ -482,7 +482,7 @@ model measurements under ``make test-model``.
      - Count invariant broken on records that keep or load coefficients, and on some held records
      - Every record closed at vector 0 starts half a symbol in and runs the pull-in with the
        provisional rate. HOLD only selects the target, held or walked to TARGET. A held target
-       beyond a limit inside the symbol walks back to it (five sixteenths of a turn since row 52).
+       beyond three eighths of a turn walks back to that limit.
      - pull_count_walk, both builds; the held record beyond the limit of ``make test-resampler``
        (timing detector)
    * - 50
@@ -500,15 +500,15 @@ model measurements under ``make test-model``.
      - ``test-ted-follow`` of the resampler's unit testbenches, a known failure
    * - 52
      - With HOLD clear the walk ends on TARGET itself, so a target near 0 or a whole symbol leaves
-       no margin. The reference, the sub-block sums turned back to vector 0 by the pull-in rate,
-       carries the rate's error times each sub-block's distance from vector 0, which put the end
-       of the walk up to 0.09 symbol beyond TARGET at 140 ppm, on the side of the offset. At 232
-       ppm or more a walk against the offset outruns what the clamp leaves the loop, and the
-       timing slips a whole symbol. The held limit of three eighths left an eighth of a symbol,
-       less than the detector's error on some records.
+       no margin for the errors of the tracking phase. The reference, the sub-block sums turned
+       back to vector 0 by the pull-in rate, carries the rate's error times each sub-block's
+       distance from vector 0, and put the end of the walk up to 0.09 symbol beyond TARGET at 140
+       ppm on the side of the offset. At 232 ppm or more a walk against the offset outruns what
+       the clamp leaves the loop, and the timing slips a whole symbol.
      - Count invariant broken with HOLD clear and TARGET near either end of the symbol
-     - The reference is sub-block 0 alone. TARGET acts from 0x3000 to 0xD000 and the held limit
-       is five sixteenths of a turn, so both keep three sixteenths of a symbol from either end.
-       The walk waits while the loop lags it by an eighth of a turn.
-     - pull_count_ends, both builds; the target, reference and wait records of ``make
-       test-resampler`` (timing detector); ``make count-study``
+     - TARGET acts from 0x4000 to 0xC000, a quarter of a symbol from either end, and the walk
+       waits while the loop lags it by an eighth of a turn. A reference from sub-block 0 alone,
+       which carries little of the rate's error, was tried and dropped, because it slipped a
+       whole symbol on 2 of 200 acquisition draws.
+     - pull_count_ends, both builds; the target and wait records of ``make test-resampler``
+       (timing detector); ``make count-study``

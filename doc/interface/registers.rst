@@ -425,7 +425,7 @@ the 64-QAM values).
      - 0x80008000
      - Bits 15:0 TARGET, bits 20:16 RAMP_SHIFT of the timing loop, bit 31 HOLD (timing target
        held at the handover rather than walked to TARGET, see Resampler and timing). TARGET acts
-       from 0x3000 to 0xD000, and a value outside acts as the nearer of the two.
+       from 0x4000 to 0xC000, and a value outside acts as the nearer of the two.
    * - 0x58
      - BLK_CAL
      - 0x081872A0

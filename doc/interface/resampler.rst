@@ -313,8 +313,8 @@ delay or I-Q skew only fixes the pattern of magnitudes and phases across the ent
 
 Each record runs the loop in two phases. During the pull-in the entries of the first P data
 vectors are summed in sub-blocks. The rotation between sub-blocks a lag apart gives the clock
-offset as a rate, the first sub-block turned back by that rate gives a reference matrix for
-vector 0, and the integrator is loaded with the step that cancels the rate. From the handover vector on,
+offset as a rate, the sub-block sums turned back by that rate give a reference matrix for vector
+0, and the integrator is loaded with the step that cancels the rate. From the handover vector on,
 a second-order loop steers the phase of the smoothed matrix against the reference toward a
 target. A record whose copy of vector 0 has ``timing_closed`` set starts half a symbol in, and a
 provisional rate from its first sub-blocks corrects the step from vector v_p on, well before the
@@ -391,7 +391,7 @@ record, so a commit changes them only for the next record and never restarts the
      - none
      - vector 0
      - Final sampling phase after input sample 0, a full turn (one symbol) being 2**16. Values
-       below 0x3000 act as 0x3000 and values above 0xD000 as 0xD000. Not used in a held record.
+       below 0x4000 act as 0x4000 and values above 0xC000 as 0xC000. Not used in a held record.
    * - ``timing_ramp_shift``
      - q
      - vector 0
@@ -539,21 +539,27 @@ Pull-in
         - 4681
         - 4369
 
-#. Reference. The reference is sub-block 0 turned back to vector 0 by the rate. Its centre lies
-   ``(2**u - 1) / 2`` vectors after vector 0, before v_p in every record, and its phase is
-   ``A = (r * (2**u - 1)) mod 2**33`` in units of 2**-33 turn. Then ``K = floor((A + 2**22) /
-   2**23) mod 1024``, ``Q = floor(K / 256)`` and ``m = K mod 256``. With ``Cm = C(m)`` and
-   ``Sm = S(m)`` from the frequency unit's table (``FOE_COS`` and ``FOE_SIN`` of
-   ``vn_carrier_tab_pkg``), the turn ``W``, about ``16384 * exp(-2j * pi * K / 1024)``, is
-   exactly:
+#. Reference. Because the provisional rate acts from vector v_p on, the entries turn by r per
+   vector up to v_p and by r2 per vector after it. The centre of sub-block b lies
+   ``c_b = b * 2**u + (2**u - 1) / 2`` vectors after vector 0, and its phase ``A_b`` is taken in
+   units of 2**-33 turn:
+
+   * ``A_b = (r * ((2b + 1) * 2**u - 1)) mod 2**33`` when ``(b + 1) * 2**u <= v_p``,
+   * ``A_b = (2 * r_a * v_p + r2 * ((2b + 1) * 2**u - 1)) mod 2**33`` when ``b * 2**u >= v_p``,
+   * otherwise the sub-block holds v_p inside it and is left out of Y (``W_b = 0``).
+
+   Then ``K_b = floor((A_b + 2**22) / 2**23) mod 1024``, ``Q = floor(K_b / 256)`` and
+   ``m = K_b mod 256``. With ``Cm = C(m)`` and ``Sm = S(m)`` from the frequency unit's table
+   (``FOE_COS`` and ``FOE_SIN`` of ``vn_carrier_tab_pkg``), the turn ``W_b``, about
+   ``16384 * exp(-2j * pi * K_b / 1024)``, is exactly:
 
    .. list-table::
       :header-rows: 1
       :widths: 20 40 40
 
       * - Q
-        - ``W.re``
-        - ``W.im``
+        - ``W_b.re``
+        - ``W_b.im``
       * - 0
         - ``Cm``
         - ``-Sm``
@@ -567,14 +573,13 @@ Pull-in
         - ``Sm``
         - ``Cm``
 
-   ``Y_e = Zn_0,e * W`` (each part within plus or minus 2**30), and the reference ``R`` is ``norm16`` of the ten entries of ``Y``. The
-   later sub-blocks are left out of the reference, because turning them back would add the rate's
-   error times their distance from vector 0 (see Range).
+   ``Y_e = sum over b = 0 to B - 1 of Zn_b,e * W_b`` (each part within plus or minus 2**34), and
+   the reference ``R`` is ``norm16`` of the ten entries of ``Y``.
 
 Handover
 ^^^^^^^^
 
-The handover vector is ``h = P + 63``. The reference needs about 25 clocks after the last vector
+The handover vector is ``h = P + 63``. The reference needs about 35 clocks after the last vector
 of the pull-in, and the 64 vectors in between cover them when vectors arrive every clock. Before
 vector h, ``I(n) = 0``. The correction before vector h is the provisional one:
 
@@ -615,12 +620,12 @@ Tracking
    ``G(n) = G(n-1) + min(max(W - G(n-1), -2**(32-q)), 2**(32-q))`` when ``|E(n-1)| < 2**25``,
    and ``G(n) = G(n-1)`` otherwise, so the walk waits while the loop lags it by an eighth of a
    turn or more. In a held record
-   ``W = min(max(G(h), -5 * 2**28), 5 * 2**28)``, so the target stays at ``G(h)`` unless the
-   handover found the timing more than five sixteenths of a symbol from the start. In every other
+   ``W = min(max(G(h), -3 * 2**29), 3 * 2**29)``, so the target stays at ``G(h)`` unless the
+   handover found the timing more than three eighths of a symbol from the start. In every other
    record W is F, the phase of a sampling point ``t / 2**16`` symbol after input sample 0,
-   measured against the reference taken at the start of the record, where
-   ``t = min(max(timing_target, 0x3000), 0xD000)`` keeps the point three sixteenths of a symbol
-   from either end: ``F = t * 2**16 - 2**31`` in a record closed at vector 0, which starts half a
+   measured against a reference taken from the start of the record, where
+   ``t = min(max(timing_target, 0x4000), 0xC000)`` keeps the point a quarter of a symbol from
+   either end: ``F = t * 2**16 - 2**31`` in a record closed at vector 0, which starts half a
    symbol in, and ``F = t * 2**16`` in one that starts on input sample 0. W is a 40-bit two's
    complement number. When ``timing_ramp_shift`` is 0, q is the smallest integer
    from 1 to 31 with ``C0 * 2**q >= 2 * step``, or 31 when there is none, where C0 is the clamp
@@ -758,8 +763,8 @@ with margin for the jitter of the loop and its overshoot after the handover. Wit
 the error of the provisional rate, or 113 ppm at plus and minus 220 ppm. At 1.25 samples per symbol
 the range is 390 ppm, the drift up to v_p reaches 0.40 symbol and only 41 ppm is left. Within that
 bound the count holds at both ends of the range on every record, down to a single data vector.
-When the provisional rate is further off and the drift passes five sixteenths of a symbol, the
-target walks back to five sixteenths at up to ``2**-q`` turn per vector. The count then holds from the
+When the provisional rate is further off and the drift passes three eighths of a symbol, the
+target walks back to three eighths at up to ``2**-q`` turn per vector. The count then holds from the
 point where the walk has brought the timing back within half a symbol of the start, so a record
 that ends before it can miss the count. The walk needs the whole turns of ``G(h)``, taken from the
 prediction, which is right while ``Pr`` lies within half a turn of the phase measured at the
@@ -770,15 +775,16 @@ described in the verification plan (Held timing and the attempt budget).
 A record closed at vector 0 with ``timing_hold`` clear reaches the handover in the same way, and
 its target then walks from ``G(h)`` to F at up to ``2**-q`` turn per vector. The count holds while
 the timing lies between 0 and 1 symbol after input sample 0. Within the bound above, ``G(h)`` lies
-within half a turn of the start and F within five sixteenths, so the walk between them keeps the
-timing in that interval, and the wait keeps the loop within an eighth of a turn of the walk. This
-too needs the whole turns of ``G(h)``. Once the walk has ended, the loop holds the sampling point
-``t / 2**16`` symbol after input sample 0 up to two errors. The detector follows the timing only
-approximately across the symbol and through the interpolator, and the reference carries the
-rate's error over the ``(2**u - 1) / 2`` vectors by which sub-block 0 is turned back. The three
-sixteenths of a symbol that the limits on t keep from either end are for these errors and the
-jitter of the loop, so the count holds on a record of any length whatever ``timing_target`` is.
-The verification plan (Symbol count of the model's timing loop) gives the errors measured in the
+within half a turn of the start and F within a quarter, so the walk between them keeps the timing
+in that interval, and the wait keeps the loop within an eighth of a turn of the walk. This too
+needs the whole turns of ``G(h)``. Once the walk has ended, the loop holds the sampling point
+``t / 2**16`` symbol after input sample 0 up to three errors. The reference carries the error of
+the rate times the distance of each sub-block from vector 0, the detector follows the timing
+only approximately across the symbol and through the interpolator, and the loop swings about its
+target. The quarter of a symbol that the limits on t keep from either end is for these errors, so
+the count holds on a record of any length whatever ``timing_target`` is. A held record needs less,
+because it holds the phase it measured and carries neither of the first two errors. The
+verification plan (Symbol count of the model's timing loop) gives the errors measured in the
 model.
 
 A record whose loop is open at vector 0 starts on input sample 0. While the loop stays open, its

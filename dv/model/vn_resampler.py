@@ -141,9 +141,9 @@ CORRECTION_DELAY = 32
 PROVISIONAL_DELAY = 64
 PHASE_TURNS_W = 24
 TARGET_W = 40
-HELD_LIMIT = 5 << 28
-TARGET_LOW = 0x3000
-TARGET_HIGH = 0xD000
+HELD_LIMIT = 3 << 29
+TARGET_LOW = 0x4000
+TARGET_HIGH = 0xC000
 WALK_ROOM = 1 << 13
 
 
@@ -201,7 +201,7 @@ class PullIn:
         self.hold = int(first["timing_hold"] and first["timing_closed"])
         self.weights = WEIGHTS[:4] + (0,) * 6 if first["timing_diagonal"] else WEIGHTS
         # the walk's end against a reference taken half a symbol in, when the record starts there,
-        # with the target kept three sixteenths of a symbol from either end
+        # with the target kept a quarter of a symbol from either end
         target = min(max(int(first["timing_target"]), TARGET_LOW), TARGET_HIGH)
         self.final = (target << 16) - (self.closed << 31)
         ramp_shift = int(first["timing_ramp_shift"])
@@ -252,13 +252,21 @@ class PullIn:
         self.residual = self.lag_rate(pairs, self.lag) if pairs else 0
         self.rate = self.provisional + self.residual
 
-        # the reference is sub-block 0 turned back to vector 0 by the rate. It lies before v_p in
-        # every record, and a later sub-block would carry the rate's error times its distance
-        # from the start.
-        phase = (self.rate * ((1 << self.sub_log2) - 1)) % (1 << 33)
-        w_re, w_im = turn_back(((phase + (1 << 22)) >> 23) % 1024)
-        z_re, z_im = sums[0][:10], sums[0][10:]
-        total = np.concatenate([z_re * w_re - z_im * w_im, z_re * w_im + z_im * w_re])
+        # sub-block sums turned back to vector 0 by the rate up to v_p and the residual after it,
+        # leaving out a sub-block that holds v_p
+        v_p = self.provisional_start
+        total = np.zeros(20, dtype=np.int64)
+        for b, block in enumerate(sums):
+            centre = (2 * b + 1) * (1 << self.sub_log2) - 1
+            if (b + 1) << self.sub_log2 <= v_p:
+                phase = (self.rate * centre) % (1 << 33)
+            elif b << self.sub_log2 >= v_p:
+                phase = (2 * self.provisional * v_p + self.residual * centre) % (1 << 33)
+            else:
+                continue
+            w_re, w_im = turn_back(((phase + (1 << 22)) >> 23) % 1024)
+            z_re, z_im = block[:10], block[10:]
+            total += np.concatenate([z_re * w_re - z_im * w_im, z_re * w_im + z_im * w_re])
         self.reference = norm16(total)
 
     def detect(self, first, tones):
@@ -297,7 +305,7 @@ class PullIn:
             predicted = self.provisional * min(middle, self.provisional_start) + self.residual * middle
             p = wrap(predicted >> 16, PHASE_TURNS_W)
             self.goal = wrap(p + wrap16(now - p), PHASE_TURNS_W) << 16
-            # a held record walks back only from beyond five sixteenths of a turn
+            # a held record walks back only from beyond three eighths of a turn
             self.end = min(max(self.goal, -HELD_LIMIT), HELD_LIMIT) if self.hold else self.final
             self.integ = lim((-self.rate * self.step) >> 34) if cfg["timing_closed"] else 0
             return self.integ
