@@ -498,3 +498,17 @@ model measurements under ``make test-model``.
      - Assertions on legal input (``pull_pass_one``), an unknown ``phase_o`` for 4 clocks
      - Not mended. The passes of a record should end at the next record's start.
      - ``test-ted-follow`` of the resampler's unit testbenches, a known failure
+   * - 52
+     - With HOLD clear the walk ends on TARGET itself, so a target near 0 or a whole symbol leaves
+       no margin for the errors of the tracking phase. The reference, the sub-block sums turned
+       back to vector 0 by the pull-in rate, carries the rate's error times each sub-block's
+       distance from vector 0, and put the end of the walk up to 0.09 symbol beyond TARGET at 140
+       ppm on the side of the offset. At 232 ppm or more a walk against the offset outruns what
+       the clamp leaves the loop, and the timing slips a whole symbol.
+     - Count invariant broken with HOLD clear and TARGET near either end of the symbol
+     - TARGET acts from 0x4000 to 0xC000, a quarter of a symbol from either end, and the walk
+       waits while the loop lags it by an eighth of a turn. A reference from sub-block 0 alone,
+       which carries little of the rate's error, was tried and dropped, because it slipped a
+       whole symbol on 2 of 200 acquisition draws.
+     - pull_count_ends, both builds; the target and wait records of ``make test-resampler``
+       (timing detector); ``make count-study``

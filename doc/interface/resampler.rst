@@ -390,8 +390,8 @@ record, so a commit changes them only for the next record and never restarts the
    * - ``timing_target``
      - none
      - vector 0
-     - Final sampling phase after input sample 0, a full turn (one symbol) being 2**16. Not used
-       in a held record.
+     - Final sampling phase after input sample 0, a full turn (one symbol) being 2**16. Values
+       below 0x4000 act as 0x4000 and values above 0xC000 as 0xC000. Not used in a held record.
    * - ``timing_ramp_shift``
      - q
      - vector 0
@@ -617,14 +617,17 @@ Tracking
    ``now(n) = atan(norm16(V(n).re, V(n).im))``. Note that vector n is measured on the smoothed
    matrix before its own tones enter it.
 #. Target. G holds ``G(h)`` up to vector h + 15, and for n >= h + 16 it walks to its end W,
-   ``G(n) = G(n-1) + min(max(W - G(n-1), -2**(32-q)), 2**(32-q))``. In a held record
+   ``G(n) = G(n-1) + min(max(W - G(n-1), -2**(32-q)), 2**(32-q))`` when ``|E(n-1)| < 2**25``,
+   and ``G(n) = G(n-1)`` otherwise, so the walk waits while the loop lags it by an eighth of a
+   turn or more. In a held record
    ``W = min(max(G(h), -3 * 2**29), 3 * 2**29)``, so the target stays at ``G(h)`` unless the
    handover found the timing more than three eighths of a symbol from the start. In every other
-   record W is F, the phase of a sampling point ``timing_target / 2**16`` symbol after input
-   sample 0, measured against a reference taken from the start of the record:
-   ``F = timing_target * 2**16 - 2**31`` in a record closed at vector 0, which starts half a
-   symbol in, and ``F = timing_target * 2**16`` in one that starts on input sample 0. W is a
-   40-bit two's complement number. When ``timing_ramp_shift`` is 0, q is the smallest integer
+   record W is F, the phase of a sampling point ``t / 2**16`` symbol after input sample 0,
+   measured against a reference taken from the start of the record, where
+   ``t = min(max(timing_target, 0x4000), 0xC000)`` keeps the point a quarter of a symbol from
+   either end: ``F = t * 2**16 - 2**31`` in a record closed at vector 0, which starts half a
+   symbol in, and ``F = t * 2**16`` in one that starts on input sample 0. W is a 40-bit two's
+   complement number. When ``timing_ramp_shift`` is 0, q is the smallest integer
    from 1 to 31 with ``C0 * 2**q >= 2 * step``, or 31 when there is none, where C0 is the clamp
    of the copy of vector 0. This walks the target by an eighth of the drift that the clamp can
    take out.
@@ -728,6 +731,9 @@ and ``timing_kp_shift`` = 10, a ``timing_ki_shift`` of 16 leaves the loop poorly
 step swings by 150 to 190 ppm rms around offsets of 50 and -120 ppm. On the same QPSK records at
 2 samples per symbol the step stays within 21 to 45 ppm rms with 18, and within 15 to 23 ppm rms
 with 20. While the target walks, the step also carries the walk, up to ``2**-q * step / 4``.
+Where the clamp leaves less than that beside the offset, the loop falls behind the walk until the
+walk waits for it, so the walk slows to the pace the loop can follow and the timing stays between
+``G(h)`` and W.
 
 A vector spans four symbols, so a relative offset d turns the entries by ``4 * d`` turn per
 vector. The provisional rate is read without ambiguity while ``|rho_a|`` stays below half a turn,
@@ -758,23 +764,28 @@ the error of the provisional rate, or 113 ppm at plus and minus 220 ppm. At 1.25
 the range is 390 ppm, the drift up to v_p reaches 0.40 symbol and only 41 ppm is left. Within that
 bound the count holds at both ends of the range on every record, down to a single data vector.
 When the provisional rate is further off and the drift passes three eighths of a symbol, the
-target walks back to three eighths at ``2**-q`` turn per vector. The count then holds from the
+target walks back to three eighths at up to ``2**-q`` turn per vector. The count then holds from the
 point where the walk has brought the timing back within half a symbol of the start, so a record
 that ends before it can miss the count. The walk needs the whole turns of ``G(h)``, taken from the
 prediction, which is right while ``Pr`` lies within half a turn of the phase measured at the
-handover. The error of the provisional rate, a single product of sub-blocks a and 0, has not been measured over tone
-strength and noise in the block. The twin's runs of the held timing on acquisition draws are
+handover. The error of the provisional rate, a single product of sub-blocks a and 0, was
+measured in the model alone (verification plan, Symbol count of the model's timing loop). The twin's runs of the held timing on acquisition draws are
 described in the verification plan (Held timing and the attempt budget).
 
 A record closed at vector 0 with ``timing_hold`` clear reaches the handover in the same way, and
-its target then walks from ``G(h)`` to F at ``2**-q`` turn per vector. The count holds while the
-timing lies between 0 and 1 symbol after input sample 0. Within the bound above, ``G(h)`` lies
-within half a turn of the start, as does F, so the walk between them keeps the timing in that
-interval, and the count holds on a record of any length, with margin for the lag of the loop
-behind the walk. This too needs the whole turns of ``G(h)``. The walk ends on the
-sampling point ``timing_target / 2**16`` symbol after input sample 0. A target near 0 or a whole
-symbol leaves no margin for the jitter of the loop at the end of the record, and the count can
-then be off by a little more than one.
+its target then walks from ``G(h)`` to F at up to ``2**-q`` turn per vector. The count holds while
+the timing lies between 0 and 1 symbol after input sample 0. Within the bound above, ``G(h)`` lies
+within half a turn of the start and F within a quarter, so the walk between them keeps the timing
+in that interval, and the wait keeps the loop within an eighth of a turn of the walk. This too
+needs the whole turns of ``G(h)``. Once the walk has ended, the loop holds the sampling point
+``t / 2**16`` symbol after input sample 0 up to three errors. The reference carries the error of
+the rate times the distance of each sub-block from vector 0, the detector follows the timing
+only approximately across the symbol and through the interpolator, and the loop swings about its
+target. The quarter of a symbol that the limits on t keep from either end is for these errors, so
+the count holds on a record of any length whatever ``timing_target`` is. A held record needs less,
+because it holds the phase it measured and carries neither of the first two errors. The
+verification plan (Symbol count of the model's timing loop) gives the errors measured in the
+model.
 
 A record whose loop is open at vector 0 starts on input sample 0. While the loop stays open, its
 count is that of the programmed ratio (Sample positions), and a commit that closes the loop
