@@ -351,7 +351,8 @@ class ProvisionalRateTest(unittest.TestCase):
                 self.assertEqual(loop.rate, loop.provisional + loop.residual, label)
 
     def test_reference_is_the_matrix_at_vector_0(self):
-        # sub-block 0 turned back by the rate gives the matrix at vector 0
+        # sub-blocks turned back by the piecewise phase add up coherently to the matrix at vector 0,
+        # the one holding v_p being left out
         for (sub_log2, blocks, lag), _ in self.SHAPES:
             for rate in (3.1e-4, -1.2e-4):
                 if abs(rate) * (lag << sub_log2) >= 0.5:
@@ -363,10 +364,11 @@ class ProvisionalRateTest(unittest.TestCase):
                 self.assertGreater(abs(match), 0.999, label)
                 self.assertLess(abs(np.angle(match)) / (2 * np.pi), 2**-9, label)
 
-    def test_reference_from_sub_block_0(self):
-        # the turn is worked out from its table definition, at (2**u - 1) / 2 vectors of the
-        # total rate. The sum of sub-blocks 0, 1, 3 and 4 that the reference once took, with
-        # sub-block 2 holding v_p = 320, must not match.
+    def test_straddling_sub_block_left_out(self):
+        # with u = 7 sub-block 2 holds v_p = 320. The turns are worked out from their table
+        # definition, sub-blocks 0 and 1 at the rate and 3 and 4 at the provisional rate up to v_p
+        # and the residual rate after it. Sub-block 0 alone, or a sum that kept sub-block 2, must
+        # not match.
         loop, _, _, _ = self.pulled(7, 5, 1, 3.1e-4)
         sums = np.array(loop.sums)
 
@@ -377,20 +379,18 @@ class ProvisionalRateTest(unittest.TestCase):
             s = int(np.floor(16384 * np.sin(2 * np.pi * m / 1024) + 0.5))
             return ((c, -s), (-s, -c), (-c, s), (s, c))[index // 256]
 
-        def turned(b, phase):
+        def turned(b, early):
+            centre = (2 * b + 1) * 128 - 1
+            phase = loop.rate * centre if early else 2 * loop.provisional * 320 + loop.residual * centre
             w_re, w_im = turn(phase)
             z_re, z_im = sums[b, :10], sums[b, 10:]
             return np.concatenate([z_re * w_re - z_im * w_im, z_re * w_im + z_im * w_re])
 
-        self.assertTrue(np.array_equal(loop.reference, vn_resampler.norm16(turned(0, loop.rate * 127))))
-        rest = np.zeros(20, dtype=np.int64)
-        for b in (0, 1, 3, 4):
-            centre = (2 * b + 1) * 128 - 1
-            if b < 2:
-                rest += turned(b, loop.rate * centre)
-            else:
-                rest += turned(b, 2 * loop.provisional * 320 + loop.residual * centre)
-        self.assertFalse(np.array_equal(loop.reference, vn_resampler.norm16(rest)))
+        rest = turned(0, True) + turned(1, True) + turned(3, False) + turned(4, False)
+        self.assertTrue(np.array_equal(loop.reference, vn_resampler.norm16(rest)))
+        self.assertFalse(np.array_equal(loop.reference, vn_resampler.norm16(turned(0, True))))
+        for early in (True, False):
+            self.assertFalse(np.array_equal(loop.reference, vn_resampler.norm16(rest + turned(2, early))), early)
 
     def test_against_the_twin(self):
         # the twin's loop on the same tones gives the same two rates and reference
@@ -503,11 +503,12 @@ class HeldTimingTest(unittest.TestCase):
             walk = -(-abs(end - (now << 16)) // loop.ramp)
             self.assertEqual(twin.walk_end, loop.handover + (15 + walk if walk else 0), now)
 
-    def test_target_kept_an_eighth_from_either_end(self):
-        # TARGET below 0x2000 walks to 0x2000 and above 0xE000 to 0xE000, in the model and the
+    def test_target_kept_a_quarter_from_either_end(self):
+        # TARGET below 0x4000 walks to 0x4000 and above 0xC000 to 0xC000, in the model and the
         # twin, closed at vector 0 or not
-        ends = ((0, 0x2000), (0x1000, 0x2000), (0x2000, 0x2000), (0x2001, 0x2001), (0x8000, 0x8000),
-                (0xE000, 0xE000), (0xF000, 0xE000), (0xFFFF, 0xE000))
+        ends = ((0, 0x4000), (0x2000, 0x4000), (0x3FFF, 0x4000), (0x4000, 0x4000), (0x4001, 0x4001),
+                (0x8000, 0x8000), (0xBFFF, 0xBFFF), (0xC000, 0xC000), (0xC001, 0xC000), (0xE000, 0xC000),
+                (0xFFFF, 0xC000))
         for target, end in ends:
             for closed in (1, 0):
                 blk = vn_config.blk_settings(timing(closed=closed), {"timing_hold": 0, "timing_target": target})
@@ -515,6 +516,46 @@ class HeldTimingTest(unittest.TestCase):
                 self.assertEqual(loop.final, (end << 16) - (closed << 31), (target, closed))
             twin = vn_twin_timing.Loop(1.0, vn_config.blk_settings(timing(), {"timing_target": target}))
             self.assertEqual(twin.final, end / 65536 - 0.5, target)
+
+    def test_walk_waits_for_a_lagging_loop(self):
+        # TARGET 0x4000 walks from 0 to a quarter turn back at 2**-14 turn per vector. With the
+        # phase stuck at 0 the walk stops once it is an eighth of a turn ahead, 2048 steps in, and
+        # stays there. When the phase catches up the walk steps again on the next vector and
+        # reaches its end. The twin's loop does the same.
+        blk = vn_config.blk_settings(timing(), {"timing_hold": 0, "timing_target": 0x4000})
+        loop = vn_resampler.PullIn(1 << 28, blk)
+        loop.provisional, loop.residual, loop.rate = 0, 0, 0
+        twin = vn_twin_timing.Loop(1.0, blk)
+        twin.vector = twin.handover
+        twin.reference = np.ones(10, dtype=complex)
+        twin.rate = 0.0
+        ramp = 1 << 18
+        self.assertEqual((loop.ramp, twin.cfg["timing_ramp_shift"], loop.final), (ramp, 14, -(1 << 30)))
+        self.assertEqual(twin.handover, loop.handover)
+        h = loop.handover
+
+        def step(n, now):
+            twin.smooth = np.exp(2j * np.pi * now / 65536) * np.ones(10)
+            loop.update(n, now, blk)
+            twin.update(np.zeros(10, dtype=complex))
+            self.assertAlmostEqual(twin.target, loop.goal / 2**32, places=9, msg=n)
+            return loop.goal
+
+        for n in range(h, h + 16):
+            self.assertEqual(step(n, 0), 0, n)
+        for k in range(1, 2049):
+            self.assertEqual(step(h + 15 + k, 0), -k * ramp, k)
+        for n in range(h + 2064, h + 2600):
+            self.assertEqual(step(n, 0), -(1 << 29), n)
+        self.assertEqual(step(h + 2600, -0x2000), -(1 << 29))
+        self.assertEqual(step(h + 2601, -0x2000), -(1 << 29) - ramp)
+        n = h + 2602
+        while loop.goal != loop.final and n < h + 6000:
+            step(n, loop.goal >> 16)
+            n += 1
+        self.assertEqual(loop.goal, loop.final)
+        self.assertEqual(n, h + 2602 + 2047)
+        self.assertEqual(twin.walk_end, n - 1)
 
     def test_short_records_keep_the_count(self):
         # the records of the known count limit: 6,000 to 12,000 symbols at +150 to +220 ppm, loop

@@ -64,24 +64,40 @@ class PullInTest(unittest.TestCase):
     def test_lowest_ratio(self):
         self.check({"sps": 1.25, "ppm": 340.0, "skew": [-0.2, 0.3, 0.1, -0.35], "dgd": 0.2})
 
-    def test_reference_takes_the_rate_error_of_sub_block_0(self):
-        # a matrix turning at a known rate, with the provisional rate put off by a known error
-        # before the pull-in ends. The reference turns by the error over half of sub-block 0,
-        # (64 - 1) / 2 vectors, and not by the error over the later sub-blocks.
+    def test_reference_spreads_the_rate_error_over_the_sub_blocks(self):
+        # a matrix turning at the rate R up to v_p = 256 and at s after it, with the provisional
+        # rate put off by e, so the residual rate reads s and the rate R + e + s is off by d = e + s.
+        # Sub-block b then sits -d * min(c_b, v_p) turn from the matrix at vector 0 once turned
+        # back, with c_b its centre, and the reference is the sum of the twelve normalized sums.
         rng = np.random.default_rng(3)
         pattern = rng.uniform(0.3, 1.0, 10) * np.exp(2j * np.pi * rng.uniform(0, 1, 10))
-        blk = vn_config.blk_settings(None, dict(LOOP, timing_pull_blocks=8))
-        for rate, error in ((2.0e-4, 3.0e-5), (-3.5e-4, -4.0e-5), (1.0e-4, 0.0)):
+        blk = vn_config.blk_settings(None, dict(LOOP, timing_pull_blocks=12))
+        for rate, error, slope in ((2.0e-4, 3.0e-5, -1.0e-5), (-3.5e-4, -4.0e-5, 6.0e-5), (1.0e-4, 2.0e-5, -2.0e-5)):
             loop = vn_twin_timing.Loop(1.0, blk)
+            self.assertEqual((loop.sub, loop.v_p, loop.pull), (64, 256, 768))
+            vectors = np.arange(loop.pull)
+            phase = np.where(vectors < 256, rate * vectors, rate * 256 + slope * (vectors - 256))
             for n in range(loop.pull):
-                if n == loop.pull - 1:
+                loop.update(pattern * np.exp(2j * np.pi * phase[n]))
+                if n == 3 * 64 - 1:
+                    self.assertAlmostEqual(loop.ra, rate, places=12)
                     loop.ra += error
-                loop.update(pattern * np.exp(2j * np.pi * rate * n))
-            self.assertEqual(loop.r2, 0.0)
-            self.assertAlmostEqual(loop.rate, rate + error, places=12)
+            drift = error + slope
+            self.assertAlmostEqual(loop.r2, slope, places=12)
+            self.assertAlmostEqual(loop.rate, rate + drift, places=12)
+
+            expected = 0j
+            for b in range(12):
+                rows = pattern * np.sum(np.exp(2j * np.pi * phase[64 * b:64 * (b + 1)]))
+                largest = max(np.max(np.abs(rows.real)), np.max(np.abs(rows.imag)))
+                centre = 64 * b + 31.5
+                expected += abs(rows[0] / pattern[0]) / largest * np.exp(-2j * np.pi * drift * min(centre, 256))
             weights = vn_twin_timing.WEIGHTS
             turn = np.angle(np.sum(weights * loop.reference * np.conj(pattern))) / (2 * np.pi)
-            self.assertAlmostEqual(turn, -error * 31.5, places=9, msg=(rate, error))
+            label = (rate, error, slope)
+            self.assertAlmostEqual(turn, np.angle(expected) / (2 * np.pi), places=9, msg=label)
+            if drift:
+                self.assertGreater(abs(turn + drift * 31.5), 100 * abs(drift), label)
 
     def test_tone_turns_with_delay(self):
         # one sample of delay, half a symbol, turns a tributary's tone by half a turn

@@ -92,8 +92,8 @@ ORACLES = {"": (False, False), "cal": (True, False), "freq": (False, True), "bot
 
 
 # the timing loop in front of the adaptive path, part of the cache's file names
-FRONT = "ref0walk"
-HELD_FRONT = "ref0held"
+FRONT = "waitwalk"
+HELD_FRONT = "waitheld"
 TIMING = ("timing_ramp_shift", "timing_hold", "timing_pull_blocks")
 
 

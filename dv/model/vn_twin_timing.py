@@ -20,8 +20,9 @@ PAIRS = ((0, 0), (1, 1), (2, 2), (3, 3), (0, 1), (0, 2), (0, 3), (1, 2), (1, 3),
 WEIGHTS = np.array([1.0, 1.0, 1.0, 1.0, 2.0, 2.0, 2.0, 2.0, 2.0, 2.0])
 DELAY = 32
 HELD_LIMIT = 0.375
-TARGET_LOW = 0.125
-TARGET_HIGH = 0.875
+TARGET_LOW = 0.25
+TARGET_HIGH = 0.75
+WALK_ROOM = 0.125
 
 # pull-in and tracking settings, which a block-class set can override
 TARGET = 0.5
@@ -99,7 +100,7 @@ class Loop:
         self.handover = self.pull + 63
 
         # the record starts half a symbol in, so the final target lies half a turn behind the
-        # sampling point that TARGET names, which is kept an eighth of a symbol from either end
+        # sampling point that TARGET names, which is kept a quarter of a symbol from either end
         self.final = min(max(self.cfg["timing_target"], TARGET_LOW), TARGET_HIGH) - 0.5
         self.smooth = np.zeros(len(PAIRS), dtype=complex)
         self.block = np.zeros(len(PAIRS), dtype=complex)
@@ -112,6 +113,7 @@ class Loop:
         self.rate = None
         self.target = 0.0
         self.walk_end = None
+        self.room = True
         self.errors = []
 
     def limit(self, value):
@@ -152,9 +154,11 @@ class Loop:
             return self.integ
         error = 0.0
         if n >= self.handover + 16:
-            if self.walk_end is None:
+            # the walk waits while the loop lags it by an eighth of a turn or more
+            if self.walk_end is None and self.room:
                 self.walk(n)
             error = wrap(self.target - now)
+            self.room = abs(error) < WALK_ROOM
         self.errors.append(error)
         self.integ = self.limit(self.integ + error * self.ki)
         return self.limit(error * self.kp + self.integ)
@@ -171,15 +175,23 @@ class Loop:
 
     def pulled(self):
         # residual rate from the sub-blocks wholly after v_p, and the reference at vector 0 from
-        # sub-block 0 alone turned back by the total rate. A later sub-block would carry the
-        # rate's error times its distance from the start into the final sampling point.
+        # the sub-blocks turned back by the piecewise phase of the two rates
         lag = int(self.cfg["timing_pull_lag"])
         blocks = len(self.sums)
         residual = sum(self.product(b, b - lag) for b in range(self.b_q + lag, blocks))
         self.r2 = turns(residual) / (lag * self.sub) if blocks > self.b_q + lag else 0.0
         self.rate = self.ra + self.r2
-        center = (self.sub - 1) / 2
-        self.reference = normalized(self.sums[0] * np.exp(-2j * np.pi * self.rate * center))
+        reference = np.zeros(len(PAIRS), dtype=complex)
+        for b in range(blocks):
+            center = b * self.sub + (self.sub - 1) / 2
+            if (b + 1) * self.sub <= self.v_p:
+                phase = self.rate * center
+            elif b * self.sub >= self.v_p:
+                phase = self.ra * self.v_p + self.r2 * center
+            else:
+                continue
+            reference += self.sums[b] * np.exp(-2j * np.pi * phase)
+        self.reference = normalized(reference)
 
 
 def timing_loop(samples, ratio, blk, trace=None):
