@@ -329,6 +329,10 @@ give the same record on every machine.
      - ``rrc``, 0.1, 32
      - Pulse shape, roll-off and length in symbols. ``rc`` has no intersymbol interference at
        the symbol instants, and ``line`` joins the symbols by straight lines and takes no roll-off.
+   * - ``samples``
+     - none
+     - Samples kept from the start of the record, at most the ``floor(symbols * sps * (1 + ppm *
+       1e-6))`` that the channel gives. None keeps them all.
    * - ``prbs_x``, ``prbs_y``
      - ``prbs15``
      - Polynomial of each polarization. ``prbs_seed_x`` and ``prbs_seed_y`` fix the start state

@@ -420,6 +420,25 @@ Tests
        A start on input sample 0 leaves eight of the ten counts more than one over. A run takes
        about 20 seconds in either build.
      - Count invariant with HOLD clear
+   * - ``pull_count_ends``
+     - both
+     - Sixteen records with HOLD clear and TARGET at 0x0000, 0xFFFF, 0x1000 or 0xF000, with the
+       loop and pull-in of ``pull_count``, RAMP_SHIFT 13 and 2 samples per symbol, QPSK and
+       16-QAM. Records 0 to 5 hold 113,497, 114,692, 116,815, 122,917, 114,096 and 114,254
+       samples at -44, -122, +77, +122, -140 and +140 ppm, symbols joined by straight lines.
+       Records 6 to 13 take each target at 200 to 220 ppm of either sign, 23,823 to 40,897
+       symbols, with raised-cosine, root-raised-cosine and line pulses and noise, and records 14
+       and 15 take TARGET 0x0000 at -240 ppm and 0xFFFF at +240 ppm over about 72,900 symbols,
+       where the walk against the offset outruns what the clamp leaves the loop. Samples divided by the true ratio lie
+       within 0.003 of a whole number (0.012 in record 4, 0.0033 in record 5), on the side where a
+       final sampling point outside 0 to 1 symbol breaks the count, and records above a whole
+       number are cut to their sample count (channel setting ``samples``). Every record against
+       the model, and the symbol count within one of samples divided by the channel's true ratio.
+       In the model before the target limits and the wait, 11 of the 16 counts end more than one
+       off (records 0 to 5, 7, 9, 13, 14 and 15), and with the limits but without the wait records
+       14 and 15 slip a whole symbol. The RTL before the change missed 9 of records 0 to 13 in
+       both builds, the same nine as that model. A run takes about 2 minutes in either build.
+     - Count invariant with TARGET near either end
 
    * - ``adapt_cma``
      - both
