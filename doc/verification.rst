@@ -3433,51 +3433,92 @@ and computing the held timing's output adds about 4.5.
 Symbol count of the model's timing loop
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-``make count-study`` runs random records through the model's ingest, resampler and timing loop
-alone, each record once with HOLD clear and once with HOLD set, and counts the records whose
-symbol count lies within one of the samples divided by the channel's true ratio. The loop is
-closed from vector 0 with ``timing_kp_shift`` 11, ``timing_ki_shift`` 19, the largest clamp,
-TARGET at half a symbol, the derived walk and the pull-in at its reset values, at 2 samples per
-symbol with 8-bit samples. Each record draws a clock offset of -230 to +230 ppm, 100 to 40,000
-symbols, QPSK, 16-QAM or 64-QAM, a raised-cosine or root-raised-cosine pulse of roll-off 0.1 to
-0.5 and a start within half a symbol of a symbol instant. A third of the records are clean, a
-third have an SNR of 10 to 24 dB, and the last third add to that noise a random polarization
-rotation at both ends, up to 0.3 symbol of DGD and up to 0.3 symbol of skew on every tributary.
-``COUNT_BEFORE`` runs the resampler model of another revision beside the present one on the same
-records.
+``make count-study`` runs records through the model's ingest, resampler and timing loop alone,
+each once with HOLD clear at five values of TARGET (0x0000, 0x1000, 0x8000, 0xF000 and 0xFFFF)
+and once with HOLD set, and counts the records whose symbol count lies within one of the samples
+divided by the channel's true ratio. The loop is closed from vector 0 with ``timing_kp_shift`` 11,
+``timing_ki_shift`` 19, the largest clamp, the derived walk and the pull-in at its reset values,
+at 2 samples per symbol with 8-bit samples. The records come in four classes in turn. The line
+class joins QPSK or 16-QAM symbols by straight lines without noise, at -220 to +220 ppm over
+20,000 to 40,000 symbols, and cuts each record so that samples divided by the true ratio lie
+within 0.003 of a whole number on the side where a final sampling point outside 0 to 1 symbol
+breaks the count. The other three draw a clock offset of -230 to +230 ppm, 100 to 40,000 symbols,
+QPSK, 16-QAM or 64-QAM, a raised-cosine or root-raised-cosine pulse of roll-off 0.1 to 0.5 and a
+start within half a symbol of a symbol instant. They are clean, or have an SNR of 10 to 24 dB, or
+add to that noise a random polarization rotation at both ends, up to 0.3 symbol of DGD and up to
+0.3 symbol of skew on every tributary. The study also reads the final sampling point phi from the
+positions of the last output, and reports phi less the effective target t / 2**16 on records
+whose walk ended at least 2,048 vectors before their end (settled), and the pull-in rate against
+the true offset. ``COUNT_BEFORE`` runs the resampler model of another revision beside the present
+one on the same records.
 
-.. list-table:: Records 0 to 1,199, ``make count-study ACQ_JOBS=3 COUNT_BEFORE=915da21^``
+.. list-table:: Records 0 to 1,199, HOLD clear, ``make count-study ACQ_JOBS=3 COUNT_BEFORE=8507cca``
    :header-rows: 1
-   :widths: 46 10 26 18
+   :widths: 16 12 12 12 12 12 24
 
-   * - Model
-     - HOLD
-     - Within one (clean, noisy, impaired)
-     - Count error
-   * - Present
-     - clear
-     - 1,200 of 1,200 (400, 400, 400)
-     - -0.73 to +0.50
-   * - Present
-     - set
-     - 1,200 of 1,200 (400, 400, 400)
-     - -0.81 to +0.50
-   * - Revision 915da21^, where a record with HOLD clear starts on input sample 0 and takes its
-       rate from the whole pull-in
-     - clear
-     - 1,046 of 1,200 (352, 348, 346)
-     - -0.67 to +1.50
-   * - Revision 915da21^, where a held target never walks
-     - set
-     - 1,200 of 1,200 (400, 400, 400)
-     - -0.94 to +0.50
+   * - Class
+     - 0x0000
+     - 0x1000
+     - 0x8000
+     - 0xF000
+     - 0xFFFF
+     - Largest settled phi - t
+   * - Line, of 150
+     - 150 (124)
+     - 150 (136)
+     - 150 (150)
+     - 150 (142)
+     - 150 (127)
+     - 0.172
+   * - Clean, of 300
+     - 300 (298)
+     - 300 (300)
+     - 300 (300)
+     - 300 (300)
+     - 300 (300)
+     - 0.086
+   * - Noisy, of 300
+     - 300 (297)
+     - 300 (300)
+     - 300 (300)
+     - 300 (300)
+     - 300 (300)
+     - 0.182
+   * - Impaired, of 300
+     - 300 (298)
+     - 300 (300)
+     - 300 (300)
+     - 300 (300)
+     - 300 (300)
+     - 0.120
 
-The 154 misses of the earlier model with HOLD clear all lie at positive offsets (+38 to +230 ppm)
-and on records of 2,345 to 39,939 symbols. With HOLD set the two revisions differ on three
-records (-67 to -206 ppm, more than 33,000 symbols), where the held timing passed three eighths
-of a symbol and ended 0.88 to 0.94 symbol under, and the walk back brings their count errors to
-between +0.06 and +0.12. The least margin of the present model with HOLD set is then record 106 (-211 ppm, 39,299
-symbols) at 0.81 symbol under. The run took 4 minutes 16 seconds.
+Each cell gives the records within one on the present model and, in parentheses, on revision
+8507cca, before the limits on TARGET and the wait of the walk. On the present model no run ends
+with phi outside 0 to 1 symbol, against 24 to 45 runs per class at 0x0000 and 0xFFFF on 8507cca.
+With HOLD set both revisions keep the count on all 1,200 records, and phi ends up to 0.403 symbol
+from half a symbol. The run took 16 minutes.
+
+On settled records phi lies within 0.03 to 0.04 symbol rms of the target in the clean, noisy and
+impaired classes and within 0.08 in the line class, and it never strays further than 0.182 from
+the walked target once tracking has begun. At 0 ppm without noise the detector's phase follows
+a delay of the channel to within 0.004 symbol for raised-cosine and root-raised-cosine pulses and
+0.036 for symbols joined by straight lines, which are not band-limited at 2 samples per symbol,
+and a delay of the interpolator to within 0.023 to 0.036 symbol for every pulse. On line records
+from 60 to 240 ppm phi swings about the target by 0.08 to 0.09 symbol rms and up to 0.17, which
+the interpolator's error, swept by the offset, would explain (not shown). The reference carries the rate's error over the sub-blocks' distance from vector
+0, which on 8507cca put the end of the walk 0.02 to 0.04 symbol outward at 140 to 230 ppm and up
+to 0.09 symbol on line records. A reference from sub-block 0 alone removed that part, but it
+slipped a whole symbol on acquisition draws 151 and 173 in the model and the twin, because one
+sub-block of those draws is a poor estimate of the tone matrix, and it was not kept.
+
+The pull-in rate r reads within 60 ppm of the offset on clean records, with a mean of about
++20 ppm below -140 ppm and -20 ppm above +140 ppm, within 95 ppm on line records (25 to 30%
+above the offset on average below 60 ppm, -65 to +89% on single records), and within 163 and 140
+ppm on noisy and impaired records. The provisional rate r_a misses by up to 350 ppm on noisy
+records, beyond the 113 ppm that Range allows. A pass over the study's output outside the tree,
+on the same records with the sub-block-0 reference and on 8507cca, found 3 noisy raised-cosine
+records at 10 to 14 dB whose phi sat outside 0 to 1 symbol just after the handover, where a
+record ending there would miss the count.
 
 Timing pull-in study in the twin
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
