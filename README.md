@@ -73,7 +73,8 @@ Built and checked at the top level of both builds against the bit-exact referenc
   the clock offset at the record start from the angle of lag products of sub-block sums, corrects
   the step with a provisional rate part-way through, loads its integrator and a target at the
   handover phase (a closed record starts half a symbol in; with HOLD the target stays there unless
-  it lies beyond three eighths of a symbol, and with HOLD clear it walks to TARGET), and then
+  it lies beyond three eighths of a symbol, and with HOLD clear it walks to TARGET, kept a quarter
+  of a symbol from either end, waiting whenever the loop lags it by an eighth), and then
   tracks with a second-order loop on
   the phase of the smoothed matrix against the pull-in reference, with a clamp that also sets the
   output credits and corrections applied 32 vectors later. The tones leave on a port of their own.
@@ -174,8 +175,8 @@ Each figure is described in the verification plan with the tree it was measured 
 | Accuracy: output SNR against the double-precision twin, 16-QAM at 18 dB, 64-QAM at 24 dB | within 0.3 dB | Not met. 16-QAM locked from symbol 73,820: 14.43 / 14.73 dB against the twin's 1.77 / 14.87 dB (X / Y), so only Y is compared with a converged twin (0.14 dB below it). 64-QAM does not lock in the block or the twin | `make accuracy` |
 | Acquisition within 100,000 symbols from center taps, 200 seeded draws | at least 196 of 200 | Not met. 19 of draws 0 to 39 with the held timing (16-QAM 13, 64-QAM 6), every case bit-exact with the model, symbol count included; 88 of 200 on the tree before the held timing | `make acquisition ACQ_CASES=40 ACQ_JOBS=4` |
 | Acquisition of the same draws by the double-precision twin | at least 196 of 200 | Not met: 122 of 200, on the tree before the held timing | `make acquisition-twin ACQ_CASES=200 ACQ_JOBS=2` |
-| Symbol count within one of samples divided by the true ratio, short records at +100 to +220 ppm, held and with HOLD clear | every record | Met in both builds | `make test-pull_count-<build>`, `make test-pull_count_walk-<build>` |
-| Symbol count within one, 1,200 random records of 100 to 40,000 symbols at -230 to +230 ppm in the model, HOLD clear and set | every record | Met, 1,200 of 1,200 each | `make count-study` |
+| Symbol count within one of samples divided by the true ratio: short records at +100 to +220 ppm, held and with HOLD clear; HOLD clear with TARGET near either end up to 240 ppm | every record | Met in both builds | `make test-pull_count-<build>`, `make test-pull_count_walk-<build>`, `make test-pull_count_ends-<build>` |
+| Symbol count within one in the model, 1,200 records of four classes (symbols joined by straight lines, clean, noisy, impaired) at up to 230 ppm, HOLD clear at five targets and HOLD set | every record | Met, 1,200 of 1,200 at every target and with HOLD set | `make count-study` |
 | Setup slack, ASAP7 slow corner, 2,500 ps, synthesis estimate | 0 ps or more | Every unit met (worst vn_foe 1.0 ps) before the short loop's registered read; the memory build misses on its timing as a whole, the other two not synthesized (verification plan, Synthesis) | `make synth` |
 | Layout: routed, no DRC violation, no negative setup or hold slack at both corners | every unit | 52 of 55 units met under the present constraints, 25 of them on the present RTL (vn_resampler, vn_rs_nco and vn_ted_pull after the last timing-loop change); vn_adapt (own logic) missed setup, vn_mimo and vn_butterfly not laid out (verification plan, Layout) | `make pnr-<unit>` |
 | Routed netlist equal to its RTL | every laid-out unit | 23 of the 25 layouts of the present RTL proved, the boxed ones at their box pins, vn_ted_pull with an unknown value of its RTL taken as any value; vn_adapt_grad_bfly not run; vn_adapt_cal_image and vn_adapt_err of the round before undecided (verification plan, Netlist checks) | `make pnr-equiv-<unit>` |
@@ -194,7 +195,9 @@ Each figure is described in the verification plan with the tree it was measured 
 One line each. The verification plan gives the figures and reasons in the sections concerned.
 
 - Acquisition target not met: 19 of draws 0 to 39 with the held timing, 88 of 200 before it, and the twin 122 of 200 (verification plan, Acquisition).
-- With the provisional rate the rate reads up to 35 ppm off at the ends of the range, from the cubic interpolator's band-edge delay error as the fraction sweeps after v_p, so `pull_range` and `pull_range_held` fail their 25 ppm check (known failures; a correction is studied in the verification plan, not built).
+- The pull-in rate reads up to 60 ppm off on clean records, 95 ppm on symbols joined by straight lines and 163 ppm with noise in the model's count study, and the provisional rate up to 350 ppm, so `pull_range` and `pull_range_held` fail their 25 ppm check (known failures; the cubic interpolator's band-edge delay error as the fraction sweeps after v_p is the cause found, and a correction is studied in the verification plan, not built).
+- The tracking reference carries the pull-in rate's error times each sub-block's distance from vector 0 (up to 0.09 symbol at 140 ppm on straight-line records); the limits on TARGET keep a quarter of a symbol for it and the detector's own errors, largest 0.18 symbol in the count study, and a reference from sub-block 0 alone, tried, slipped on acquisition draws.
+- A held target walks back only to three eighths of a symbol from the centre, an eighth from either end and less than the quarter kept for TARGET; in the count study held records end up to 0.403 symbol from the centre, and all keep the count.
 - A held record whose provisional rate is far off and that ends before its target has walked back within half a symbol of the start can still miss the count. The walk back acts on the measured handover phase, which reads 0.41 turn in acquisition draw 119 at -6 ppm, where the clock offset explains almost none of it (not studied).
 - At exactly 8 and 1.25 samples per symbol the NCO clamp can drop the provisional correction while the rate still counts it (up to 38 ppm off in a model study, no test).
 - The 64-QAM accuracy record does not lock in the block or the twin, so its accuracy is not measured.
