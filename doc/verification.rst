@@ -1340,8 +1340,10 @@ repeated since. Elsewhere the present tree in these sections is the tree of thos
        before the walk back, when 18 of the 40 locked (12 and 6) and case 37 (+125 ppm) failed
        the model comparison on its symbol count alone (100,001 against 99,999.99). Misses by the
        twin's rule: a loaded skew more than a quarter symbol off in 14 (16-QAM 7, 64-QAM 7), the
-       frequency word off in 3 (64-QAM) and a closed eye in 4 (64-QAM). The 200-case set was not
-       run on this tree
+       frequency word off in 3 (64-QAM) and a closed eye in 4 (64-QAM). With the walk's wait of
+       design review row 52 the run was repeated and gave the same 19 locks, the same misses by
+       cause and every case bit-exact with the model (the draws use TARGET 0x8000, so its limits
+       do not act). The 200-case set was not run on this tree
      - ``make acquisition ACQ_CASES=40 ACQ_JOBS=4``
    * - Cases locked within 100,000 symbols on the present tree, with the 13-bit samples, staged
        acquisition with stage 0 at the settings of the table above
@@ -2724,6 +2726,27 @@ difference was not found.
        eye 2 16-QAM, closed eye 19 64-QAM, frequency 1 16-QAM and 1 64-QAM
      - ``make acquisition-twin ACQ_CASES=200 ACQ_FIRST=200 ACQ_JOBS=2
        ACQ_TWIN_SETTINGS='{"cal": 1}'``
+   * - Draws 0 to 199, stage-0 defaults, twin with the held timing (revision 8507cca)
+     - at least 196 of 200
+     - 127 of 200 (16-QAM 88 of 100, 64-QAM 39 of 100), target missed. Locks from symbol 66,420
+       (median 84,644), the 64-QAM locks from symbol 89,184 (median 96,876). Misses by the
+       harness's cause: skew 10 16-QAM and 47 64-QAM, closed eye 12 64-QAM, frequency 1 16-QAM and
+       2 64-QAM, open eye 1 16-QAM
+     - ``make acquisition-twin ACQ_CASES=200 ACQ_JOBS=2 ACQ_TWIN_SETTINGS='{"cal": 1}'``
+   * - Draws 0 to 199, stage-0 defaults, twin with TARGET limited to 0x4000 to 0xC000 and the
+       waiting walk (design review row 52)
+     - at least 196 of 200
+     - 126 of 200 (16-QAM 88 of 100, 64-QAM 38 of 100), target missed. Locks from symbol 66,420
+       (median 84,516), the 64-QAM locks from symbol 89,184 (median 96,824). Misses by the
+       harness's cause: skew 10 16-QAM and 48 64-QAM, closed eye 12 64-QAM, frequency 1 16-QAM and
+       2 64-QAM, open eye 1 16-QAM. Only draws on which the walk waits change, and one 64-QAM
+       draw (123) that locked at symbol 98,964 now misses. The reference from sub-block 0 alone,
+       tried and dropped, gave 113 of 200 (81 and 32)
+     - ``make acquisition-twin ACQ_CASES=200 ACQ_JOBS=2 ACQ_TWIN_SETTINGS='{"cal": 1}'``
+
+The twin's resampler output is cached under file stems of its own for each version of the timing
+loop (``waitwalk`` and ``waitheld`` for the present one), so output of an earlier loop is not read
+back.
 
 A miss is classed by the skew loaded at the record's end against the channel's I-Q skew. It is
 right when both polarizations lie within a quarter symbol of the channel's, zero when a
@@ -3586,6 +3609,14 @@ change between -1/2 and 1/2 keeps it within one.
      -
      - 58.0 ppm rms, 457 ppm at most
      - ``make timing-twin ACQ_CASES=200 ACQ_JOBS=2``
+
+These figures were measured again with TARGET limited to 0x4000 to 0xC000 and the walk waiting
+while the loop lags it by an eighth of a turn, and every case line came out unchanged. The draws
+use TARGET 0x8000, so the limits do not act. The walk waits on 23 of the 200 draws and ends up to
+316 vectors later there, which leaves the last quarter of every record unchanged. With the
+reference from sub-block 0 alone, tried and dropped, 198 of 200 kept the count (draws 151 and 173
+slipped a whole symbol), the worst count error was 1.227, and the jitter rose to 0.102 symbol rms
+at worst and 0.044 over all draws.
 
 ``test_twin_timing.py`` in ``make test-model`` runs three directed records that the closed loop
 of ``vn_twin.py`` misses by 14.1, -9.6 and 12.5 symbols (+210 ppm with half a symbol of I-Q skew on
