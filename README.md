@@ -173,8 +173,8 @@ Each figure is described in the verification plan with the tree it was measured 
 | --- | --- | --- | --- |
 | Throughput, memory build, 1,000,000 symbols, 2 samples per symbol, 8-bit samples, 200-clock read latency, 10% of beats stalled | at least 3.8 symbols per clock per polarization | 3.99 with the loops open and 3.99 closed (3.992 each), bit-exact with the model | `make throughput` |
 | Accuracy: output SNR against the double-precision twin, 16-QAM at 18 dB, 64-QAM at 24 dB | within 0.3 dB | Not met. 16-QAM locked from symbol 73,820: 14.43 / 14.73 dB against the twin's 1.77 / 14.87 dB (X / Y), so only Y is compared with a converged twin (0.14 dB below it). 64-QAM does not lock in the block or the twin | `make accuracy` |
-| Acquisition within 100,000 symbols from center taps, 200 seeded draws | at least 196 of 200 | Not met. 19 of draws 0 to 39 with the held timing (16-QAM 13, 64-QAM 6), every case bit-exact with the model, symbol count included; 88 of 200 on the tree before the held timing | `make acquisition ACQ_CASES=40 ACQ_JOBS=4` |
-| Acquisition of the same draws by the double-precision twin | at least 196 of 200 | Not met: 122 of 200, on the tree before the held timing | `make acquisition-twin ACQ_CASES=200 ACQ_JOBS=2` |
+| Acquisition within 100,000 symbols from center taps, 200 seeded draws | at least 196 of 200 | Not met. 19 of draws 0 to 39 (16-QAM 13, 64-QAM 6), every case bit-exact with the model, symbol count included; 88 of 200 on the tree before the held timing | `make acquisition ACQ_CASES=40 ACQ_JOBS=4` |
+| Acquisition of the same draws by the double-precision twin, stage 0 on | at least 196 of 200 | Not met: 126 of 200 (16-QAM 88, 64-QAM 38) | `make acquisition-twin ACQ_CASES=200 ACQ_JOBS=2 ACQ_TWIN_SETTINGS='{"cal": 1}'` |
 | Symbol count within one of samples divided by the true ratio: short records at +100 to +220 ppm, held and with HOLD clear; HOLD clear with TARGET near either end up to 240 ppm | every record | Met in both builds | `make test-pull_count-<build>`, `make test-pull_count_walk-<build>`, `make test-pull_count_ends-<build>` |
 | Symbol count within one in the model, 1,200 records of four classes (symbols joined by straight lines, clean, noisy, impaired) at up to 230 ppm, HOLD clear at five targets and HOLD set | every record | Met, 1,200 of 1,200 at every target and with HOLD set | `make count-study` |
 | Setup slack, ASAP7 slow corner, 2,500 ps, synthesis estimate | 0 ps or more | Every unit met (worst vn_foe 1.0 ps) before the short loop's registered read; the memory build misses on its timing as a whole, the other two not synthesized (verification plan, Synthesis) | `make synth` |
@@ -194,7 +194,7 @@ Each figure is described in the verification plan with the tree it was measured 
 
 One line each. The verification plan gives the figures and reasons in the sections concerned.
 
-- Acquisition target not met: 19 of draws 0 to 39 with the held timing, 88 of 200 before it, and the twin 122 of 200 (verification plan, Acquisition).
+- Acquisition target not met: 19 of draws 0 to 39, 88 of 200 before the held timing, and the twin 126 of 200 (verification plan, Acquisition).
 - The pull-in rate reads up to 60 ppm off on clean records, 95 ppm on symbols joined by straight lines and 163 ppm with noise in the model's count study, and the provisional rate up to 350 ppm, so `pull_range` and `pull_range_held` fail their 25 ppm check (known failures; the cubic interpolator's band-edge delay error as the fraction sweeps after v_p is the cause found, and a correction is studied in the verification plan, not built).
 - The tracking reference carries the pull-in rate's error times each sub-block's distance from vector 0 (up to 0.09 symbol at 140 ppm on straight-line records); the limits on TARGET keep a quarter of a symbol for it and the detector's own errors, largest 0.18 symbol in the count study, and a reference from sub-block 0 alone, tried, slipped on acquisition draws.
 - A held target walks back only to three eighths of a symbol from the centre, an eighth from either end and less than the quarter kept for TARGET; in the count study held records end up to 0.403 symbol from the centre, and all keep the count.
