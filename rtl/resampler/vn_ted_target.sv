@@ -30,6 +30,9 @@ module vn_ted_target
   localparam int unsigned TARGET_W = 40;
   // three eighths of a turn, in units of 2**-16 turn
   localparam logic signed [23:0] HELD_LIMIT = 24'sd24576;
+  // an eighth of a turn from either end, in units of 2**-16 turn
+  localparam logic [15:0] FINAL_LOW = 16'h2000;
+  localparam logic [15:0] FINAL_HIGH = 16'hE000;
 
   typedef logic signed [TARGET_W-1:0] target_t;
 
@@ -68,14 +71,18 @@ module vn_ted_target
   target_t place_q, end_q, distance_q;
   target_t up_place_q, down_place_q, up_distance_q, down_distance_q;
   logic up_q, down_q;
+  logic [15:0] final_kept;
   target_t final_place, ramp_step;
   target_t place_now, distance_now;
   target_t up_place_d, down_place_d, up_distance_d, down_distance_d;
 
+  assign final_kept = (final_i < FINAL_LOW) ? FINAL_LOW :
+                      (final_i > FINAL_HIGH) ? FINAL_HIGH : final_i;
+
   // a record closed at vector 0 is measured from half a symbol in, which puts its end half a
   // turn lower
-  assign final_place = closed_i ? target_t'($signed({~final_i[15], final_i[14:0], 16'd0})) :
-                                  target_t'({final_i, 16'd0});
+  assign final_place = closed_i ? target_t'($signed({~final_kept[15], final_kept[14:0], 16'd0})) :
+                                  target_t'({final_kept, 16'd0});
   assign ramp_step   = target_t'(1) << (6'd32 - 6'(ramp_q));
 
   // a held target walks back only from beyond three eighths of a turn
