@@ -16,6 +16,7 @@ RS_SAMP_W = 13
 TONE_W = 31
 SAMP_HIGH = (1 << (RS_SAMP_W - 1)) - 1
 SAMP_LOW = -(1 << (RS_SAMP_W - 1))
+SYMBOLS_PER_VECTOR = 4
 STEP = 0x2000_0000
 CLAMP = 0x4000
 PULL_FIELDS = ("timing_pull_sub_log2", "timing_pull_blocks", "timing_pull_lag", "timing_smooth_shift",
@@ -40,12 +41,10 @@ def drift(count, turns):
     return np.round(3000 * wave).astype(np.int64)
 
 
-def make_samples(rng, vectors, kind):
+def make_samples(rng, vectors, kind, turns):
     count = 8 * vectors
     if kind == "drift":
-        return drift(count, 0.5)
-    if kind == "drift_far":
-        return drift(count, 1.5)
+        return drift(count, turns)
     if kind == "random":
         return rng.integers(SAMP_LOW, SAMP_HIGH + 1, size=(4, count))
     if kind == "edge":
@@ -57,10 +56,10 @@ def make_samples(rng, vectors, kind):
     raise ValueError(kind)
 
 
-def write_record(out, rng, vectors, kind, *, gap=0, flush=2, sub_log2=3, blocks=4, lag=1,
-                 smooth=6, diagonal=0, enable=1, closed=1, hold=1, target=0x8000, ramp=0,
+def write_record(out, rng, vectors, kind, *, turns=0.5, gap=0, flush=2, sub_log2=3, blocks=4,
+                 lag=1, smooth=6, diagonal=0, enable=1, closed=1, hold=1, target=0x8000, ramp=0,
                  follow=0):
-    samples = make_samples(rng, vectors, kind)
+    samples = make_samples(rng, vectors, kind, turns)
     tones, _ = vn_resampler.tributary_tones(samples, np.zeros((4, 3), dtype=np.int64))
     limit = 1 << (TONE_W - 1)
     if np.any(tones < -limit) or np.any(tones >= limit):
@@ -162,10 +161,30 @@ def main():
 
         # a held record without the pull-in whose handover finds the timing beyond three eighths
         # of a turn, so the target walks back to the limit
-        _, loop = write_record(out, rng, 1400, "drift_far", sub_log2=6, blocks=12, lag=4, smooth=6,
-                               enable=0, ramp=8)
+        _, loop = write_record(out, rng, 1400, "drift", turns=1.1, sub_log2=6, blocks=12, lag=4,
+                               smooth=6, enable=0, ramp=8)
         if abs(loop.end) != vn_resampler.HELD_LIMIT or loop.goal != loop.end:
             raise SystemExit("held record ends before the walk to the limit lands")
+
+        # sampling clocks 120 to 200 ppm off, so that the tones turn by a fifth of a turn or more
+        # over the pull-in and a reference from later sub-blocks would carry the rate's error
+        for ppm, closed, hold in ((200, 1, 1), (-150, 1, 0), (120, 0, 1), (-200, 0, 0)):
+            vectors = 1200
+            _, loop = write_record(out, rng, vectors, "drift",
+                                   turns=ppm * 1e-6 * SYMBOLS_PER_VECTOR * vectors,
+                                   sub_log2=6, blocks=12, lag=4, smooth=6, closed=closed, hold=hold,
+                                   target=0x7000, ramp=6)
+            if abs(loop.rate) * loop.pull < (1 << 32) // 5 or loop.goal != loop.end:
+                raise SystemExit(f"record at {ppm} ppm turns too little or its walk does not land")
+
+        # with HOLD clear the walk ends an eighth of a turn inside either end of TARGET
+        for target, closed in ((0x0000, 1), (0x1FFF, 1), (0x2000, 1), (0xE000, 1), (0xE001, 1),
+                               (0xFFFF, 1), (0x0000, 0), (0xFFFF, 0)):
+            _, loop = write_record(out, rng, 400, "drift", sub_log2=3, blocks=6, lag=2, smooth=4,
+                                   closed=closed, hold=0, target=target, ramp=3)
+            kept = min(max(target, 0x2000), 0xE000)
+            if loop.goal != loop.final or loop.final != (kept << 16) - (closed << 31):
+                raise SystemExit(f"walk to target {target:04x} does not land at {kept:04x}")
 
         # sub-blocks of one vector, so the lag passes run on consecutive clocks
         write_record(out, rng, 120, "random", sub_log2=0, blocks=6, lag=1, smooth=3)
