@@ -108,9 +108,11 @@ def main():
 
     if args.follow:
         # records that end soon after their pull-in, each followed at once by one with fewer
-        # sub-blocks, which starts while the turn passes of the one before still run
+        # sub-blocks, which starts while the pull-in passes of the one before still run. Every
+        # end from 2 to 25 vectors past the pull-in is taken, because the passes that meet the
+        # next record's lag passes move with the pass sequence.
         with args.out.open("w") as out:
-            for extra in range(14, 26, 3):
+            for extra in range(2, 26):
                 write_record(out, rng, 12 + extra, "random", sub_log2=0, blocks=12, lag=5,
                              smooth=3, follow=1)
                 write_record(out, rng, 100, "drift", sub_log2=3, blocks=2, lag=1, smooth=4)
