@@ -36,7 +36,7 @@ module vn_ted_pull
   localparam int unsigned SMOOTH_W = 47;
   localparam int unsigned TREE_W = 38;
   localparam int unsigned LAG_W = 41;
-  localparam int unsigned REF_W = 34;
+  localparam int unsigned REF_W = 36;
   localparam int unsigned INDEX_W = 20;
   localparam int unsigned BLOCKS_MAX = 12;
   localparam int unsigned HANDOVER = 63;
@@ -143,7 +143,8 @@ module vn_ted_pull
   logic [3:0] blocks_used;
   logic [2:0] first_block;
   index_t provisional_base;
-  block_t residual_block, residual_block_q;
+  block_t post_block, pre_blocks, residual_block;
+  block_t post_block_q, pre_blocks_q, residual_block_q;
   logic [2:0] first_block_q;
 
   assign blocks_used = (copy.blocks > 4'(BLOCKS_MAX)) ? 4'(BLOCKS_MAX) : copy.blocks;
@@ -154,13 +155,15 @@ module vn_ted_pull
   assign first_block = 3'((5'(copy.lag) + 5'd1) >> 1);
   assign provisional_base = (index_t'(first_block) + index_t'(1)) << copy.sub_log2;
 
-  // the residual lag sum starts past the sub-block that holds the provisional start, or at g with
-  // the loop open at vector 0
+  // with the loop open at vector 0 every sub-block lies before the split and the lag sum starts
+  // at g
   always_comb begin
-    block_t edge_blocks;
+    block_t edge_blocks, split_block;
     edge_blocks = (copy.sub_log2 >= 4'd6) ? block_t'(1) : block_t'(7'd64 >> copy.sub_log2);
-    residual_block = (copy.closed ? block_t'(first_block) + block_t'(1) + edge_blocks : '0) +
-        block_t'(copy.lag);
+    split_block = block_t'(first_block) + block_t'(1) + edge_blocks;
+    post_block = copy.closed ? split_block : '1;
+    pre_blocks = !copy.closed ? '1 : (copy.sub_log2 > 4'd6) ? split_block - block_t'(1) : split_block;
+    residual_block = (copy.closed ? split_block : '0) + block_t'(copy.lag);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -173,6 +176,8 @@ module vn_ted_pull
       provisional_vector_q <= '0;
       provisional_start_q  <= '0;
       first_block_q        <= '0;
+      post_block_q         <= '0;
+      pre_blocks_q         <= '0;
       residual_block_q     <= '0;
       mask_q               <= '0;
       lead_q               <= '0;
@@ -186,6 +191,8 @@ module vn_ted_pull
       provisional_vector_q <= '0;
       provisional_start_q  <= '0;
       first_block_q        <= '0;
+      post_block_q         <= '0;
+      pre_blocks_q         <= '0;
       residual_block_q     <= '0;
       mask_q               <= '0;
       lead_q               <= '0;
@@ -200,6 +207,8 @@ module vn_ted_pull
       provisional_vector_q <= provisional_base + index_t'(PROVISIONAL);
       provisional_start_q <= copy.closed ? provisional_base + index_t'(PROVISIONAL - DELAY) : '1;
       first_block_q <= first_block;
+      post_block_q <= post_block;
+      pre_blocks_q <= pre_blocks;
       residual_block_q <= residual_block;
       mask_q <= (index_t'(1) << copy.sub_log2) - index_t'(1);
       lead_q <= (INDEX_W + 1)'(pull_d + index_t'(HANDOVER)) - ((INDEX_W + 1)'(1) << copy.smooth);
@@ -314,14 +323,16 @@ module vn_ted_pull
   // passes through the shared multipliers
   logic lag_pending_q;
   logic [3:0] lag_block_q;
-  logic turn_start_q;
+  logic turn_active_q;
+  logic [3:0] turn_block_q;
+  logic turn_pre_q, turn_post_q;
   logic reference_start_q;
   logic ready_q;
 
   half_t [BLOCKS_MAX-1:0][TONE_ENTRIES-1:0][1:0] store_q;
   half_t [TONE_ENTRIES-1:0][1:0] reference_q;
   ref_t [TONE_ENTRIES-1:0][1:0] turned_q;
-  logic [9:0] turn_index_q;
+  logic [ANGLE_W-1:0] pre_angle_q, pre_stride_q, post_angle_q, post_stride_q;
 
   logic pass_start;
   logic pass_normalize;
@@ -341,19 +352,25 @@ module vn_ted_pull
   assign lag_residual = block_t'(lag_block_q) >= residual_block_q;
   assign lag_other    = lag_first ? '0 : lag_block_q - cfg_q.lag;
 
-  // turn of sub-block 0 from the frequency unit's quarter-wave table
+  // turn of a sub-block from the frequency unit's quarter-wave table, none across the split
   half_t [1:0] turn;
+  logic [9:0] turn_index;
+
+  assign turn_index = turn_pre_q ? pre_angle_q[ANGLE_W-1-:10] : post_angle_q[ANGLE_W-1-:10];
 
   always_comb begin
     half_t cosine, sine;
-    cosine = half_t'(vn_carrier_tab_pkg::FOE_COS[turn_index_q[7:0]]);
-    sine   = half_t'(vn_carrier_tab_pkg::FOE_SIN[turn_index_q[7:0]]);
-    case (turn_index_q[9:8])
+    cosine = half_t'(vn_carrier_tab_pkg::FOE_COS[turn_index[7:0]]);
+    sine   = half_t'(vn_carrier_tab_pkg::FOE_SIN[turn_index[7:0]]);
+    case (turn_index[9:8])
       2'd0: turn = '{-sine, cosine};
       2'd1: turn = '{-cosine, -sine};
       2'd2: turn = '{sine, -cosine};
       default: turn = '{cosine, sine};
     endcase
+    if (!turn_pre_q && !turn_post_q) begin
+      turn = '0;
+    end
   end
 
   always_comb begin
@@ -361,7 +378,7 @@ module vn_ted_pull
     pass_normalize = 1'b1;
     pass_kind      = PASS_PROJECT;
     pass_source    = smooth_q;
-    pass_direct    = store_q[0];
+    pass_direct    = store_q[turn_block_q];
     pass_other     = reference_q;
     if (event_used && project) begin
       pass_start = 1'b1;
@@ -376,7 +393,7 @@ module vn_ted_pull
       end else begin
         pass_other = store_q[lag_other];
       end
-    end else if (turn_start_q) begin
+    end else if (turn_active_q) begin
       pass_start     = 1'b1;
       pass_normalize = 1'b0;
       pass_kind      = PASS_TURN;
@@ -423,7 +440,7 @@ module vn_ted_pull
 
   always_ff @(posedge clk_i) begin
     kind_q[0] <= pass_kind;
-    pass_block_q[0] <= lag_block_q;
+    pass_block_q[0] <= (pass_kind == PASS_TURN) ? turn_block_q : lag_block_q;
     for (int stage = 1; stage < 4; stage++) begin
       kind_q[stage] <= kind_q[stage-1];
       pass_block_q[stage] <= pass_block_q[stage-1];
@@ -614,57 +631,158 @@ module vn_ted_pull
 
   assign rate_o = rate_q;
 
-  // angle of sub-block 0 from the rate, rate * (2**u - 1), with the half step that rounds the
-  // table index and the one that completes the negated rate
-  logic angle_start_q;
-  // only the table index is kept of the angle
-  // verilator lint_off UNUSEDSIGNAL
-  logic [ANGLE_W-1:0] angle;
-  // verilator lint_on UNUSEDSIGNAL
-  logic [ANGLE_W-1:0] rate_shifted_q;
-
-  vn_rs_sum #(
-      .N    (3),
-      .WIDTH(ANGLE_W)
-  ) u_angle (
-      .term_i({rate_shifted_q, ~ANGLE_W'(rate_q), (ANGLE_W'(1) << 22) + 1'b1}),
-      .sum_o (angle)
-  );
+  // shift amounts of the angles, settled long before the rates
+  logic [2:0] first_span_q;
+  logic [2:0][4:0] split_shift_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      angle_start_q  <= 1'b0;
-      rate_shifted_q <= '0;
-      turn_index_q   <= '0;
-      turn_start_q   <= 1'b0;
+      first_span_q  <= '0;
+      split_shift_q <= '0;
     end else if (clear_i) begin
-      angle_start_q  <= 1'b0;
-      rate_shifted_q <= '0;
-      turn_index_q   <= '0;
-      turn_start_q   <= 1'b0;
+      first_span_q  <= '0;
+      split_shift_q <= '0;
     end else begin
-      angle_start_q <= rate_valid_q;
-      turn_start_q  <= angle_start_q;
-      if (rate_valid_q) begin
-        rate_shifted_q <= ANGLE_W'(rate_q) << cfg_q.sub_log2;
-      end
-      if (angle_start_q) begin
-        turn_index_q <= angle[ANGLE_W-1-:10];
+      first_span_q <= first_block_q + 3'd1;
+      for (int j = 0; j < 3; j++) begin
+        split_shift_q[j] <= 5'(cfg_q.sub_log2) + 5'(j + 1);
       end
     end
   end
 
-  // turned sub-block 0, normalized into the reference by the pass after it
+  // twice the provisional rate times its start vector, mod 2**33, from the bits of a + 1
+  logic split_valid_q, split_done_q;
+  logic [3:0][ANGLE_W-1:0] split_term_q;
+  logic [ANGLE_W-1:0] split_angle, split_angle_q;
+
+  vn_rs_sum #(
+      .N    (4),
+      .WIDTH(ANGLE_W)
+  ) u_split (
+      .term_i(split_term_q),
+      .sum_o (split_angle)
+  );
+
+  // angles of sub-block 0 before and after the split, with the half step that rounds the table
+  // index and the one that completes the negated rate
+  logic angle_start_q;
+  logic [ANGLE_W-1:0] pre_shifted_q, pre_stride_first_q, post_shifted_q, post_stride_first_q;
+  logic [ANGLE_W-1:0] pre_first, post_first;
+
+  vn_rs_sum #(
+      .N    (3),
+      .WIDTH(ANGLE_W)
+  ) u_pre (
+      .term_i({pre_shifted_q, ~ANGLE_W'(rate_q), (ANGLE_W'(1) << 22) + 1'b1}),
+      .sum_o (pre_first)
+  );
+
+  vn_rs_sum #(
+      .N    (4),
+      .WIDTH(ANGLE_W)
+  ) u_post (
+      .term_i({
+        split_angle_q, post_shifted_q, ~ANGLE_W'(rate_residual_q), (ANGLE_W'(1) << 22) + 1'b1
+      }),
+      .sum_o(post_first)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      split_valid_q       <= 1'b0;
+      split_done_q        <= 1'b0;
+      split_term_q        <= '0;
+      split_angle_q       <= '0;
+      angle_start_q       <= 1'b0;
+      pre_shifted_q       <= '0;
+      pre_stride_first_q  <= '0;
+      post_shifted_q      <= '0;
+      post_stride_first_q <= '0;
+      pre_angle_q         <= '0;
+      pre_stride_q        <= '0;
+      post_angle_q        <= '0;
+      post_stride_q       <= '0;
+      turn_active_q       <= 1'b0;
+      turn_block_q        <= '0;
+      turn_pre_q          <= 1'b0;
+      turn_post_q         <= 1'b0;
+    end else if (clear_i) begin
+      split_valid_q       <= 1'b0;
+      split_done_q        <= 1'b0;
+      split_term_q        <= '0;
+      split_angle_q       <= '0;
+      angle_start_q       <= 1'b0;
+      pre_shifted_q       <= '0;
+      pre_stride_first_q  <= '0;
+      post_shifted_q      <= '0;
+      post_stride_first_q <= '0;
+      pre_angle_q         <= '0;
+      pre_stride_q        <= '0;
+      post_angle_q        <= '0;
+      post_stride_q       <= '0;
+      turn_active_q       <= 1'b0;
+      turn_block_q        <= '0;
+      turn_pre_q          <= 1'b0;
+      turn_post_q         <= 1'b0;
+    end else begin
+      split_valid_q <= first_valid_q;
+      split_done_q  <= split_done_q || split_valid_q;
+      angle_start_q <= rate_valid_q;
+      if (first_valid_q) begin
+        for (int j = 0; j < 3; j++) begin
+          split_term_q[j] <= first_span_q[j] ? ANGLE_W'(rate_first_q) << split_shift_q[j] : '0;
+        end
+        split_term_q[3] <= ANGLE_W'(rate_first_q) << 7;
+      end
+      if (split_valid_q) begin
+        split_angle_q <= split_angle;
+      end
+      if (rate_valid_q) begin
+        pre_shifted_q <= ANGLE_W'(rate_q) << cfg_q.sub_log2;
+        pre_stride_first_q <= ANGLE_W'(rate_q) << split_shift_q[0];
+        post_shifted_q <= ANGLE_W'(rate_residual_q) << cfg_q.sub_log2;
+        post_stride_first_q <= ANGLE_W'(rate_residual_q) << split_shift_q[0];
+      end
+      if (angle_start_q) begin
+        pre_angle_q   <= pre_first;
+        pre_stride_q  <= pre_stride_first_q;
+        post_angle_q  <= post_first;
+        post_stride_q <= post_stride_first_q;
+        turn_active_q <= 1'b1;
+        turn_block_q  <= '0;
+        turn_pre_q    <= pre_blocks_q != '0;
+        turn_post_q   <= post_block_q == '0;
+      end else if (turn_active_q) begin
+        pre_angle_q  <= pre_angle_q + pre_stride_q;
+        post_angle_q <= post_angle_q + post_stride_q;
+        if (turn_block_q == cfg_q.blocks - 4'd1) begin
+          turn_active_q <= 1'b0;
+        end else begin
+          turn_block_q <= turn_block_q + 4'd1;
+          turn_pre_q   <= block_t'(turn_block_q) + block_t'(1) < pre_blocks_q;
+          turn_post_q  <= block_t'(turn_block_q) + block_t'(1) >= post_block_q;
+        end
+      end
+    end
+  end
+
+  // turned sub-blocks summed per entry, then normalized into the reference
   ref_t [TONE_ENTRIES-1:0][1:0] turned_d;
 
   for (genvar e = 0; e < TONE_ENTRIES; e++) begin : g_turned
     for (genvar part = 0; part < 2; part++) begin : g_part
+      ref_t base;
+
+      assign base = (pass_block_q[1] == '0) ? '0 : turned_q[e][part];
+
       vn_rs_sum #(
-          .N    (2),
+          .N    (3),
           .WIDTH(REF_W)
       ) u_sum (
           .term_i({
-            REF_W'($signed(pass_product[e][2*part+1])), REF_W'($signed(pass_product[e][2*part]))
+            REF_W'($signed(pass_product[e][2*part+1])),
+            REF_W'($signed(pass_product[e][2*part])),
+            base
           }),
           .sum_o(turned_d[e][part])
       );
@@ -683,7 +801,8 @@ module vn_ted_pull
       reference_q       <= '0;
       ready_q           <= 1'b0;
     end else begin
-      reference_start_q <= pass_product_valid && kind_q[1] == PASS_TURN;
+      reference_start_q <= pass_product_valid && kind_q[1] == PASS_TURN &&
+                           pass_block_q[1] == cfg_q.blocks - 4'd1;
       if (pass_product_valid && kind_q[1] == PASS_TURN) begin
         turned_q <= turned_d;
       end
@@ -864,7 +983,7 @@ module vn_ted_pull
   // checks
   `VN_ASSERT(pull_project_index,
              event_used && !tones_i.sor |-> project_q == (count_q >= handover_q))
-  `VN_ASSERT(pull_pass_one, $onehot0({event_used && project, lag_pending_q, turn_start_q,
+  `VN_ASSERT(pull_pass_one, $onehot0({event_used && project, lag_pending_q, turn_active_q,
                                       reference_start_q}))
   `VN_ASSERT(pull_reference_ready, event_used && project |-> ready_q)
   `VN_ASSERT(pull_phase_aligned,
@@ -877,6 +996,7 @@ module vn_ted_pull
   `VN_ASSERT(pull_predict_pair, predict_valid == predict_first_valid)
   `VN_ASSERT(pull_first_alone, sum_first |-> !rate_start_q)
   `VN_ASSERT(pull_load_one, !(first_valid_q && rate_valid_q))
+  `VN_ASSERT(pull_split_ready, angle_start_q |-> split_done_q)
   `VN_ASSERT(pull_rate_sum_range, residual_valid_q |-> rate_sum[RATIO_W] == rate_sum[RATIO_W-1])
   `VN_ASSERT(pull_lag_other,
              lag_pending_q && (lag_first || lag_residual) |-> lag_other < lag_block_q)
@@ -887,6 +1007,7 @@ module vn_ted_pull
   `VN_ASSERT(pull_rate_alone, rate_start_q |-> !(pass_sum_valid && kind_q[3] == PASS_PROJECT))
   `VN_ASSERT(pull_blocks_range, cfg_q.blocks <= 4'(BLOCKS_MAX))
   `VN_ASSERT(pull_lag_index, lag_pending_q |-> lag_block_q < 4'(BLOCKS_MAX))
+  `VN_ASSERT(pull_turn_index, turn_active_q |-> turn_block_q < 4'(BLOCKS_MAX))
   `VN_ASSERT(pull_store_index,
              stage_valid_q[0] && kind_q[0] == PASS_LAG |-> pass_block_q[0] < 4'(BLOCKS_MAX))
   `VN_ASSERT(pull_used_not_last, used_i |-> tones_i.valid && !tones_i.eor)
@@ -894,6 +1015,11 @@ module vn_ted_pull
   `VN_COVER(pull_cover_load, hand_event)
   `VN_COVER(pull_cover_track, track_event)
   `VN_COVER(pull_cover_provisional, tag_out.valid && tag_out.mode == LOOP_PROVISIONAL)
+  `VN_COVER(pull_cover_split, turn_active_q && !turn_pre_q && !turn_post_q)
+  `VN_COVER(pull_cover_turn_quadrant1,
+            turn_active_q && (turn_pre_q || turn_post_q) && turn_index[9:8] == 2'd1)
+  `VN_COVER(pull_cover_turn_quadrant2,
+            turn_active_q && (turn_pre_q || turn_post_q) && turn_index[9:8] == 2'd2)
   `VN_COVER(pull_cover_residual, sum_lag && block_t'(pass_block_q[3]) >= residual_block_q)
 
 endmodule

@@ -30,9 +30,9 @@ module vn_ted_target
   localparam int unsigned TARGET_W = 40;
   // three eighths of a turn, in units of 2**-16 turn
   localparam logic signed [23:0] HELD_LIMIT = 24'sd24576;
-  // an eighth of a turn from either end, in units of 2**-16 turn
-  localparam logic [15:0] FINAL_LOW = 16'h2000;
-  localparam logic [15:0] FINAL_HIGH = 16'hE000;
+  // a quarter of a turn from either end, in units of 2**-16 turn
+  localparam logic [15:0] FINAL_LOW = 16'h4000;
+  localparam logic [15:0] FINAL_HIGH = 16'hC000;
 
   typedef logic signed [TARGET_W-1:0] target_t;
 
@@ -64,13 +64,16 @@ module vn_ted_target
 
   // phase of the handover with the turns of the prediction, then the walk to its end or none
   // The next steps up and down are formed ahead, so that a tracked vector only selects one and
-  // the walk keeps up with one vector per clock.
+  // the walk keeps up with one vector per clock. place_q and distance_q keep the place of the
+  // last tracked vector, which the next one repeats while the walk waits.
   logic signed [15:0] wrap_q;
   logic signed [23:0] turns_q, held_turns;
   logic [3:0] hand_step_q;
   target_t place_q, end_q, distance_q;
   target_t up_place_q, down_place_q, up_distance_q, down_distance_q;
-  logic up_q, down_q;
+  logic up_q, down_q, stay_q;
+  logic signed [15:0] lag;
+  logic room;
   logic [15:0] final_kept;
   target_t final_place, ramp_step;
   target_t place_now, distance_now;
@@ -89,8 +92,12 @@ module vn_ted_target
   assign held_turns = (turns_q > HELD_LIMIT) ? HELD_LIMIT :
                       (turns_q < -HELD_LIMIT) ? -HELD_LIMIT : turns_q;
 
+  // the walk waits while the loop lags it by an eighth of a turn or more
+  assign lag  = target_o - phase_i;
+  assign room = (lag[15:13] == 3'b000) || (lag[15:13] == 3'b111 && lag[12:0] != '0);
+
   always_comb begin
-    if (hand_step_q[3]) begin
+    if (stay_q) begin
       place_now    = place_q;
       distance_now = distance_q;
     end else if (up_q) begin
@@ -155,6 +162,7 @@ module vn_ted_target
       down_distance_q <= '0;
       up_q            <= 1'b0;
       down_q          <= 1'b0;
+      stay_q          <= 1'b0;
     end else if (clear_i) begin
       wrap_q          <= '0;
       turns_q         <= '0;
@@ -168,6 +176,7 @@ module vn_ted_target
       down_distance_q <= '0;
       up_q            <= 1'b0;
       down_q          <= 1'b0;
+      stay_q          <= 1'b0;
     end else begin
       hand_step_q <= {hand_step_q[2:0], hand_i};
       if (hand_i) begin
@@ -183,6 +192,20 @@ module vn_ted_target
       if (hand_step_q[2]) begin
         distance_q <= end_q - place_q;
       end
+      if (track_i) begin
+        place_q    <= place_now;
+        distance_q <= distance_now;
+      end
+
+      // the handover place comes first, then the last tracked place again while the walk waits
+      if (hand_step_q[2]) begin
+        stay_q <= 1'b1;
+      end else if (hand_step_q[3]) begin
+        stay_q <= 1'b0;
+      end else if (track_i) begin
+        stay_q <= !room;
+      end
+
       if (hand_step_q[3] || track_i) begin
         up_place_q      <= up_place_d;
         down_place_q    <= down_place_d;
@@ -197,14 +220,38 @@ module vn_ted_target
   assign target_o = place_now[31:16];
   assign busy_o   = ramp_search_q || hand_step_q != '0;
 
+`ifndef SYNTHESIS
+  // lag of the last tracked vector of the record, for the check of the wait
+  logic signed [15:0] lag_seen_q;
+  logic lag_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lag_seen_q  <= '0;
+      lag_valid_q <= 1'b0;
+    end else if (clear_i || hand_i) begin
+      lag_seen_q  <= '0;
+      lag_valid_q <= 1'b0;
+    end else if (track_i) begin
+      lag_seen_q  <= lag;
+      lag_valid_q <= 1'b1;
+    end
+  end
+`endif
+
   `VN_ASSERT(target_one_event, !(hand_i && track_i))
+  `VN_ASSERT(target_wait, track_i |-> stay_q == (lag_valid_q && (lag_seen_q >= 16'sd8192 ||
+                                                                lag_seen_q <= -16'sd8192)))
+  `VN_ASSERT(target_wait_kept, track_i && stay_q |-> place_now == place_q)
   `VN_ASSERT(target_walk_step, track_i && (up_q || down_q) |-> place_now != end_q)
   `VN_ASSERT(target_held_end,
              hand_step_q[3] && hold_i |-> (end_q == place_q) ==
              ($signed(place_q[TARGET_W-1:16]) >= -HELD_LIMIT && $signed(place_q[TARGET_W-1:16]) <= HELD_LIMIT))
   `VN_ASSERT_KNOWN(target_known, track_i ? target_o : '0)
   `VN_COVER(target_cover_walk, track_i && (up_q || down_q))
-  `VN_COVER(target_cover_landed, track_i && !up_q && !down_q && !hold_i)
+  `VN_COVER(target_cover_landed, track_i && !stay_q && !up_q && !down_q && !hold_i)
+  `VN_COVER(target_cover_wait, track_i && stay_q && (up_q || down_q))
+  `VN_COVER(target_cover_held_wait, track_i && stay_q && hold_i && (up_q || down_q))
   `VN_COVER(target_cover_held_walk, track_i && hold_i && (up_q || down_q))
   `VN_COVER(target_cover_held, track_i && hold_i)
 
