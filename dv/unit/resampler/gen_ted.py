@@ -58,7 +58,7 @@ def make_samples(rng, vectors, kind, turns):
 
 def write_record(out, rng, vectors, kind, *, turns=0.5, gap=0, flush=2, sub_log2=3, blocks=4,
                  lag=1, smooth=6, diagonal=0, enable=1, closed=1, hold=1, target=0x8000, ramp=0,
-                 follow=0):
+                 clamp=CLAMP, follow=0):
     samples = make_samples(rng, vectors, kind, turns)
     tones, _ = vn_resampler.tributary_tones(samples, np.zeros((4, 3), dtype=np.int64))
     limit = 1 << (TONE_W - 1)
@@ -68,17 +68,23 @@ def write_record(out, rng, vectors, kind, *, turns=0.5, gap=0, flush=2, sub_log2
     first = {"timing_pull_sub_log2": sub_log2, "timing_pull_blocks": blocks, "timing_pull_lag": lag,
              "timing_smooth_shift": smooth, "timing_diagonal": diagonal, "timing_pull_enable": enable,
              "timing_closed": closed, "timing_hold": hold, "timing_target": target,
-             "timing_ramp_shift": ramp, "timing_clamp": CLAMP}
+             "timing_ramp_shift": ramp, "timing_clamp": clamp}
     loop = vn_resampler.PullIn(STEP, first)
     used = vectors - 1
     phases = loop.detect(0, tones[:used]) if used else np.zeros(0, dtype=np.int64)
     handover = loop.handover
 
-    # target of every tracked vector, held or walked
+    # target of every tracked vector, held or walked, and the steps that the wait withholds
     targets = np.zeros(vectors, dtype=np.int64)
     settings = dict(vn_config.BLK_DEFAULTS, **first)
+    loop.withheld = loop.resumed = 0
     for n in range(used):
+        goal = loop.goal
+        if n >= handover + vn_resampler.HOLD and not loop.room and goal != loop.end:
+            loop.withheld += 1
         loop.update(n, int(phases[n]), settings)
+        if n > handover and loop.goal != goal and loop.withheld:
+            loop.resumed += 1
         targets[n] = loop.goal >> 16
 
     # the detector gives the provisional correction before the loop filter's clamp
@@ -95,6 +101,22 @@ def write_record(out, rng, vectors, kind, *, turns=0.5, gap=0, flush=2, sub_log2
         phase = int(phases[n]) & 0xFFFF if n < used else 0
         out.write(f"V {bits} {words}\nT {parts} {phase:04x} {int(targets[n]) & 0xFFFF:04x}\n")
     return tones, loop
+
+
+def turn_quadrants(loop):
+    # quadrants of the quarter-wave table that the sub-blocks' turns to vector 0 reach
+    v_p = loop.provisional_start
+    found = set()
+    for b in range(len(loop.sums)):
+        centre = (2 * b + 1) * (1 << loop.sub_log2) - 1
+        if (b + 1) << loop.sub_log2 <= v_p:
+            phase = loop.rate * centre
+        elif b << loop.sub_log2 >= v_p:
+            phase = 2 * loop.provisional * v_p + loop.residual * centre
+        else:
+            continue
+        found.add((((phase % (1 << 33)) + (1 << 22)) >> 23) % 1024 // 256)
+    return found
 
 
 def main():
@@ -148,45 +170,68 @@ def main():
         if abs(loop.rate) < 1 << 12:
             raise SystemExit("turning record gives no rate")
 
+        # The detector's phase does not follow the target here, so a walk lands only where the
+        # tones drift towards its end. The drifts below carry the phase past the end.
+
         # the reset values, with a residual rate from the sub-blocks after v_p and a walk that
         # lands, then with the loop open at vector 0, where the lag sum covers the whole pull-in
-        _, loop = write_record(out, rng, 900, "drift", sub_log2=6, blocks=12, lag=4, smooth=6,
-                               hold=0, target=0x2000, ramp=4)
+        _, loop = write_record(out, rng, 900, "drift", turns=-0.3125, sub_log2=6, blocks=12, lag=4,
+                               smooth=6, hold=0, target=0x2000, ramp=4)
         if loop.residual == 0 or loop.provisional == 0:
             raise SystemExit("reset-value record forms no residual rate")
         if loop.goal != loop.final:
             raise SystemExit("reset-value record ends before the walk lands")
-        _, loop = write_record(out, rng, 900, "drift", sub_log2=6, blocks=12, lag=4, smooth=6,
-                               closed=0, target=0x2000, ramp=4)
+        _, loop = write_record(out, rng, 900, "drift", turns=0.3125, sub_log2=6, blocks=12, lag=4,
+                               smooth=6, closed=0, target=0x2000, ramp=4)
         if loop.rate == 0 or loop.provisional != 0 or loop.goal != loop.final:
             raise SystemExit("open reset-value record forms no rate or ends before the walk lands")
 
         # a held record without the pull-in whose handover finds the timing beyond three eighths
-        # of a turn, so the target walks back to the limit
-        _, loop = write_record(out, rng, 1400, "drift", turns=1.1, sub_log2=6, blocks=12, lag=4,
-                               smooth=6, enable=0, ramp=8)
+        # of a turn, so the target walks back to the limit. Its TARGET lies beyond the limits of
+        # the walk's end, which must not reach a held record.
+        _, loop = write_record(out, rng, 1400, "drift", turns=1.5, sub_log2=6, blocks=12, lag=4,
+                               smooth=6, enable=0, target=0xFFFF, ramp=8)
         if abs(loop.end) != vn_resampler.HELD_LIMIT or loop.goal != loop.end:
             raise SystemExit("held record ends before the walk to the limit lands")
 
         # sampling clocks 120 to 200 ppm off, so that the tones turn by a fifth of a turn or more
-        # over the pull-in and a reference from later sub-blocks would carry the rate's error
-        for ppm, closed, hold in ((200, 1, 1), (-150, 1, 0), (120, 0, 1), (-200, 0, 0)):
+        # over the pull-in and the sub-blocks are turned back from every quadrant of the table.
+        # The phase runs away from three of the walks, which then wait.
+        quadrants = set()
+        for ppm, closed, hold, target in ((200, 1, 1, 0x0000), (-150, 1, 0, 0x7000),
+                                          (120, 0, 1, 0x7000), (-200, 0, 0, 0x7000)):
             vectors = 1200
             _, loop = write_record(out, rng, vectors, "drift",
                                    turns=ppm * 1e-6 * SYMBOLS_PER_VECTOR * vectors,
                                    sub_log2=6, blocks=12, lag=4, smooth=6, closed=closed, hold=hold,
-                                   target=0x7000, ramp=6)
-            if abs(loop.rate) * loop.pull < (1 << 32) // 5 or loop.goal != loop.end:
-                raise SystemExit(f"record at {ppm} ppm turns too little or its walk does not land")
+                                   target=target, ramp=6)
+            if abs(loop.rate) * loop.pull < (1 << 32) // 5:
+                raise SystemExit(f"record at {ppm} ppm turns too little")
+            quadrants |= turn_quadrants(loop)
+        if quadrants != {0, 1, 2, 3}:
+            raise SystemExit(f"records off in ppm turn only from quadrants {sorted(quadrants)}")
 
-        # with HOLD clear the walk ends an eighth of a turn inside either end of TARGET
-        for target, closed in ((0x0000, 1), (0x1FFF, 1), (0x2000, 1), (0xE000, 1), (0xE001, 1),
+        # with HOLD clear the walk ends a quarter of a turn inside either end of TARGET
+        for target, closed in ((0x0000, 1), (0x3FFF, 1), (0x4000, 1), (0xC000, 1), (0xC001, 1),
                                (0xFFFF, 1), (0x0000, 0), (0xFFFF, 0)):
-            _, loop = write_record(out, rng, 400, "drift", sub_log2=3, blocks=6, lag=2, smooth=4,
-                                   closed=closed, hold=0, target=target, ramp=3)
-            kept = min(max(target, 0x2000), 0xE000)
-            if loop.goal != loop.final or loop.final != (kept << 16) - (closed << 31):
+            kept = min(max(target, vn_resampler.TARGET_LOW), vn_resampler.TARGET_HIGH)
+            end = (kept << 16) - (closed << 31)
+            _, loop = write_record(out, rng, 400, "drift", turns=1.2 * end / (1 << 32), sub_log2=3,
+                                   blocks=6, lag=2, smooth=4, closed=closed, hold=0, target=target,
+                                   ramp=3)
+            if loop.goal != loop.final or loop.final != end:
                 raise SystemExit(f"walk to target {target:04x} does not land at {kept:04x}")
+
+        # clocks 235 ppm off with the slowest walk towards either end, which the phase outruns
+        # by an eighth of a turn, so the walk waits until the phase comes round again
+        for ppm, target in ((-235, 0x0000), (235, 0xFFFF)):
+            vectors = 1500
+            _, loop = write_record(out, rng, vectors, "drift",
+                                   turns=ppm * 1e-6 * SYMBOLS_PER_VECTOR * vectors, sub_log2=3,
+                                   blocks=6, lag=2, smooth=4, hold=0, target=target, ramp=13,
+                                   clamp=0xFFFF)
+            if loop.withheld == 0 or loop.resumed == 0:
+                raise SystemExit(f"walk at {ppm} ppm does not wait and go on")
 
         # sub-blocks of one vector, so the lag passes run on consecutive clocks
         write_record(out, rng, 120, "random", sub_log2=0, blocks=6, lag=1, smooth=3)
