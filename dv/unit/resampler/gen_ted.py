@@ -130,9 +130,9 @@ def main():
 
     if args.follow:
         # records that end soon after their pull-in, each followed at once by one with fewer
-        # sub-blocks, which starts while the pull-in passes of the one before still run. Every
-        # end from 2 to 25 vectors past the pull-in is taken, because the passes that meet the
-        # next record's lag passes move with the pass sequence.
+        # sub-blocks, which starts while the turn and reference passes of the one before still
+        # run. Every end from 2 to 25 vectors past the pull-in is taken, so that the next
+        # record's lag passes meet each pass of the sequence.
         with args.out.open("w") as out:
             for extra in range(2, 26):
                 write_record(out, rng, 12 + extra, "random", sub_log2=0, blocks=12, lag=5,
