@@ -354,14 +354,15 @@ module vn_ted_pull
 
   // turn of a sub-block from the frequency unit's quarter-wave table, none across the split
   half_t [1:0] turn;
+  logic [9:0] turn_index;
+
+  assign turn_index = turn_pre_q ? pre_angle_q[ANGLE_W-1-:10] : post_angle_q[ANGLE_W-1-:10];
 
   always_comb begin
-    logic [9:0] index;
     half_t cosine, sine;
-    index  = turn_pre_q ? pre_angle_q[ANGLE_W-1-:10] : post_angle_q[ANGLE_W-1-:10];
-    cosine = half_t'(vn_carrier_tab_pkg::FOE_COS[index[7:0]]);
-    sine   = half_t'(vn_carrier_tab_pkg::FOE_SIN[index[7:0]]);
-    case (index[9:8])
+    cosine = half_t'(vn_carrier_tab_pkg::FOE_COS[turn_index[7:0]]);
+    sine   = half_t'(vn_carrier_tab_pkg::FOE_SIN[turn_index[7:0]]);
+    case (turn_index[9:8])
       2'd0: turn = '{-sine, cosine};
       2'd1: turn = '{-cosine, -sine};
       2'd2: turn = '{sine, -cosine};
@@ -1015,6 +1016,10 @@ module vn_ted_pull
   `VN_COVER(pull_cover_track, track_event)
   `VN_COVER(pull_cover_provisional, tag_out.valid && tag_out.mode == LOOP_PROVISIONAL)
   `VN_COVER(pull_cover_split, turn_active_q && !turn_pre_q && !turn_post_q)
+  `VN_COVER(pull_cover_turn_quadrant1,
+            turn_active_q && (turn_pre_q || turn_post_q) && turn_index[9:8] == 2'd1)
+  `VN_COVER(pull_cover_turn_quadrant2,
+            turn_active_q && (turn_pre_q || turn_post_q) && turn_index[9:8] == 2'd2)
   `VN_COVER(pull_cover_residual, sum_lag && block_t'(pass_block_q[3]) >= residual_block_q)
 
 endmodule
