@@ -494,10 +494,13 @@ model measurements under ``make test-model``.
      - ``clears`` of ``make test-foe``
    * - 51
      - A record that starts within about 40 clocks of the previous record's pull-in end lets the
-       lag, rate and turn passes of that pull-in go on under the new record's settings.
-     - Assertions on legal input (``pull_pass_one``), an unknown ``phase_o`` for 4 clocks
+       lag, rate and turn passes of that pull-in go on under the new record's settings, and a
+       turn pass then reads past the last of the 12 entries of the sub-block store.
+     - Assertions on legal input (``pull_pass_one``, ``pull_turn_index``), an unknown ``phase_o``
+       for 4 clocks
      - Not mended. The passes of a record should end at the next record's start.
-     - ``test-ted-follow`` of the resampler's unit testbenches, a known failure
+     - ``test-ted-follow`` of the resampler's unit testbenches, a known failure, on records that
+       end 3 to 25 vectors after their pull-in
    * - 52
      - With HOLD clear the walk ends on TARGET itself, so a target near 0 or a whole symbol leaves
        no margin for the errors of the tracking phase. The reference, the sub-block sums turned

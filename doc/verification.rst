@@ -723,25 +723,40 @@ the simulator, and the others under Verilator.
        13-bit samples over the whole range of the type. Every tone with its clock, marks and use
        flag, every loop event's mode, the provisional correction from vector v_p - 32 on, the phase
        of every vector from the handover on, the target of every tracked vector and the rate are
-       compared with the model. The records cover random, edge and paired samples, cross tones
+       compared with the model. The 43 records cover random, edge and paired samples, cross tones
        exactly at 16 * 8191**2, a record of 24,000 vectors whose smoother passes 2**44, two records
        of 65,700 vectors with sub-blocks of 2**15 vectors, ``timing_pull_sub_log2`` 0 with lag 1
        and vectors on every clock (design review 37), a record at the reset values with a residual
        rate and 12 random pull-in records. In one of the long records the tones turn, so that the
        reference depends on the stride of 2**16 times the rate between the two sub-block centres. A
        second record at the reset values and a third with sub-blocks of one vector run with the
-       loop open at vector 0. The random records draw the loop open at vector 0 in one of four,
-       HOLD, ``timing_target`` and ``timing_ramp_shift`` 0 to 7, and every other one runs 100 to
-       300 vectors past the pull-in. The generator fails when the tone or smoother bound is not
+       loop open at vector 0. Four records at 120 to 200 ppm turn the tones by a fifth of a turn or
+       more over the pull-in, and together they turn sub-blocks back from all four quadrants of
+       the table. Eight records with HOLD clear take TARGET 0x0000, 0x3FFF, 0x4000, 0xC000, 0xC001
+       and 0xFFFF with the loop closed at vector 0, and 0x0000 and 0xFFFF with it open, and their
+       walks land a quarter of a turn inside either end. Two records at -235 and +235 ppm with
+       HOLD clear, TARGET 0x0000 and 0xFFFF and RAMP_SHIFT 13 have a phase that outruns the walk
+       by an eighth of a turn, so the walk waits and goes on when the phase comes round again. The
+       detector's phase does not follow the target in this testbench, so the tones of every record
+       whose walk must land drift towards its end. A held record without the pull-in, whose
+       handover lies beyond three eighths of a turn and whose TARGET is 0xFFFF, walks back to that
+       limit. The random records draw the loop open at vector 0 in one of four, HOLD,
+       ``timing_target`` and ``timing_ramp_shift`` 0 to 7, and every other one runs 100 to 300
+       vectors past the pull-in. The generator fails when the tone or smoother bound is not
        reached, when the turning record gives no rate, when the reset-value record forms no
-       residual rate, when the open one forms no rate or a provisional rate, or when the walk of
-       the cross-tone record or of either reset-value record does not land. A held record without
-       the pull-in, whose handover lies beyond three eighths of a turn, walks back to that limit.
-       ``make -C dv/unit/resampler test-ted-follow`` runs four records that end 14 to 23 vectors
+       residual rate, when the open one forms no rate or a provisional rate, when a record at 120
+       to 200 ppm turns less than a fifth of a turn or those records leave a quadrant unreached,
+       when the walk of the cross-tone record, of either reset-value record, of the held record or
+       of a target record does not land at its end, or when a 235 ppm record withholds no step or
+       takes none after one. A wait at a lag of exactly -2**13 turn is reached by no record, so
+       the boundary of the wait is checked only by the ``target_wait`` assertion where it occurs.
+       ``make -C dv/unit/resampler test-ted-follow`` runs 24 records that end 2 to 25 vectors
        after their pull-in, each followed without a clear by a record with 2 sub-blocks that
-       starts while the first one's turn passes still run. It fails, because those passes go on
-       under the second record's settings and meet its first lag pass (``pull_pass_one``), so it
-       is a known failure kept out of ``make test`` (README, Known issues).
+       starts while the first one's turn and reference passes still run. Those passes go on under
+       the second record's settings and meet its lag passes (``pull_pass_one``) at ends of 3, 7,
+       8, 11 and 16 to 24 vectors, and at ends of 16 to 25 vectors the turn passes read past the
+       last of the 12 entries of the sub-block store (``pull_turn_index``). It is a known failure
+       kept out of ``make test`` (README, Known issues).
    * - ``test-aaf``
      - ``vn_aaf`` alone, one stimulus line per clock. The expected groups come from
        ``vn_aaf.py`` of the model, and their clocks from the filter's latency in the
@@ -1018,6 +1033,8 @@ point is absent from the data of every test, and when a passing test left no ``c
      - The timing pull-in hands its estimate over.
    * - ``vn_ted_pull.pull_cover_track``
      - The timing pull-in applies a tracking step.
+   * - ``vn_ted_target.target_cover_wait``
+     - The walk of the timing target withholds a step while the loop lags it.
    * - ``vn_adapt_snap.snap_done_c``
      - A coefficient snapshot completes.
 
@@ -4511,7 +4528,8 @@ vn_resampler, vn_adapt_grad and vn_adapt_short, and of the resampler's submodule
 vn_bps_window, vn_adapt_seq, vn_adapt_sched, vn_adapt_hist, vn_adapt_grad_drain,
 vn_adapt_grad_mimo, vn_adapt_grad_bfly, vn_foe and vn_decide are of the present RTL. Of these,
 vn_resampler (own logic), vn_rs_nco and vn_ted_pull were laid out again after the change of the
-pull-in for records with HOLD clear and the held target's walk back, and vn_foe's only change
+pull-in for records with HOLD clear and the held target's walk back, vn_ted_pull once more after
+the limits on TARGET and the wait of the walk (design review row 52), and vn_foe's only change
 since its layout is an assertion, which synthesis leaves out. The other rows were measured in
 the round before, on files that have not changed since. The packages have gained the HOLD bit of
 the block settings, a field of the pull-in settings that only vn_ted_pull reads, and the RAM
@@ -4936,13 +4954,13 @@ of the routed netlists with the RTL is listed under Netlist checks.
      - 15.4
      - pass
    * - vn_ted_pull
-     - 107,833
-     - 5,337
-     - 14,617
-     - 112.8
-     - 72.6
-     - 789.5
-     - 27.7
+     - 107,882
+     - 5,317
+     - 14,661
+     - 104.5
+     - 51.7
+     - 780.9
+     - 26.7
      - pass
    * - vn_rs_buffer
      - 100,842
@@ -5410,7 +5428,7 @@ test that cuts a record short fails instead.
      - equivalent, 5 s to 361 s each
      - ``make pnr-equiv-<unit>``
    * - Routed netlist equal to its RTL from reset, vn_ted_pull
-     - equivalent in 79 s on the present layout, with the unknown value of a read past the last
+     - equivalent in 91 s on the present layout, with the unknown value of a read past the last
        entry of the sub-block store taken as any value (tools/README.rst gives the setting and
        why). With that value held unknown no answer came within the budget (3,183 s on the
        layout before)
@@ -5441,10 +5459,11 @@ test that cuts a record short fails instead.
        560 s). The ingest byte count is reported as not checked.
      - ``make gate-test-mem``, ``make gate-test-stream``
    * - Unit testbench on the routed netlist, vn_ted_pull and vn_resampler
-     - pass on the present layouts. ``tb_ted`` passes 29 records with 4,079,412 checks on the
-       routed netlist of vn_ted_pull in 46 s, and ``tb_resampler`` 104 records with 1,869,290
-       checks on the routed netlist of vn_resampler's own logic, with vn_rs_nco and vn_ted_pull
-       from their routed netlists and the other boxes from the RTL, in 32 s. On the layout's
+     - ``tb_ted`` passes 43 records with 4,375,956 checks on the present routed netlist of
+       vn_ted_pull in 24 s. ``tb_resampler`` passed 104 records with 1,869,290 checks on the
+       routed netlist of vn_resampler's own logic, with vn_rs_nco and vn_ted_pull from their
+       routed netlists and the other boxes from the RTL, in 32 s, with the layout of vn_ted_pull
+       before the wait, and was not repeated with the present one. On the layout's
        synthesized netlist of vn_ted_pull of the tree before, one gate changed in a copy (an OR
        made an AND, or an XOR an XNOR) fails ``tb_ted``, and one box-pin bit moved in a stand-in
        for the routed netlist of vn_resampler fails ``tb_resampler``

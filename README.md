@@ -188,7 +188,7 @@ Each figure is described in the verification plan with the tree it was measured 
 | Line and branch coverage, cover points | 90%, every point hit or excluded | 98.1% of lines, 97.6% of branches; cover points as in the verification plan | `make coverage` |
 | Mutant table, 30 one-line faults | every row killed or proved equivalent, at most two waived | 27 killed, 2 equivalent, 1 waived | `make mutants` |
 | Synthesized netlist: `short_records` and the start from X | pass | pass in both builds on an earlier tree; on the memory build before the short loop's registered read, `short_records` passes and the start from X failed on a stale expectation of the testbench, since corrected (Known issues) | `make gate` |
-| Routed netlist of vn_ted_pull and vn_resampler in its unit testbench | pass | pass on the present layouts | `make gate-unit-vn_ted_pull`, `make gate-unit-vn_resampler` |
+| Routed netlist of vn_ted_pull and vn_resampler in its unit testbench | pass | vn_ted_pull pass on its present layout; vn_resampler pass with the layout of vn_ted_pull before the walk's wait, not repeated | `make gate-unit-vn_ted_pull`, `make gate-unit-vn_resampler` |
 
 ## Known issues
 
