@@ -5460,10 +5460,11 @@ test that cuts a record short fails instead.
      - ``make gate-test-mem``, ``make gate-test-stream``
    * - Unit testbench on the routed netlist, vn_ted_pull and vn_resampler
      - ``tb_ted`` passes 43 records with 4,375,956 checks on the present routed netlist of
-       vn_ted_pull in 24 s. ``tb_resampler`` passed 104 records with 1,869,290 checks on the
-       routed netlist of vn_resampler's own logic, with vn_rs_nco and vn_ted_pull from their
-       routed netlists and the other boxes from the RTL, in 32 s, with the layout of vn_ted_pull
-       before the wait, and was not repeated with the present one. On the layout's
+       vn_ted_pull in 24 s. ``tb_resampler`` passes 104 records with 1,869,290 checks on the
+       routed netlist of vn_resampler's own logic with vn_ted_pull from its present routed
+       netlist and the other boxes from the RTL, in 18 s (vn_resampler laid out again for it,
+       with the same figures as in Layout, because its own logic did not change). With the
+       layout before, vn_rs_nco also came from its routed netlist. On the layout's
        synthesized netlist of vn_ted_pull of the tree before, one gate changed in a copy (an OR
        made an AND, or an XOR an XNOR) fails ``tb_ted``, and one box-pin bit moved in a stand-in
        for the routed netlist of vn_resampler fails ``tb_resampler``

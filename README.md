@@ -148,7 +148,7 @@ The test command, run by CI on a clean clone, is:
 make -j6 lint elab && make -j6 throughput test formal mutants coverage
 ```
 
-A run of `.ci/run` on a clean clone with an empty HOME took about 26 minutes on the present tree on this 8-core machine, with few other runs beside it. The top-level models are compiled file by file at -O1, because at Verilator's default of
+A run of `.ci/run` on a clean clone with an empty HOME took about 24 minutes on the present tree on this 8-core machine, with few other runs beside it. The top-level models are compiled file by file at -O1, because at Verilator's default of
 one grouped file per job and -Os each took about 25 minutes to compile.
 
 | Target | What it runs |
@@ -188,7 +188,7 @@ Each figure is described in the verification plan with the tree it was measured 
 | Line and branch coverage, cover points | 90%, every point hit or excluded | 98.1% of lines, 97.6% of branches; cover points as in the verification plan | `make coverage` |
 | Mutant table, 30 one-line faults | every row killed or proved equivalent, at most two waived | 27 killed, 2 equivalent, 1 waived | `make mutants` |
 | Synthesized netlist: `short_records` and the start from X | pass | pass in both builds on an earlier tree; on the memory build before the short loop's registered read, `short_records` passes and the start from X failed on a stale expectation of the testbench, since corrected (Known issues) | `make gate` |
-| Routed netlist of vn_ted_pull and vn_resampler in its unit testbench | pass | vn_ted_pull pass on its present layout; vn_resampler pass with the layout of vn_ted_pull before the walk's wait, not repeated | `make gate-unit-vn_ted_pull`, `make gate-unit-vn_resampler` |
+| Routed netlist of vn_ted_pull and vn_resampler in its unit testbench | pass | pass on the present layouts (vn_resampler with vn_ted_pull from its netlist and the other boxes from the RTL) | `make gate-unit-vn_ted_pull`, `make gate-unit-vn_resampler` |
 
 ## Known issues
 
