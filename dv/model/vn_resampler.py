@@ -252,11 +252,19 @@ class PullIn:
         self.residual = self.lag_rate(pairs, self.lag) if pairs else 0
         self.rate = self.provisional + self.residual
 
-        # sub-block sums turned back to vector 0 by the rate up to v_p and the residual after it,
-        # leaving out a sub-block that holds v_p
-        v_p = self.provisional_start
         total = np.zeros(20, dtype=np.int64)
-        for b, block in enumerate(sums):
+        for b, index in self.turn_indices():
+            w_re, w_im = turn_back(index)
+            z_re, z_im = sums[b][:10], sums[b][10:]
+            total += np.concatenate([z_re * w_re - z_im * w_im, z_re * w_im + z_im * w_re])
+        self.reference = norm16(total)
+
+    def turn_indices(self):
+        # table index of each sub-block's turn back to vector 0, by the rate up to v_p and the
+        # residual after it, leaving out a sub-block that holds v_p
+        v_p = self.provisional_start
+        indices = []
+        for b in range(len(self.sums)):
             centre = (2 * b + 1) * (1 << self.sub_log2) - 1
             if (b + 1) << self.sub_log2 <= v_p:
                 phase = (self.rate * centre) % (1 << 33)
@@ -264,10 +272,8 @@ class PullIn:
                 phase = (2 * self.provisional * v_p + self.residual * centre) % (1 << 33)
             else:
                 continue
-            w_re, w_im = turn_back(((phase + (1 << 22)) >> 23) % 1024)
-            z_re, z_im = block[:10], block[10:]
-            total += np.concatenate([z_re * w_re - z_im * w_im, z_re * w_im + z_im * w_re])
-        self.reference = norm16(total)
+            indices.append((b, ((phase + (1 << 22)) >> 23) % 1024))
+        return indices
 
     def detect(self, first, tones):
         # phase of every vector of a chunk from the smoother before it, then the smoother and the

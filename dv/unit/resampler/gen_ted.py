@@ -105,18 +105,7 @@ def write_record(out, rng, vectors, kind, *, turns=0.5, gap=0, flush=2, sub_log2
 
 def turn_quadrants(loop):
     # quadrants of the quarter-wave table that the sub-blocks' turns to vector 0 reach
-    v_p = loop.provisional_start
-    found = set()
-    for b in range(len(loop.sums)):
-        centre = (2 * b + 1) * (1 << loop.sub_log2) - 1
-        if (b + 1) << loop.sub_log2 <= v_p:
-            phase = loop.rate * centre
-        elif b << loop.sub_log2 >= v_p:
-            phase = 2 * loop.provisional * v_p + loop.residual * centre
-        else:
-            continue
-        found.add((((phase % (1 << 33)) + (1 << 22)) >> 23) % 1024 // 256)
-    return found
+    return {index // 256 for _, index in loop.turn_indices()}
 
 
 def main():
