@@ -60,7 +60,7 @@ def draw(seed, classes, limits):
         channel = {
             "modulation": ("qpsk", "qam16")[int(rng.integers(0, 2))],
             "symbols": int(math.ceil(samples / (2.0 * (1.0 + ppm * 1e-6)))) + 2,
-            "ppm": ppm, "pulse": "line", "rolloff": 0.0,
+            "ppm": ppm, "pulse": "line", "rolloff": 0.0, "samples": samples,
             "timing_offset": float(rng.uniform(-0.5, 0.5)),
             "sps": 2.0, "adc_bits": 8, "pack": 8, "seed": seed,
         }
@@ -174,8 +174,7 @@ def run(job):
     seed, classes, limits, targets, holds, before = job
     kind, side, length, channel = draw(seed, classes, limits)
     generated = vn_channel.generate(channel)
-    codes = generated["codes"] if length is None else generated["codes"][:length]
-    data = vn_channel.pack_record(codes, generated["adc_bits"], 8)
+    data = vn_channel.pack_record(generated["codes"], generated["adc_bits"], 8)
     rec = vn_config.rec_settings({"sps": 2.0, "modulation": channel["modulation"],
                                   "adc_bits": generated["adc_bits"], "pack": 8})
     samples = vn_ingest.process(data, rec, False)["samples"]
