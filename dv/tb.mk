@@ -42,6 +42,8 @@ TB_TESTS_CI = \
   ratios:mem:resample_ratios:all \
   packing:mem:ingest_packing:all \
   deskew:mem:ingest_deskew:all \
+  deskew_dc:mem:ingest_deskew_dc:all \
+  deskew_dc:stream:ingest_deskew_dc:all \
   equalizer:mem:equalizer_taps:all \
   phase_search:mem:phase_search:all \
   prbs_sync:mem:prbs_sync:all \

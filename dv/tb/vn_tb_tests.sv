@@ -229,8 +229,8 @@ package vn_tb_tests_pkg;
         "mem_slow_b": slow_write_response();
         "stream_empty": stream_empty();
         "taps_commit", "short_records", "mem_traffic", "stream_gaps": data_test(0, 0);
-        "ratios", "ratio_long", "packing", "deskew", "equalizer", "phase_search", "prbs_sync",
-          "prbs_zero", "cycle_slip":
+        "ratios", "ratio_long", "packing", "deskew", "deskew_dc", "equalizer", "phase_search",
+          "prbs_sync", "prbs_zero", "cycle_slip":
         data_test(0, 0);
         "rerun": rerun();
         "mem_slverr": read_error(RESP_SLVERR);
