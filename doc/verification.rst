@@ -254,6 +254,15 @@ Tests
      - memory
      - Deskew at -64 and +64 and mixed values per tributary.
      - Deskew
+   * - ``deskew_dc``
+     - both
+     - The DC loop adapting on skewed tributaries: two records with 16-bit packing, where every
+       group holds 8 of its 16 lanes, and one with 8-bit packing whose last group holds 6. The
+       lanes past a group's count must enter the DC sums as zero, so every unit trace and the
+       DC estimates must be the model's. On a delayed tributary the deskew shifter holds a real
+       sample in the lane past the count, so a lane left uncleared changes the traces of the
+       first two records and the third record's final DC estimate.
+     - Deskew, DC loop
    * - ``equalizer``
      - memory
      - Tap counts 1, 3, 15 and 31 with host coefficients, and tap counts and coefficients changed
@@ -4190,6 +4199,10 @@ run under the simulator, because a Verilator build of every copy would take minu
      - The test column is ``waived``, and ``dv/mutants/waivers.tsv`` gives the reason. At most
        two rows of the table may be waived.
 
+Faults reported from outside the draw are rows of ``dv/mutants/reported.tsv``, in the same
+columns, with ids from R01, the class ``reported`` and the test written for each. ``run.py`` and
+``make mutants`` run them with the drawn rows.
+
 A copy that does not elaborate, a test that passes on the mutant and a time-out leave the row
 open. ``make mutants`` runs the rows of the units in ``dv/mutants/ci_units.txt``. A unit is
 listed there once every row of it is killed, proved equivalent or waived, and its rows then use
@@ -4354,13 +4367,19 @@ its fastest killing test.
      - Half-window offset of a bank position added instead of subtracted
      - ``test-bps``
      - killed
+   * - R01
+     - ``vn_deskew``
+     - The first lane past a group's count passed on instead of cleared
+     - ``test-deskew_dc-mem``
+     - killed
 
 Rows marked (CI) belong to the resampler and phase-search units, which ``make mutants`` already
 ran against their unit testbenches, and were not run again with the other rows. Every other row
 was run through ``run.py`` under the simulator, with the outcome listed. M17, M29 and M31 were run
 again after the phase search changed. After the anti-alias filter and the resampler widened to 13
 bits, M16 and M26 (anti-alias filter) and M19, M25, M28 and M30 (resampler) were run again and
-killed. The other rows have not been run on the 13-bit tree.
+killed. The other rows have not been run on the 13-bit tree. R01 was run on the present tree,
+and on the unchanged tree its test passes in both builds.
 
 M20 (the static width check of the adder tree firing at exact width) left the table because its
 copy does not elaborate, and M31 was drawn in its place by ``draw.py`` with the same seed file.

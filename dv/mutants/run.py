@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Run mutants from the table, each on a copy of the tree.
+"""Run mutants from the drawn table and the reported one, each on a copy of the tree.
 
 A mutant is killed when its test fails on a check (assertion, mismatch or the
 testbench's cycle watchdog). A copy that does not build is reported as such,
@@ -21,6 +21,7 @@ import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = pathlib.Path(__file__).with_name("table.tsv")
+REPORTED = pathlib.Path(__file__).with_name("reported.tsv")
 WAIVERS = pathlib.Path(__file__).with_name("waivers.tsv")
 
 
@@ -134,8 +135,10 @@ def main():
                         help="run top-level tests under Verilator instead of the simulator")
     args = parser.parse_args()
 
-    with TABLE.open() as handle:
-        rows = list(csv.DictReader(handle, delimiter="\t"))
+    rows = []
+    for table in (TABLE, REPORTED):
+        with table.open() as handle:
+            rows += list(csv.DictReader(handle, delimiter="\t"))
     with WAIVERS.open() as handle:
         waivers = {row["id"]: row["reason"] for row in csv.DictReader(handle, delimiter="\t")}
     if not args.verilator:
