@@ -4381,6 +4381,13 @@ bits, M16 and M26 (anti-alias filter) and M19, M25, M28 and M30 (resampler) were
 killed. The other rows have not been run on the 13-bit tree. R01 was run on the present tree,
 and on the unchanged tree its test passes in both builds.
 
+Unpacking clears the lanes past a beat's count as deskew does. The same fault there (the first
+lane past the count passed on, ``vn_ingest.sv``, run as a probe outside the table) passes
+``deskew_dc``, ``deskew`` and ``packing``, and no output can show it. Only a record's last beat
+can be short, the lane enters the deskew history, which no later group of the record reads, and
+deskew clears it from the aligned lanes. The same fault in the DC stage's clearing
+(``vn_dcgain.sv``) fails ``deskew`` and ``deskew_dc``.
+
 M20 (the static width check of the adder tree firing at exact width) left the table because its
 copy does not elaborate, and M31 was drawn in its place by ``draw.py`` with the same seed file.
 M27 is waived, with the reason in ``waivers.tsv``. M27 makes the one-clock delayed record

@@ -148,7 +148,7 @@ The test command, run by CI on a clean clone, is:
 make -j6 lint elab && make -j6 throughput test formal mutants coverage
 ```
 
-A run of `.ci/run` on a clean clone with an empty HOME took about 24 minutes on the present tree on this 8-core machine, with few other runs beside it. The top-level models are compiled file by file at -O1, because at Verilator's default of
+A run of `.ci/run` on a clean clone with an empty HOME took about 30 minutes on the present tree on this 8-core machine. The top-level models are compiled file by file at -O1, because at Verilator's default of
 one grouped file per job and -Os each took about 25 minutes to compile.
 
 | Target | What it runs |
@@ -158,7 +158,7 @@ one grouped file per job and -Os each took about 25 minutes to compile.
 | `make test` | Model self-tests, the unit testbenches and the top-level test runs under Verilator and again under the simulator (verification plan, Tests) |
 | `make throughput` | The one-million-symbol throughput run with the loops open and closed, and the long record `ratio_long` |
 | `make formal` | Formal proofs, then their properties as concurrent assertions in random simulations (`make formal-sim`) |
-| `make mutants` | Every row of the mutant table, each fault on a copy of the tree (`dv/mutants/`) |
+| `make mutants` | Every row of the drawn and the reported mutant tables, each fault on a copy of the tree (`dv/mutants/`) |
 | `make coverage` | Line and branch coverage over the top-level tests against 90%, and the plan's cover points (exclusions with reasons in `dv/coverage_exclusions.txt` and `dv/cover_exclusions.txt`, none so far) |
 | `make accuracy`, `make acquisition`, `make acquisition-twin`, `make timing-twin`, `make noise-budget` | Target studies outside CI (verification plan, Accuracy and Acquisition) |
 | `make synth`, `make pnr`, `make pnr-equiv`, `make gate`, `make gate-unit-<unit>` | Synthesis, layout, equivalence and gate-level checks outside CI (`tools/README.rst`, `syn/README.rst`) |
@@ -186,7 +186,7 @@ Each figure is described in the verification plan with the tree it was measured 
 | Closed loops of the model against the twin | at most 0.3 dB | Not met, an expected failure of `test_loops.TwinTest` | `make test-model` |
 | Formal proofs | all pass | 19 of 19 | `make formal` |
 | Line and branch coverage, cover points | 90%, every point hit or excluded | 98.1% of lines, 97.6% of branches; cover points as in the verification plan | `make coverage` |
-| Mutant table, 30 one-line faults | every row killed or proved equivalent, at most two waived | 27 killed, 2 equivalent, 1 waived | `make mutants` |
+| Mutant tables, 30 drawn one-line faults and 1 reported | every row killed or proved equivalent, at most two waived | 28 killed, 2 equivalent, 1 waived | `make mutants` |
 | Synthesized netlist: `short_records` and the start from X | pass | pass in both builds on an earlier tree; on the memory build before the short loop's registered read, `short_records` passes and the start from X failed on a stale expectation of the testbench, since corrected (Known issues) | `make gate` |
 | Routed netlist of vn_ted_pull and vn_resampler in its unit testbench | pass | pass on the present layouts (vn_resampler with vn_ted_pull from its netlist and the other boxes from the RTL) | `make gate-unit-vn_ted_pull`, `make gate-unit-vn_resampler` |
 
