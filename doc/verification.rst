@@ -4383,10 +4383,10 @@ and on the unchanged tree its test passes in both builds.
 
 Unpacking clears the lanes past a beat's count as deskew does. The same fault there (the first
 lane past the count passed on, ``vn_ingest.sv``, run as a probe outside the table) passes
-``deskew_dc``, ``deskew`` and ``packing``, and no output can show it. With 16-bit packing the
-lanes from 8 on are zero before the clear. Otherwise only a record's last beat can be short, and
-there the lane enters the deskew history, which no later group of the record reads, while deskew
-clears it from the aligned lanes. The same fault in the DC stage's clearing
+``deskew_dc``, ``deskew`` and ``packing``, and no output can show it. A full 16-bit beat holds 8
+samples and its lanes from 8 on are zero before the clear. A shorter beat can only be a record's
+last, and there the lane enters the deskew history, which no later group of the record reads,
+while deskew clears it from the aligned lanes. The same fault in the DC stage's clearing
 (``vn_dcgain.sv``) fails ``deskew`` and ``deskew_dc``.
 
 M20 (the static width check of the adder tree firing at exact width) left the table because its
