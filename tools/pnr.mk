@@ -78,8 +78,18 @@ $(PNR_DIR)/%/flow.log: $(PNR_DIR)/%/synth/netlist.v $(PNR_FLOW_DEPS)
 	rm -rf $(addprefix $(PNR_DIR)/$*/,results logs reports objects) $@
 	unset MAKEFLAGS MFLAGS MAKEOVERRIDES MAKELEVEL; \
 	$(MAKE) --no-print-directory $(PNR_FLOW_ARGS) WORK_HOME=$(abspath $(PNR_DIR)/$*) \
-	  LAYOUT_UNIT=$* LAYOUT_NETLIST=$(abspath $<) finish > $@.part 2>&1
+	  LAYOUT_UNIT=$* LAYOUT_NETLIST=$(abspath $<) finish > $@.part 2>&1; \
+	status=$$?; \
+	rm -f $(PNR_STAGE_FILES); \
+	test $$status -eq 0
 	mv $@.part $@
+
+# The stage databases of a unit of a million cells take about 20 GB, and those of all units
+# together more than a machine's disk may hold, so each run deletes them when the flow ends,
+# passed or failed. The final database, netlist, DEF, GDS and parasitics stay, with the reports
+# and logs that the summary reads.
+PNR_STAGE_FILES = $(addprefix $(abspath $(PNR_DIR)/$*)/results/asap7/$*/base/, \
+  [1-5]_*.odb 6_1_*.odb 6_1_merged.gds route.guide)
 
 pnr-clean:
 	rm -rf $(PNR_DIR)
