@@ -77,9 +77,9 @@ $(PNR_DIR)/%/synth/netlist.v: $(PNR_DIR)/%/synth/files.f
 $(PNR_DIR)/%/flow.log: $(PNR_DIR)/%/synth/netlist.v $(PNR_FLOW_DEPS)
 	rm -rf $(addprefix $(PNR_DIR)/$*/,results logs reports objects) $@
 	unset MAKEFLAGS MFLAGS MAKEOVERRIDES MAKELEVEL; \
+	status=0; \
 	$(MAKE) --no-print-directory $(PNR_FLOW_ARGS) WORK_HOME=$(abspath $(PNR_DIR)/$*) \
-	  LAYOUT_UNIT=$* LAYOUT_NETLIST=$(abspath $<) finish > $@.part 2>&1; \
-	status=$$?; \
+	  LAYOUT_UNIT=$* LAYOUT_NETLIST=$(abspath $<) finish > $@.part 2>&1 || status=$$?; \
 	rm -f $(PNR_STAGE_FILES); \
 	test $$status -eq 0
 	mv $@.part $@
