@@ -313,8 +313,7 @@ module vn_adapt
 
   // update schedule, masks, decisions and guard writes
   logic         long_inc_valid;
-  logic         long_pend;
-  logic [VIDX_W-1:0] long_target;
+  logic         long_sel;
   logic         long_narrow;
   logic [BFLY_TAPS_W-1:0] long_taps;
   logic         long_wr_valid;
@@ -346,8 +345,7 @@ module vn_adapt
       .mimo_inc_valid_o(mimo_inc_valid_o),
       .mimo_inc_o      (mimo_inc_o),
       .bfly_inc_valid_o(long_inc_valid),
-      .bfly_pend_o     (long_pend),
-      .bfly_target_o   (long_target),
+      .bfly_sel_o      (long_sel),
       .bfly_narrow_o   (long_narrow),
       .bfly_taps_o     (long_taps),
       .bfly_wr_valid_o (long_wr_valid),
@@ -394,15 +392,14 @@ module vn_adapt
   );
 
   // increments of the long loop landing on the same vector take precedence
-  // The data select is taken from registers alone, so that the vector's own valid and index do
-  // not reach the wide output multiplexers. Off a start of record, bf_idx equals bf_next_q, and
-  // neither path lands on a start of record.
-  logic                   long_sel;
+  // The data select is a register of the scheduler, set a clock ahead when the pending update
+  // lands on the vector that the butterfly takes next, so that neither the vector's own valid and
+  // index nor a compare reach the wide output multiplexers. Off a start of record, bf_idx equals
+  // bf_next_q, and neither path lands on a start of record.
   vn_bfly_acc_t           inc_pick;
   logic                   narrow;
   logic [BFLY_TAPS_W-1:0] taps;
 
-  assign long_sel = long_pend && long_target == bf_next_q;
   assign inc_pick = long_sel ? bfly_inc : short_inc;
   assign narrow   = !long_sel || long_narrow;
   assign taps     = long_sel ? long_taps : short_taps;

@@ -48,8 +48,8 @@ module vn_adapt_sched
     output logic         mimo_inc_valid_o,
     output vn_mimo_acc_t mimo_inc_o,
     output logic         bfly_inc_valid_o,
-    output logic         bfly_pend_o,
-    output logic [VIDX_W-1:0] bfly_target_o,
+    // the pending update lands on the butterfly's next vector: a register, set a clock ahead
+    output logic         bfly_sel_o,
     output logic         bfly_narrow_o,
     output logic [BFLY_TAPS_W-1:0] bfly_taps_o,
     output logic         bfly_wr_valid_o,
@@ -137,11 +137,9 @@ module vn_adapt_sched
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mimo_pend_q        <= 1'b0;
-      bfly_pend_q        <= 1'b0;
       mirror_pend_q      <= 1'b0;
       guarded_q          <= 1'b0;
       mimo_inc_ok_q      <= 1'b0;
-      bfly_inc_ok_q      <= 1'b0;
       mimo_acq_ok_q      <= 1'b0;
       bfly_acq_ok_q      <= 1'b0;
       mimo_acq_q         <= 1'b0;
@@ -156,11 +154,9 @@ module vn_adapt_sched
       bfly_commit_idx_q  <= '0;
     end else if (clear_i) begin
       mimo_pend_q        <= 1'b0;
-      bfly_pend_q        <= 1'b0;
       mirror_pend_q      <= 1'b0;
       guarded_q          <= 1'b0;
       mimo_inc_ok_q      <= 1'b0;
-      bfly_inc_ok_q      <= 1'b0;
       mimo_acq_ok_q      <= 1'b0;
       bfly_acq_ok_q      <= 1'b0;
       mimo_acq_q         <= 1'b0;
@@ -204,26 +200,21 @@ module vn_adapt_sched
 
       // butterfly side, with the guard mirror
       if (bf_valid_i && bf_sor_i) begin
-        bfly_pend_q   <= 1'b0;
         mirror_pend_q <= 1'b0;
         bfly_commit_q <= 1'b0;
         bfly_acq_q    <= 1'b0;
       end else begin
         if (upd_valid_i) begin
-          bfly_pend_q   <= 1'b1;
           mirror_pend_q <= upd_i.guarded && !upd_i.empty && !bfly_drop;
-          bfly_inc_ok_q <= !upd_i.empty && !bfly_drop;
           bfly_acq_ok_q <= !bfly_void;
           bfly_acq_q    <= 1'b0;
           restart_q     <= 1'b0;
         end else begin
           if (bfly_hit) begin
-            bfly_pend_q <= 1'b0;
-            bfly_acq_q  <= 1'b0;
+            bfly_acq_q <= 1'b0;
           end else if (bfly_init && bfly_pend_q && !bfly_before) begin
             bfly_acq_ok_q <= 1'b0;
             bfly_acq_q    <= 1'b0;
-            if (commit_auto) bfly_inc_ok_q <= 1'b0;
           end else if (acq_valid_i && !acq_short_i) begin
             bfly_acq_q <= bfly_acq_ok_q && bfly_pend_q;
             restart_q  <= acq_restart_i;
@@ -247,15 +238,62 @@ module vn_adapt_sched
   always_ff @(posedge clk_i) begin
     if (upd_valid_i) begin
       mimo_target_q   <= upd_vidx_i + MIMO_OFFSET;
-      bfly_target_q   <= upd_vidx_i + BFLY_OFFSET;
       mirror_target_q <= upd_vidx_i + MIRROR_OFFSET;
     end
   end
 
+  // The butterfly's pending update in next-state form, so that its select towards the wide write
+  // multiplexers of the parent can be a register: bfly_sel_q holds whether the pending update
+  // lands on the vector that the butterfly takes next, as bf_next_q counts them.
+  logic              bfly_pend_d;
+  logic              bfly_inc_ok_d;
+  logic [VIDX_W-1:0] bfly_target_d;
+  logic [VIDX_W-1:0] bf_next_q;
+  logic [VIDX_W-1:0] bf_next_d;
+  logic              bfly_sel_q;
+
+  always_comb begin
+    bfly_pend_d   = bfly_pend_q;
+    bfly_inc_ok_d = bfly_inc_ok_q;
+    if (clear_i) begin
+      bfly_pend_d   = 1'b0;
+      bfly_inc_ok_d = 1'b0;
+    end else if (bf_valid_i && bf_sor_i) begin
+      bfly_pend_d = 1'b0;
+    end else if (upd_valid_i) begin
+      bfly_pend_d   = 1'b1;
+      bfly_inc_ok_d = !upd_i.empty && !bfly_drop;
+    end else if (bfly_hit) begin
+      bfly_pend_d = 1'b0;
+    end else if (bfly_init && bfly_pend_q && !bfly_before && commit_auto) begin
+      bfly_inc_ok_d = 1'b0;
+    end
+  end
+
+  assign bfly_target_d = upd_valid_i ? upd_vidx_i + BFLY_OFFSET : bfly_target_q;
+  assign bf_next_d     = clear_i ? '0 : (bf_valid_i ? bf_idx_i + 1'b1 : bf_next_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bfly_pend_q   <= 1'b0;
+      bfly_inc_ok_q <= 1'b0;
+      bf_next_q     <= '0;
+      bfly_sel_q    <= 1'b0;
+    end else begin
+      bfly_pend_q   <= bfly_pend_d;
+      bfly_inc_ok_q <= bfly_inc_ok_d;
+      bf_next_q     <= bf_next_d;
+      bfly_sel_q    <= bfly_pend_d && bfly_inc_ok_d && bfly_target_d == bf_next_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    bfly_target_q <= bfly_target_d;
+  end
+
   assign mimo_inc_valid_o = mimo_hit && mimo_inc_ok_q;
   assign bfly_inc_valid_o = bfly_hit && bfly_inc_ok_q;
-  assign bfly_pend_o      = bfly_pend_q && bfly_inc_ok_q;
-  assign bfly_target_o    = bfly_target_q;
+  assign bfly_sel_o       = bfly_sel_q;
   assign bfly_wr_valid_o  = bfly_hit && bfly_inc_ok_q && guarded_q && !(bfly_acq_q && restart_q);
   // Decisions of short updates travel on their own, because the increments have already left
   // through the short loop. An initializing commit before the decision's vector drops it.
