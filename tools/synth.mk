@@ -3,6 +3,7 @@ BUILD ?= build
 PYTHON ?= python3
 SYNTH_DIR = $(BUILD)/syn
 SYNTH_SDC = syn/vn_eq.sdc
+SYNTH_RULES = syn/vn_eq_synth.sdc
 SYNTH_THREADS ?= 4
 
 SYNTH_UNITS = vn_ctrl vn_ingest vn_resampler vn_mimo vn_butterfly vn_adapt vn_foe vn_bps \
@@ -26,9 +27,10 @@ SYNTH_MACRO_LIBS = $(addprefix $(SYNTH_LIB_DIR)/,$(addsuffix .lib,$(SYNTH_MACROS
 # file list that lags behind a new submodule does not hold up timing.
 SYNTH_PKGS = rtl/pkg/vn_eq_pkg.sv $(filter-out rtl/pkg/vn_eq_pkg.sv,$(wildcard rtl/*/*_pkg.sv))
 SYNTH_LIB_DIRS = $(filter-out rtl/pkg/ rtl/include/,$(sort $(dir $(wildcard rtl/*/*.sv))))
-SYNTH_DEPS = $(wildcard rtl/*.f rtl/*/*.sv rtl/include/*.svh) $(SYNTH_SDC) tools/synth.tcl tools/synth.mk
+SYNTH_DEPS = $(wildcard rtl/*.f rtl/*/*.sv rtl/include/*.svh) $(SYNTH_SDC) $(SYNTH_RULES) tools/synth.tcl \
+  tools/synth.mk
 
-SYNTH_ARGS = -sdc $(SYNTH_SDC) -reset rst_ni -threads $(SYNTH_THREADS) \
+SYNTH_ARGS = -sdc $(SYNTH_SDC) -sdc $(SYNTH_RULES) -reset rst_ni -threads $(SYNTH_THREADS) \
   $(addprefix -lib ,$(SYNTH_LIBS) $(SYNTH_MACRO_LIBS)) \
   $(foreach cell,$(SYNTH_DONT_USE),-dont_use '$(cell)')
 

@@ -1,7 +1,7 @@
 set top ""
 set file_list ""
 set out_dir ""
-set sdc ""
+set sdcs {}
 set libs {}
 set dont_use {}
 set blackboxes {}
@@ -16,7 +16,7 @@ while {[llength $words] > 0} {
     -top { set top $value }
     -f { set file_list $value }
     -out { set out_dir $value }
-    -sdc { set sdc $value }
+    -sdc { lappend sdcs $value }
     -lib { lappend libs $value }
     -dont_use { lappend dont_use $value }
     -blackbox { lappend blackboxes $value }
@@ -25,7 +25,7 @@ while {[llength $words] > 0} {
     default { error "synth.tcl: unknown option $option" }
   }
 }
-foreach {name value} [list -top $top -f $file_list -out $out_dir -sdc $sdc -lib $libs] {
+foreach {name value} [list -top $top -f $file_list -out $out_dir -sdc $sdcs -lib $libs] {
   if {$value eq ""} { error "synth.tcl: $name is required" }
 }
 
@@ -73,7 +73,10 @@ foreach dir $dirs { lappend read_words -library_dir $dir }
 foreach box $blackboxes { lappend read_words -blackbox $box }
 read_rtl {*}$read_words {*}$files
 if {[llength $resets] > 0} { set_reset_inputs $resets }
-read_sdc $sdc
+foreach sdc $sdcs { read_sdc $sdc }
+# Wide data nets get their buffer trees in synthesis rather than in layout, so that the written
+# netlist carries them and its timing as a whole (synth_whole.tcl) times them as built.
+set_layout_estimate -figures {pin_trees 8}
 set_thread_count $threads
 
 synthesize
