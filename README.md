@@ -177,9 +177,9 @@ Each figure is described in the verification plan with the tree it was measured 
 | Acquisition of the same draws by the double-precision twin, stage 0 on | at least 196 of 200 | Not met: 126 of 200 (16-QAM 88, 64-QAM 38) | `make acquisition-twin ACQ_CASES=200 ACQ_JOBS=2 ACQ_TWIN_SETTINGS='{"cal": 1}'` |
 | Symbol count within one of samples divided by the true ratio: short records at +100 to +220 ppm, held and with HOLD clear; HOLD clear with TARGET near either end up to 240 ppm | every record | Met in both builds | `make test-pull_count-<build>`, `make test-pull_count_walk-<build>`, `make test-pull_count_ends-<build>` |
 | Symbol count within one in the model, 1,200 records of four classes (symbols joined by straight lines, clean, noisy, impaired) at up to 230 ppm, HOLD clear at five targets and HOLD set | every record | Met, 1,200 of 1,200 at every target and with HOLD set | `make count-study` |
-| Setup slack, ASAP7 slow corner, 2,500 ps, synthesis estimate | 0 ps or more | Every unit met (worst vn_foe 1.0 ps) before the short loop's registered read; the memory build misses on its timing as a whole, the other two not synthesized (verification plan, Synthesis) | `make synth` |
-| Layout: routed, no DRC violation, no negative setup or hold slack at both corners | every unit | 52 of 55 units met under the present constraints, 25 of them on the present RTL (vn_resampler, vn_rs_nco and vn_ted_pull after the last timing-loop change); vn_adapt (own logic) missed setup, vn_mimo and vn_butterfly not laid out (verification plan, Layout) | `make pnr-<unit>` |
-| Routed netlist equal to its RTL | every laid-out unit | 23 of the 25 layouts of the present RTL proved, the boxed ones at their box pins, vn_ted_pull with an unknown value of its RTL taken as any value; vn_adapt_grad_bfly not run; vn_adapt_cal_image and vn_adapt_err of the round before undecided (verification plan, Netlist checks) | `make pnr-equiv-<unit>` |
+| Setup slack, ASAP7 slow corner, 2,500 ps, synthesis estimate and timing as a whole | 0 ps or more | Not met: vn_adapt -7.3 ps on its estimate, the one unit run on the present tree with vn_wdma (70.5 ps) and vn_bps (168 ps); the core and both builds not synthesized on the present tree (verification plan, Synthesis) | `make synth` |
+| Layout: routed, no DRC violation, no negative setup or hold slack at both corners, the builds unit by unit (55 units of `syn/layout/units.txt`, each submodule past 40,000 cells or with a wide product array laid out alone) | every unit | @LAYOUT@ (verification plan, Layout) | `make pnr` |
+| Routed netlist equal to its RTL | every laid-out unit | Not run on the layouts of this round; of the round before's 25 layouts of the then present RTL, 23 proved and vn_adapt_grad_bfly not run (verification plan, Netlist checks) | `make pnr-equiv-<unit>` |
 | Fixed-point loss of the chain against the twin, steady state | at most 0.3 dB | at most 0.028 dB | `make noise-budget` |
 | Fixed-point loss of each unit against its share | within its share | Not met: the ingest gain stage 0.0202 dB against 0.02 dB | `make noise-budget` |
 | Loss of the phase-search distance quantization | at most 0.1 dB | at most 0.04 dB | `make test-model` |
@@ -210,12 +210,12 @@ One line each. The verification plan gives the figures and reasons in the sectio
 - The controller and stage 0 drop stale decisions with a 2-bit count of record starts and commits, which four commits within about 15 vectors would wrap.
 - The frequency unit's event fix relies on the adaptation engine's timing, which `foe_event_lag` asserts; a record tag on each event would not.
 - The commit-timing tests sweep exact clocks, so a one-clock shift of the pipeline could let them pass without reaching the fault.
-- Only the memory build was synthesized (16.2 GB, after four runs stopped by the out-of-memory killer), on the tree before the short loop's registered read; the core and the stream build were not, so their border paths have no timing. On that netlist `short_records` passes at gate level, and the start from X failed on INT_ENABLE's readback (0x01ff07ff against the gate testbench's 0x00ff07ff, which lacked ACQ_FAIL, bit 24); the testbench now expects the register map's mask, and the start from X has not been run on a netlist since. Its timing as a whole is -1,072,140 ps on the unbuffered reset net of 109,272 pins.
-- The timing of a netlist as a whole takes every net unbuffered, so each unit with a wide net fails it (vn_bps -25,500 ps on the window pointer's 484 loads) and it cannot decide the builds until their netlists carry buffer trees.
-- vn_adapt's own logic misses setup by 2,684 ps in its unit layout, on the combinational select from the scheduler's butterfly target to the butterfly write bus, which a register on the select would close.
-- vn_mimo and vn_butterfly (about 17 GB each) were not laid out under the present constraints.
+- `make synth` has not been run in full on the present tree: the core and both builds are not synthesized, so the paths across unit borders have no timing on it. The last full run, on the tree before, synthesized all three and met on their estimates, with the timing as a whole then taking every net unbuffered (-1,072,651 ps on the reset net). The start from X has not been run on a netlist since the gate testbench's INT_ENABLE mask was corrected.
+- The timing as a whole takes the asynchronous reset nets as ideal, as synthesis leaves their trees to layout; the release of the reset is timed only in the unit layouts, each against its port delays.
+- vn_adapt's own logic misses setup by 1,709.9 ps in its unit layout (best of two runs): the butterfly write select, now a register in the scheduler, enters the layout as a box pin with 1,000 ps of input delay and crosses the 1,500 um die to thousands of output pins in 2,373 ps against 450 ps. Copies of the select register in the engine's own logic beside the output pins would be the mend, not made. `make pnr` fails on it.
+- vn_adapt misses its synthesis estimate by 7.3 ps on a path from the MIMO vector ports through the scheduler's landing compare to `bfly_acq_valid_o`; making the compares a clock ahead was written and not landed, because the scheduler's and the engine's layouts could not be run again on it.
 - A record that starts while the previous record's pull-in passes run (within about 40 clocks of that record's pull-in end) lets those passes go on under its own settings: they meet its first lag pass and fire `pull_pass_one`, and can read past the last entry of the sub-block store, so `phase_o` is unknown for 4 clocks. The routed netlist of vn_ted_pull is therefore proved equal to its RTL only with that value taken as any value. `make -C dv/unit/resampler test-ted-follow` fails on it (known failure, outside `make test`); ending those passes at a record start is the mend, not made.
-- Hold repair fills the glue units with buffers (38,389 of 38,893 cells in vn_adapt_cal).
+- Hold repair fills the glue units with buffers (20,948 of 29,323 cells in vn_adapt_cal, 126,398 of 213,998 in vn_adapt's own logic).
 - The ingest gain stage saturates at 12 bits and exceeds its noise share by 0.0002 dB.
 - The model's closed loops fall short of the twin by more than 0.3 dB (`test_loops.TwinTest`, an expected failure).
 - One read skew of 400 (case 186, X) lies 0.226 symbol off, beyond the specification's 0.18.
