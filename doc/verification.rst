@@ -4411,10 +4411,74 @@ million cells synthesis builds some modules apart and leaves the slack of paths 
 borders unknown, so the core and both builds are also timed as whole netlists, and the summary
 fails a line whose borders are unknown and not timed that way.
 
-The units were synthesized with ``make synth`` under the present constraints on the tree before
-the short loop's registered history read. Every unit meets the clock on the synthesis estimate,
-which counts the buffers that layout adds. The netlist slack is timed with ideal clocks and wide
-nets counted as buffered, and the timing as a whole (below) takes every net as written.
+``make synth`` reads ``syn/vn_eq_synth.sdc`` beside the block's constraints: a limit of 10 loads
+per net, under which synthesis builds the buffer trees of wide data nets into the netlist, so that
+the timing as a whole times them as layout will have them. The clock and the asynchronous reset
+nets, which synthesis leaves to layout, are ideal in that timing (Timing constraints, Results).
+
+``make synth`` has not been run in full on the present tree. The rows below are the unit runs of
+``make synth`` run alone on the present tree, with the arguments of ``make synth`` and the same
+scripts, and each netlist timed as a whole by the script of the builds. Slack is in picoseconds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Settings
+     - Cells
+     - Estimate slack
+     - Netlist slack
+     - Timing as a whole
+   * - vn_wdma
+     - before (round before, as in the table below)
+     - 46,199
+     - 21.1
+     - -933.6
+     - -933.6
+   * - vn_wdma
+     - fan-out limit alone, without the trees of register pins
+     - 49,469
+     - 4
+     - -988.0
+     - -988.0
+   * - vn_wdma
+     - present
+     - 51,823
+     - 70.5
+     - 447.9
+     - 447.9
+   * - vn_bps
+     - trees of register and macro pins alone, without the fan-out limit
+     - 378,157
+     - 139
+     - -48.1
+     - -48.1
+   * - vn_bps
+     - present
+     - 390,801
+     - 168
+     - 51.3
+     - 51.3
+   * - vn_adapt
+     - present
+     - 1,251,688
+     - -7.3
+     - -207.8
+     - not run
+
+With the trees built, the phase search's window pointer no longer shows (its -25,500 ps of the
+round before), and the worst path of vn_bps as a whole is a product of the distance unit. With the
+trees of register pins but no limit on gate loads, vn_bps kept -48.1 ps on the carrier rotator's
+products, where an inverter drove 21 gates. vn_adapt misses its estimate by 7.3 ps on a path from
+port to port: a bit of the MIMO output vector reaches the scheduler's landing compare (the vector
+index against the pending update's target) and leaves as ``bfly_acq_valid_o``, in the 450 ps that
+the two port delays leave. Making those compares a clock ahead against the next vector's index,
+as the butterfly write select now is, removes them from the path; it was written and not landed,
+because the scheduler's and the engine's layouts could not be run again on it in this round
+(README, Known issues). The core and the two builds have not been synthesized on the present tree.
+
+The round before, on the tree before the short loop's registered history read, without the
+fan-out limit and with the timing as a whole taking every net as written:
 
 .. list-table::
    :header-rows: 1
@@ -4424,6 +4488,7 @@ nets counted as buffered, and the timing as a whole (below) takes every net as w
      - Estimate slack
      - Netlist slack
      - Timing as a whole
+
    * - vn_ctrl
      - 54,892
      - 31.4
@@ -4500,29 +4565,17 @@ nets counted as buffered, and the timing as a whole (below) takes every net as w
      - 330.7
      - 330.7
 
-The timing as a whole of the table was run with ``tools/synth_whole.tcl`` by hand on each unit
-netlist, because no build netlist was obtained. It times the paths inside a unit as the timing
-of a build would, and no path across unit borders. It finds negative slack wherever one
-register drives many pins through an unbuffered net. The worst is the phase search window's
-write pointer, which goes as one net of 484 loads to the write address of all 480 register
-files of the window (-25,500 ps), with its write and read enables (-20,078 and -14,316 ps). In
-the adaptation engine the worst was the short loop's history read address (-3,424 ps), an adder
-at the head of the error queue driving the address pins of 28 macros. The RTL now forms that
-address a clock ahead in registers, one copy for every 8 macro columns. Synthesized alone,
-``vn_adapt_short`` then had a netlist slack of -181.9 ps against -3,487.0 ps before, with
-+2,072 ps at the history's read pins. The long loop's history read (-2,949 ps) has the same
-form and was left as it is. The written netlists hold no buffer trees, so this timing does not
-show what layout builds, and a negative figure from it does not by itself show a path that
-layout cannot close. Every unit that was laid out met setup at the slow corner (Layout).
-
-Synthesis of ``vn_eq_core`` was stopped by the out-of-memory killer at 14.4 GB, and
-``vn_eq_mem_top`` twice at 14.3 to 14.4 GB and twice by a termination signal, while layout runs
-shared the 23 GB of the machine. Its fifth run finished with 4,255,505 cells at a peak of 16.2 GB.
-Its timing as a whole gave -1,072,140.5 ps at 125,907 endpoints, the worst on the unbuffered net
-from the reset synchronizer to 109,272 reset pins, and -3,443.6 ps on the short loop's history
-address, which that netlist predates. The core and the stream build were not synthesized. So the paths across unit borders
-have no usable timing, and the synthesis figures of the README for the builds are of the earlier
-constraints.
+The timing as a whole of that table was run with ``tools/synth_whole.tcl`` by hand on each unit
+netlist. It found negative slack wherever one register drove many pins through an unbuffered net,
+the worst the phase search window's write pointer (-25,500 ps). On the present tree
+``vn_adapt_short`` has its history read address formed a clock ahead in registers (Timing
+constraints, Fan-out). A full run of ``make synth`` on the tree before this round (28d1f1d, 73
+minutes on 8 cores) synthesized the core (4,163,754 cells), the memory build (4,253,051) and the
+stream build (4,192,006), each met on its estimate (53.3, 52.5 and 68.9 ps), and timed them as a
+whole with every net as written: -24,941 ps for the core on the window pointer, -1,072,651 ps
+for the memory build and -1,068,120 ps for the stream build on the reset synchronizer's net.
+``vn_adapt`` missed the clock there. The lines of that summary for vn_foe, vn_bps, vn_decide,
+vn_stats, vn_outq, the bus units and the stream units match the table above.
 
 Layout
 ------
@@ -4546,28 +4599,22 @@ pins included. Cells include the buffers that layout adds. Slack is in picosecon
 Present constraints
 ~~~~~~~~~~~~~~~~~~~
 
-The constraints now give every data input a minimum delay of 20 ps and every output a minimum
-delay of -20 ps, and time the release of ``rst_ni`` in every unit (Timing constraints, Port delays
-and False paths). Each row below was measured with ``make pnr-<unit>`` and read from the summary
-line that the target prints, with every net routed and no router DRC violation. Hold buffers are
-counted among the cells. The rows of vn_ctrl, the own logic of vn_eq_core, vn_ingest, vn_bps,
-vn_resampler, vn_adapt_grad and vn_adapt_short, and of the resampler's submodules, vn_aaf,
-vn_bps_window, vn_adapt_seq, vn_adapt_sched, vn_adapt_hist, vn_adapt_grad_drain,
-vn_adapt_grad_mimo, vn_adapt_grad_bfly, vn_foe and vn_decide are of the present RTL. Of these,
-vn_resampler (own logic), vn_rs_nco and vn_ted_pull were laid out again after the change of the
-pull-in for records with HOLD clear and the held target's walk back, vn_ted_pull once more after
-the limits on TARGET and the wait of the walk (design review row 52), and vn_foe's only change
-since its layout is an assertion, which synthesis leaves out. The other rows were measured in
-the round before, on files that have not changed since. The packages have gained the HOLD bit of
-the block settings, a field of the pull-in settings that only vn_ted_pull reads, and the RAM
-wrapper an early read that these units leave off. The equivalence
-of the routed netlists with the RTL is listed under Netlist checks.
+The constraints give every data input a minimum delay of 20 ps and every output a minimum delay of
+-20 ps, and time the release of ``rst_ni`` in every unit (Timing constraints, Port delays and False
+paths). In this round every unit of ``syn/layout/units.txt`` was synthesized and laid out again on
+the present RTL by the rules of ``make pnr`` (its per-unit targets, under make -j with 2 or 4
+cores a run, in place of one plain ``make pnr``), and each row below was read with
+``syn/layout/pnr_report.py``, the reader of ``make pnr``. vn_adapt_sched and vn_adapt (own logic)
+were laid out on the butterfly write select as a register of the scheduler; every other unit's
+RTL is the same as the tree's. Hold buffers are counted among the cells. Slack is in picoseconds,
+area in um2.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Cells
+     - Macros
      - Hold buffers
      - Area
      - Setup WC
@@ -4577,8 +4624,9 @@ of the routed netlists with the RTL is listed under Netlist checks.
      - Result
    * - vn_outq
      - 19,797
+     - 11
      - 6,042
-     - 6,524
+     - 6,523.8
      - 681.8
      - 71.2
      - 1,069.8
@@ -4586,8 +4634,9 @@ of the routed netlists with the RTL is listed under Netlist checks.
      - pass
    * - vn_sout
      - 3,106
+     - 0
      - 1,094
-     - 320
+     - 320.5
      - 313.4
      - 59.9
      - 383.8
@@ -4595,8 +4644,9 @@ of the routed netlists with the RTL is listed under Netlist checks.
      - pass
    * - vn_sin
      - 9,356
+     - 0
      - 2,964
-     - 1,141
+     - 1,141.4
      - 256.7
      - 76.8
      - 352.4
@@ -4604,8 +4654,9 @@ of the routed netlists with the RTL is listed under Netlist checks.
      - pass
    * - vn_rdma
      - 35,331
+     - 17
      - 10,089
-     - 10,552
+     - 10,552.3
      - 339.6
      - 79.2
      - 910.4
@@ -4613,8 +4664,9 @@ of the routed netlists with the RTL is listed under Netlist checks.
      - pass
    * - vn_wdma
      - 65,394
+     - 76
      - 14,480
-     - 15,193
+     - 15,193.2
      - 621.1
      - 58.3
      - 1,039.4
@@ -4622,314 +4674,19 @@ of the routed netlists with the RTL is listed under Netlist checks.
      - pass
    * - vn_ctrl
      - 77,492
+     - 0
      - 5,729
-     - 10,570
+     - 10,570.1
      - 267.7
      - 44.2
      - 884.0
      - 23.6
      - pass
-   * - vn_stats
-     - 29,811
-     - 4,839
-     - 123,288
-     - 177.6
-     - 70.9
-     - 320.8
-     - 13.5
-     - pass
-   * - vn_eq_mem_top (own logic)
-     - 3,133
-     - 2,366
-     - 267
-     - 314.8
-     - 83.8
-     - 388.3
-     - 31.8
-     - pass
-   * - vn_eq_stream_top (own logic)
-     - 2,621
-     - 1,981
-     - 223
-     - 314.6
-     - 84.0
-     - 388.2
-     - 31.8
-     - pass
-   * - vn_eq_core (own logic)
-     - 2,243
-     - 1,699
-     - 190
-     - 315.3
-     - 77.5
-     - 388.5
-     - 30.0
-     - pass
-   * - vn_ingest (own logic)
-     - 12,085
-     - 5,970
-     - 1,238
-     - 207.1
-     - 66.9
-     - 334.6
-     - 27.9
-     - pass
-   * - vn_bps (own logic)
-     - 32,322
-     - 12,351
-     - 3,891
-     - 23.6
-     - 79.4
-     - 238.6
-     - 26.9
-     - pass
-   * - vn_adapt_grad (own logic)
-     - 56,858
-     - 29,436
-     - 4,601
-     - 111.7
-     - 33.4
-     - 254.2
-     - 15.7
-     - pass
-   * - vn_adapt_cal (own logic)
-     - 36,151
-     - 27,816
-     - 2,869
-     - 113.3
-     - 66.2
-     - 281.9
-     - 27.3
-     - pass
-   * - vn_adapt_short (own logic)
-     - 223,991
-     - 103,849
-     - 24,107
-     - 41.8
-     - 46.1
-     - 246.3
-     - 17.2
-     - pass
-   * - vn_deskew
-     - 40,232
-     - 7,393
-     - 5,352
-     - 730.8
-     - 77.1
-     - 1,098.9
-     - 26.4
-     - pass
-   * - vn_dcgain
-     - 56,843
-     - 2,946
-     - 7,611
-     - 114.8
-     - 69.0
-     - 312.0
-     - 25.8
-     - pass
-   * - vn_bps_argmin
-     - 6,783
-     - 357
-     - 704
-     - 143.6
-     - 68.1
-     - 817.0
-     - 27.8
-     - pass
-   * - vn_bps_unwrap
-     - 416
-     - 113
-     - 45
-     - 571.9
-     - 66.8
-     - 1,025.9
-     - 30.0
-     - pass
-   * - vn_carrier_rot
-     - 2,903
-     - 196
-     - 389
-     - 535.0
-     - 62.7
-     - 1,134.8
-     - 28.9
-     - pass
-   * - vn_add_tree
-     - 573
-     - 59
-     - 68
-     - 562.3
-     - 72.3
-     - 1,021.7
-     - 28.9
-     - pass
-   * - vn_side_delay
-     - 93
-     - 22
-     - 11
-     - 282.4
-     - 61.1
-     - 370.1
-     - 29.6
-     - pass
-   * - vn_adapt_seq
-     - 8,616
-     - 1,810
-     - 1,049
-     - 70.2
-     - 69.5
-     - 291.0
-     - 27.3
-     - pass
-   * - vn_adapt_ctl
-     - 12,041
-     - 1,794
-     - 1,561
-     - 128.7
-     - 69.0
-     - 307.6
-     - 27.2
-     - pass
-   * - vn_adapt_ctap
-     - 7,396
-     - 442
-     - 946
-     - 308.2
-     - 78.1
-     - 998.5
-     - 26.2
-     - pass
-   * - vn_adapt_snap
-     - 67,377
-     - 28,234
-     - 7,450
-     - 186.2
-     - 63.2
-     - 865.3
-     - 27.2
-     - pass
-   * - vn_adapt_err
-     - 33,481
-     - 5,982
-     - 4,346
-     - 247.6
-     - 75.0
-     - 346.1
-     - 25.7
-     - pass
-   * - vn_adapt_grad_scale
-     - 18,614
-     - 1,029
-     - 2,229
-     - 189.4
-     - 64.2
-     - 828.1
-     - 29.1
-     - pass
-   * - vn_adapt_hist
-     - 10,750
-     - 2,578
-     - 4,874
-     - 845.5
-     - 67.1
-     - 1,123.7
-     - 19.5
-     - pass
-   * - vn_adapt_cal_tone
-     - 24,868
-     - 1,702
-     - 3,346
-     - 82.1
-     - 74.6
-     - 264.5
-     - 26.3
-     - pass
-   * - vn_adapt_cal_skew
-     - 8,998
-     - 252
-     - 1,158
-     - 143.7
-     - 68.3
-     - 295.0
-     - 29.3
-     - pass
-   * - vn_adapt_cal_sched
-     - 1,398
-     - 147
-     - 161
-     - 60.7
-     - 64.5
-     - 260.6
-     - 29.6
-     - pass
-   * - vn_adapt_cal_iq
-     - 23,100
-     - 2,272
-     - 3,222
-     - 215.0
-     - 75.2
-     - 1,205.7
-     - 26.3
-     - pass
-   * - vn_adapt_cal_store
-     - 954
-     - 116
-     - 116
-     - 258.3
-     - 53.5
-     - 867.9
-     - 28.1
-     - pass
-   * - vn_adapt_cal_image
-     - 44,025
-     - 3,012
-     - 5,342
-     - 114.8
-     - 78.5
-     - 791.9
-     - 25.6
-     - pass
-   * - vn_adapt_cal_view
-     - 895
-     - 315
-     - 102
-     - 271.9
-     - 56.8
-     - 363.5
-     - 28.7
-     - pass
-   * - vn_bps_dist
-     - 127,075
-     - 9,095
-     - 17,319
-     - 854.0
-     - 71.9
-     - 1,174.0
-     - 24.7
-     - pass
-   * - vn_resampler (own logic)
-     - 34,491
-     - 7,758
-     - 3,985
-     - 74.6
-     - 70.8
-     - 262.9
-     - 28.0
-     - pass
-   * - vn_adapt_sched
-     - 102,765
-     - 48,095
-     - 9,127
-     - 81.5
-     - 62.1
-     - 260.8
-     - 22.5
-     - pass
    * - vn_decide
      - 38,843
+     - 0
      - 5,270
-     - 5,111
+     - 5,110.8
      - 358.5
      - 83.1
      - 932.0
@@ -4937,26 +4694,209 @@ of the routed netlists with the RTL is listed under Netlist checks.
      - pass
    * - vn_foe
      - 97,786
+     - 0
      - 10,306
-     - 13,237
+     - 13,237.0
      - 203.9
      - 68.7
      - 843.9
      - 26.5
      - pass
+   * - vn_stats
+     - 32,100
+     - 36
+     - 5,980
+     - 123,519.4
+     - 153.9
+     - 76.9
+     - 280.0
+     - 9.1
+     - pass
+   * - vn_eq_mem_top (own logic)
+     - 3,133
+     - 0
+     - 2,366
+     - 266.6
+     - 314.8
+     - 83.8
+     - 388.3
+     - 31.8
+     - pass
+   * - vn_eq_stream_top (own logic)
+     - 2,621
+     - 0
+     - 1,981
+     - 222.9
+     - 314.6
+     - 84.0
+     - 388.2
+     - 31.8
+     - pass
+   * - vn_eq_core (own logic)
+     - 2,243
+     - 0
+     - 1,699
+     - 190.5
+     - 315.3
+     - 77.5
+     - 388.5
+     - 30.0
+     - pass
+   * - vn_ingest (own logic)
+     - 12,085
+     - 0
+     - 5,970
+     - 1,238.1
+     - 207.1
+     - 66.9
+     - 334.6
+     - 27.9
+     - pass
+   * - vn_resampler (own logic)
+     - 34,491
+     - 0
+     - 7,758
+     - 3,985.0
+     - 74.6
+     - 70.8
+     - 262.9
+     - 28.0
+     - pass
+   * - vn_bps (own logic)
+     - 32,322
+     - 0
+     - 12,351
+     - 3,891.2
+     - 23.6
+     - 79.4
+     - 238.6
+     - 26.9
+     - pass
+   * - vn_adapt (own logic)
+     - 213,998
+     - 0
+     - 126,398
+     - 18,624.2
+     - -1,709.9
+     - 65.4
+     - -843.6
+     - 21.4
+     - FAIL
+   * - vn_adapt_grad (own logic)
+     - 56,858
+     - 0
+     - 29,436
+     - 4,600.9
+     - 111.7
+     - 33.4
+     - 254.2
+     - 15.7
+     - pass
+   * - vn_adapt_cal (own logic)
+     - 29,323
+     - 0
+     - 20,948
+     - 2,379.4
+     - 96.0
+     - 22.1
+     - 264.5
+     - 7.4
+     - pass
+   * - vn_adapt_short (own logic)
+     - 223,991
+     - 0
+     - 103,849
+     - 24,107.0
+     - 41.8
+     - 46.1
+     - 246.3
+     - 17.2
+     - pass
+   * - vn_deskew
+     - 40,232
+     - 0
+     - 7,393
+     - 5,352.1
+     - 730.8
+     - 77.1
+     - 1,098.9
+     - 26.4
+     - pass
+   * - vn_dcgain
+     - 56,843
+     - 0
+     - 2,946
+     - 7,611.2
+     - 114.8
+     - 69.0
+     - 312.0
+     - 25.8
+     - pass
    * - vn_aaf
      - 276,230
+     - 0
      - 2,724
-     - 38,500
+     - 38,500.0
      - 163.6
      - 72.8
      - 796.4
      - 24.1
      - pass
+   * - vn_bps_argmin
+     - 6,783
+     - 0
+     - 357
+     - 704.2
+     - 143.6
+     - 68.1
+     - 817.0
+     - 27.8
+     - pass
+   * - vn_bps_unwrap
+     - 416
+     - 0
+     - 113
+     - 44.8
+     - 571.9
+     - 66.8
+     - 1,025.9
+     - 30.0
+     - pass
+   * - vn_carrier_rot
+     - 2,903
+     - 0
+     - 196
+     - 389.4
+     - 535.0
+     - 62.7
+     - 1,134.8
+     - 28.9
+     - pass
+   * - vn_add_tree
+     - 573
+     - 0
+     - 59
+     - 68.1
+     - 562.3
+     - 72.3
+     - 1,021.7
+     - 28.9
+     - pass
+   * - vn_side_delay
+     - 93
+     - 0
+     - 22
+     - 10.6
+     - 282.4
+     - 61.1
+     - 370.1
+     - 29.6
+     - pass
    * - vn_farrow
      - 3,529
+     - 0
      - 343
-     - 474
+     - 474.0
      - 315.4
      - 66.5
      - 1,023.9
@@ -4964,8 +4904,9 @@ of the routed netlists with the RTL is listed under Netlist checks.
      - pass
    * - vn_rs_nco
      - 11,975
+     - 0
      - 2,328
-     - 1,572
+     - 1,571.6
      - 234.3
      - 77.8
      - 334.8
@@ -4973,8 +4914,9 @@ of the routed netlists with the RTL is listed under Netlist checks.
      - pass
    * - vn_rs_loop
      - 2,898
+     - 0
      - 334
-     - 359
+     - 358.9
      - 3.5
      - 60.4
      - 226.7
@@ -4982,17 +4924,169 @@ of the routed netlists with the RTL is listed under Netlist checks.
      - pass
    * - vn_ted_pull
      - 107,882
+     - 0
      - 5,317
-     - 14,661
+     - 14,661.1
      - 104.5
      - 51.7
      - 780.9
      - 26.7
      - pass
+   * - vn_adapt_seq
+     - 8,616
+     - 0
+     - 1,810
+     - 1,049.0
+     - 70.2
+     - 69.5
+     - 291.0
+     - 27.3
+     - pass
+   * - vn_adapt_ctl
+     - 12,041
+     - 0
+     - 1,794
+     - 1,561.0
+     - 128.7
+     - 69.0
+     - 307.6
+     - 27.2
+     - pass
+   * - vn_adapt_ctap
+     - 7,396
+     - 0
+     - 442
+     - 945.7
+     - 308.2
+     - 78.1
+     - 998.5
+     - 26.2
+     - pass
+   * - vn_adapt_sched
+     - 108,392
+     - 0
+     - 53,849
+     - 9,559.1
+     - 117.0
+     - 65.9
+     - 278.2
+     - 26.5
+     - pass
+   * - vn_adapt_snap
+     - 67,377
+     - 0
+     - 28,234
+     - 7,449.9
+     - 186.2
+     - 63.2
+     - 865.3
+     - 27.2
+     - pass
+   * - vn_adapt_err
+     - 33,481
+     - 0
+     - 5,982
+     - 4,345.8
+     - 247.6
+     - 75.0
+     - 346.1
+     - 25.7
+     - pass
+   * - vn_adapt_grad_scale
+     - 18,614
+     - 0
+     - 1,029
+     - 2,229.3
+     - 189.4
+     - 64.2
+     - 828.1
+     - 29.1
+     - pass
+   * - vn_adapt_hist
+     - 10,750
+     - 13
+     - 2,578
+     - 4,873.5
+     - 845.5
+     - 67.1
+     - 1,123.7
+     - 19.5
+     - pass
+   * - vn_adapt_cal_tone
+     - 24,868
+     - 0
+     - 1,702
+     - 3,346.0
+     - 82.1
+     - 74.6
+     - 264.5
+     - 26.3
+     - pass
+   * - vn_adapt_cal_skew
+     - 8,998
+     - 0
+     - 252
+     - 1,158.2
+     - 143.7
+     - 68.3
+     - 295.0
+     - 29.3
+     - pass
+   * - vn_adapt_cal_sched
+     - 1,398
+     - 0
+     - 147
+     - 161.3
+     - 60.7
+     - 64.5
+     - 260.6
+     - 29.6
+     - pass
+   * - vn_adapt_cal_iq
+     - 23,100
+     - 0
+     - 2,272
+     - 3,222.3
+     - 215.0
+     - 75.2
+     - 1,205.7
+     - 26.3
+     - pass
+   * - vn_adapt_cal_store
+     - 954
+     - 0
+     - 116
+     - 115.7
+     - 258.3
+     - 53.5
+     - 867.9
+     - 28.1
+     - pass
+   * - vn_adapt_cal_image
+     - 44,025
+     - 0
+     - 3,012
+     - 5,342.5
+     - 114.8
+     - 78.5
+     - 791.9
+     - 25.6
+     - pass
+   * - vn_adapt_cal_view
+     - 895
+     - 0
+     - 315
+     - 102.4
+     - 271.9
+     - 56.8
+     - 363.5
+     - 28.7
+     - pass
    * - vn_rs_buffer
      - 100,842
+     - 0
      - 11,986
-     - 13,128
+     - 13,127.7
      - 622.9
      - 75.8
      - 1,034.8
@@ -5000,417 +5094,113 @@ of the routed netlists with the RTL is listed under Netlist checks.
      - pass
    * - vn_ted
      - 106,516
+     - 0
      - 2,730
-     - 14,823
+     - 14,823.1
      - 454.8
      - 83.3
      - 956.6
      - 26.1
      - pass
-   * - vn_bps_window (240 macros)
+   * - vn_bps_window
      - 121,287
+     - 240
      - 19,170
-     - 38,606
+     - 38,606.0
      - 73.7
      - 57.0
      - 785.7
      - 19.6
      - pass
+   * - vn_bps_dist
+     - 127,075
+     - 0
+     - 9,095
+     - 17,319.3
+     - 854.0
+     - 71.9
+     - 1,174.0
+     - 24.7
+     - pass
+   * - vn_mimo
+     - 1,202,374
+     - 0
+     - 117,562
+     - 165,542.5
+     - 61.6
+     - 21.1
+     - 688.6
+     - 13.4
+     - pass
+   * - vn_butterfly
+     - 1,109,487
+     - 0
+     - 97,273
+     - 152,365.6
+     - 37.1
+     - 23.2
+     - 767.9
+     - 13.6
+     - pass
    * - vn_adapt_grad_drain
      - 143,401
+     - 0
      - 54,785
-     - 17,264
+     - 17,264.3
      - 849.5
      - 46.6
      - 1,129.1
      - 22.1
      - pass
-   * - vn_adapt_grad_mimo (13 macros)
+   * - vn_adapt_grad_mimo
      - 268,814
+     - 13
      - 16,994
-     - 41,605
+     - 41,604.9
      - 138.4
      - 66.5
      - 818.0
      - 25.5
      - pass
-   * - vn_adapt_grad_bfly (28 macros)
+   * - vn_adapt_grad_bfly
      - 402,694
+     - 28
      - 31,449
-     - 61,257
+     - 61,257.4
      - 233.2
      - 64.0
      - 837.2
      - 21.2
      - pass
 
-The layouts of vn_adapt_sched, vn_resampler (own logic) and vn_adapt_short (own logic) took a
-second run. vn_adapt_sched stopped in pin placement, because its 31,961 ports need a die edge of
-1,534 um where 5% utilization gave 1,052 um, and runs at 2%. vn_resampler stopped first on an
-escaped port name that the box-port script wrote without its closing space, then in pin
-placement (7,990 ports on a die edge of 326 um), and runs at 25%. vn_adapt_short's first run on
-the present RTL ended on a full disk.
 
-Under these constraints the following have not been laid out, so their hold at the fast corner
-against the new port delays and their reset timing are not checked:
+vn_adapt (own logic) misses setup by 1,709.9 ps at the slow and 843.6 ps at the fast corner, with
+every net routed and no router DRC violation; hold is met (65.4 and 21.4 ps). Its worst path
+after global routing (-1,932.4 ps) starts at the box pin of the scheduler's butterfly write
+select, which the layout takes as an input port 1,000 ps after the clock, and runs through a chain
+of buffers and inverters across the die of 1,500 um to the select of the butterfly increment and
+write buses at the unit's output ports, 2,373 ps from port to port against the 450 ps that the two
+port delays leave. In the run of the round before, with the select formed by a compare in the
+engine's own logic, the slow corner missed by 2,684 ps after the clock tree. The select is now a
+register, but of the scheduler, whose pin the unit layout takes as a port. Copies of that register
+in the engine's own logic, each beside the output pins it drives, would leave the tree 1,450 ps;
+they are not built (README, Known issues), and ``make pnr`` fails on this unit.
 
-- vn_adapt (own logic). Its run was stopped by a full disk after the clock tree, where the slow
-  corner already missed setup by 2,684 ps at 18,004 endpoints. The worst path runs from the box
-  pin of the scheduler's butterfly target (a register in vn_adapt_sched) through the compare that
-  selects the long or the short loop's write to every bit of the butterfly write bus at the
-  unit's output, 6 levels and 50 buffers in 3,132 ps against the 450 ps that the two port delays
-  leave. It is a combinational path between two units, which the unit layout cannot close and
-  which a register on the select would (README, Known issues).
-- vn_mimo and vn_butterfly, which need about 17 GB of memory (vn_mimo took 37 minutes and 16.6
-  GB under the earlier constraints), never free while the other runs shared the machine.
+The first run of vn_adapt (own logic) in this round was stopped by the out-of-memory killer in its
+clock tree step at 12.1 GB, beside the butterfly's layout. A first batch of runs stopped on a full
+disk, with vn_mimo's stage databases at 28 GB; the flow rule now deletes them when a run ends
+(``tools/README.rst``), and those units were run again. vn_mimo and vn_butterfly, each over a
+million cells after layout, took 18.6 and 17.9 GB at their largest, and vn_adapt (own logic) 15.2 GB.
 
-vn_adapt_grad (own logic) missed hold by 4.0 ps at the slow and 4.2 ps at the fast corner in a
-first run of the round before, on wires from port to port that buffer removal had left bare. Its
-runs since keep those buffers. The butterfly gradient engine of the short loop is a box of
+The layouts of vn_adapt_sched and vn_resampler run at 2% and 25% utilization for their ports
+(``syn/layout/config.mk``). The butterfly gradient engine of the short loop is a box of
 vn_adapt_short and is laid out only at its default parameters, in vn_adapt_grad_bfly.
-
-Earlier constraints
-~~~~~~~~~~~~~~~~~~~
-
-The rows below were measured under the earlier constraints, with minimum port delays of 100 ps
-on inputs and outputs and a false path from ``rst_ni`` in every unit. A positive minimum output
-delay let an output change 100 ps before the capturing edge, so these runs checked no hold
-between units or at the ports, and no recovery or removal at a reset pin. They stand for setup
-and routing only until each unit is laid out again.
-
-Every row was measured with ``make pnr-<unit>`` and read with ``make pnr-summary``, on the tree
-before the adder tree's carry-select levels and the butterfly gradient fix, with that
-configuration and those constraints (each corner timed in a mode of its own, 50 ps of setup and
-20 ps of hold uncertainty). The vn_add_tree row comes from the tree after the carry-select
-levels. The rows of vn_rs_loop, vn_ted, vn_adapt_seq, vn_adapt_sched, vn_adapt_err, vn_foe,
-vn_decide and the filters are of their RTL before the staged acquisition and the timing pull-in.
-Every row of the ingest, resampler, MIMO filter and adaptation engine was measured before the
-anti-alias filter, the resampler and the MIMO input widened to 13 bits, after which the MIMO
-history of vn_adapt_grad_mimo takes 13 register files instead of the 12 listed.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit or submodule
-     - Cells
-     - Area
-     - Setup WC
-     - Hold WC
-     - Setup BC
-     - Hold BC
-     - Result
-   * - vn_outq
-     - 18,092
-     - 6,374
-     - 679.7
-     - 80.2
-     - 1,065.8
-     - 20.7
-     - pass
-   * - vn_sout
-     - 2,335
-     - 246
-     - 368.9
-     - 88.0
-     - 408.1
-     - 30.8
-     - pass
-   * - vn_sin
-     - 7,958
-     - 1,007
-     - 307.6
-     - 85.9
-     - 377.0
-     - 29.6
-     - pass
-   * - vn_rdma
-     - 32,808
-     - 10,331
-     - 340.8
-     - 63.4
-     - 901.2
-     - 23.9
-     - pass
-   * - vn_wdma
-     - 63,436
-     - 15,047
-     - 659.0
-     - 80.8
-     - 1,055.6
-     - 25.3
-     - pass
-   * - vn_ctrl
-     - 67,812
-     - 9,463
-     - 376.8
-     - 78.6
-     - 946.1
-     - 29.4
-     - pass
-   * - vn_decide
-     - 36,024
-     - 4,849
-     - 416.2
-     - 60.6
-     - 947.5
-     - 29.0
-     - pass
-   * - vn_foe
-     - 85,027
-     - 11,563
-     - 422.3
-     - 58.0
-     - 1,188.7
-     - 22.8
-     - pass
-   * - vn_deskew (ingest)
-     - 37,613
-     - 5,134
-     - 753.5
-     - 82.8
-     - 1,107.0
-     - 28.3
-     - pass
-   * - vn_dcgain (ingest)
-     - 54,721
-     - 7,440
-     - 104.4
-     - 82.6
-     - 308.8
-     - 28.6
-     - pass
-   * - vn_aaf (ingest)
-     - 233,337
-     - 32,862
-     - 173.2
-     - 74.2
-     - 798.8
-     - 23.3
-     - pass
-   * - vn_bps_argmin (phase search, 8 instances)
-     - 5,254
-     - 556
-     - 297.4
-     - 71.2
-     - 892.6
-     - 28.6
-     - pass
-   * - vn_bps_unwrap (phase search)
-     - 311
-     - 36
-     - 589.8
-     - 90.1
-     - 1,039.5
-     - 31.2
-     - pass
-   * - vn_carrier_rot (8 instances)
-     - 2,768
-     - 378
-     - 534.6
-     - 72.7
-     - 1,174.3
-     - 29.8
-     - pass
-   * - vn_add_tree (MIMO, butterfly)
-     - 533
-     - 65
-     - 585.8
-     - 91.7
-     - 1,032.7
-     - 32.1
-     - pass
-   * - vn_side_delay (MIMO, butterfly)
-     - 81
-     - 9
-     - 282.6
-     - 89.7
-     - 370.2
-     - 31.2
-     - pass
-   * - vn_farrow (resampler, 32 instances)
-     - 3,263
-     - 442
-     - 341.8
-     - 82.0
-     - 1,074.8
-     - 28.4
-     - pass
-   * - vn_rs_nco (resampler)
-     - 10,938
-     - 1,435
-     - 509.1
-     - 86.1
-     - 996.6
-     - 28.4
-     - pass
-   * - vn_rs_loop (resampler)
-     - 2,565
-     - 317
-     - 2.8
-     - 87.1
-     - 229.8
-     - 29.6
-     - pass
-   * - vn_adapt_seq
-     - 1,528
-     - 191
-     - 356.0
-     - 84.4
-     - 928.6
-     - 29.5
-     - pass
-   * - vn_adapt_ctap
-     - 6,992
-     - 911
-     - 342.3
-     - 83.5
-     - 1,038.3
-     - 27.4
-     - pass
-   * - vn_adapt_sched
-     - 33,783
-     - 3,409
-     - 130.8
-     - 85.3
-     - 289.4
-     - 28.4
-     - pass
-   * - vn_adapt_snap
-     - 46,978
-     - 5,677
-     - 261.1
-     - 82.0
-     - 901.6
-     - 27.9
-     - pass
-   * - vn_adapt_err
-     - 28,515
-     - 3,749
-     - 288.1
-     - 65.9
-     - 369.2
-     - 27.9
-     - pass
-   * - vn_adapt_grad_scale (2 instances)
-     - 17,587
-     - 2,140
-     - 158.4
-     - 79.9
-     - 813.4
-     - 29.0
-     - pass
-   * - vn_adapt_hist (2 instances)
-     - 8,761
-     - 4,392
-     - 905.5
-     - 60.1
-     - 1,148.1
-     - 15.0
-     - pass
-   * - vn_stats
-     - 27,661
-     - 123,107
-     - 305.3
-     - 58.6
-     - 364.7
-     - 14.4
-     - pass
-
-
-The modules past 40,000 cells at their only size, laid out whole:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Module
-     - Cells
-     - Area
-     - Setup WC
-     - Hold WC
-     - Setup BC
-     - Hold BC
-     - Result
-   * - vn_rs_buffer (resampler)
-     - 87,285
-     - 11,536
-     - 793.7
-     - 81.5
-     - 1,119.9
-     - 29.0
-     - pass
-   * - vn_ted (resampler)
-     - 76,911
-     - 10,826
-     - 351.0
-     - 81.9
-     - 910.6
-     - 29.4
-     - pass
-   * - vn_bps_window (phase search, 192 macros)
-     - 81,389
-     - 29,519
-     - 395.9
-     - 44.0
-     - 919.2
-     - 19.0
-     - pass
-   * - vn_bps_dist (phase search)
-     - 104,861
-     - 14,963
-     - 818.7
-     - 74.6
-     - 1,253.0
-     - 24.5
-     - pass
-   * - vn_adapt_grad_drain
-     - 99,446
-     - 13,433
-     - 844.9
-     - 69.2
-     - 1,151.4
-     - 24.7
-     - pass
-   * - vn_adapt_grad_mimo (12 macros)
-     - 256,156
-     - 39,288
-     - 182.8
-     - 50.2
-     - 831.6
-     - 24.2
-     - pass
-   * - vn_adapt_grad_bfly (28 macros)
-     - 371,179
-     - 58,441
-     - 222.2
-     - 49.7
-     - 859.8
-     - 24.3
-     - pass
-   * - vn_mimo (products and adder trees)
-     - 995,039
-     - 141,188
-     - 158.3
-     - 35.1
-     - 781.0
-     - 20.1
-     - pass
-   * - vn_butterfly (products and adder trees)
-     - 841,570 after synthesis
-     -
-     -
-     -
-     -
-     -
-     - not finished
-
-
-The butterfly was stopped after 25 minutes in the first pass of detailed routing. Its clock tree
-and global routing had completed, with no routing edge short of tracks and a setup slack of
-130.7 ps at the slow corner by the global router's estimate. vn_mimo, of similar size, took 37
-minutes and 16.6 GB.
 
 Netlist checks
 --------------
+
+The proofs of ``make pnr-equiv`` below are of the layouts of the round before. The layouts of this
+round have not been proved.
 
 These checks run outside CI, beside layout. ``make pnr-equiv-<unit>`` proves the routed netlist of
 a unit equal to its RTL, with the RAM macros compared at their pins, and only a proof counts. A

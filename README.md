@@ -178,7 +178,7 @@ Each figure is described in the verification plan with the tree it was measured 
 | Symbol count within one of samples divided by the true ratio: short records at +100 to +220 ppm, held and with HOLD clear; HOLD clear with TARGET near either end up to 240 ppm | every record | Met in both builds | `make test-pull_count-<build>`, `make test-pull_count_walk-<build>`, `make test-pull_count_ends-<build>` |
 | Symbol count within one in the model, 1,200 records of four classes (symbols joined by straight lines, clean, noisy, impaired) at up to 230 ppm, HOLD clear at five targets and HOLD set | every record | Met, 1,200 of 1,200 at every target and with HOLD set | `make count-study` |
 | Setup slack, ASAP7 slow corner, 2,500 ps, synthesis estimate and timing as a whole | 0 ps or more | Not met: vn_adapt -7.3 ps on its estimate, the one unit run on the present tree with vn_wdma (70.5 ps) and vn_bps (168 ps); the core and both builds not synthesized on the present tree (verification plan, Synthesis) | `make synth` |
-| Layout: routed, no DRC violation, no negative setup or hold slack at both corners, the builds unit by unit (55 units of `syn/layout/units.txt`, each submodule past 40,000 cells or with a wide product array laid out alone) | every unit | @LAYOUT@ (verification plan, Layout) | `make pnr` |
+| Layout: routed, no DRC violation, no negative setup or hold slack at both corners, the builds unit by unit (55 units of `syn/layout/units.txt`, the large units by their submodules, each unit's own logic with its submodules as black boxes) | every unit | Not met: 54 of 55 units met on the present RTL, all laid out again in this round; vn_adapt (own logic) misses setup by 1,709.9 ps, so `make pnr` fails (verification plan, Layout) | `make pnr` |
 | Routed netlist equal to its RTL | every laid-out unit | Not run on the layouts of this round; of the round before's 25 layouts of the then present RTL, 23 proved and vn_adapt_grad_bfly not run (verification plan, Netlist checks) | `make pnr-equiv-<unit>` |
 | Fixed-point loss of the chain against the twin, steady state | at most 0.3 dB | at most 0.028 dB | `make noise-budget` |
 | Fixed-point loss of each unit against its share | within its share | Not met: the ingest gain stage 0.0202 dB against 0.02 dB | `make noise-budget` |
