@@ -97,6 +97,13 @@ def run_baseline(base, work, test, timeout):
 
 
 def run_row(row, waivers, work, timeout):
+    outcome = score_row(row, waivers, work, timeout)
+    # the copy's build folder holds a full simulator build; the verdict and the log are kept
+    shutil.rmtree(work / row["id"] / "build", ignore_errors=True)
+    return outcome
+
+
+def score_row(row, waivers, work, timeout):
     if row["test"] == "waived":
         return "waived" if row["id"] in waivers else "waived without a reason"
     dest = work / row["id"]
