@@ -313,9 +313,8 @@ module vn_adapt
 
   // update schedule, masks, decisions and guard writes
   logic         long_inc_valid;
-  logic         long_sel;
-  logic         long_narrow;
-  logic [BFLY_TAPS_W-1:0] long_taps;
+  logic [BFLY_FILTERS-1:0][BFLY_TAPS_MAX-1:0] long_sel;
+  logic [BFLY_FILTERS-1:0][BFLY_TAPS_MAX-1:0] long_keep;
   logic         long_wr_valid;
   vn_bfly_acc_t long_wr;
 
@@ -346,8 +345,7 @@ module vn_adapt
       .mimo_inc_o      (mimo_inc_o),
       .bfly_inc_valid_o(long_inc_valid),
       .bfly_sel_o      (long_sel),
-      .bfly_narrow_o   (long_narrow),
-      .bfly_taps_o     (long_taps),
+      .bfly_keep_o     (long_keep),
       .bfly_wr_valid_o (long_wr_valid),
       .bfly_wr_o       (long_wr),
       .mimo_acq_valid_o(mimo_acq_valid_o),
@@ -357,7 +355,7 @@ module vn_adapt
   // short blind loop from the butterfly output
   logic         short_inc_valid;
   vn_bfly_acc_t short_inc;
-  logic [BFLY_TAPS_W-1:0] short_taps;
+  logic [BFLY_FILTERS-1:0][BFLY_TAPS_MAX-1:0] short_keep;
   logic         short_wr_valid;
   vn_bfly_acc_t short_wr;
 
@@ -386,42 +384,33 @@ module vn_adapt
       .bfly_coef_i    (bfly_coef_i),
       .inc_valid_o    (short_inc_valid),
       .inc_o          (short_inc),
-      .taps_o         (short_taps),
+      .keep_o         (short_keep),
       .wr_valid_o     (short_wr_valid),
       .wr_o           (short_wr)
   );
 
-  // increments of the long loop landing on the same vector take precedence
-  // The data select is a register of the scheduler, set a clock ahead when the pending update
-  // lands on the vector that the butterfly takes next, so that neither the vector's own valid and
-  // index nor a compare reach the wide output multiplexers. Off a start of record, bf_idx equals
-  // bf_next_q, and neither path lands on a start of record.
-  vn_bfly_acc_t           inc_pick;
-  logic                   narrow;
-  logic [BFLY_TAPS_W-1:0] taps;
-
-  assign inc_pick = long_sel ? bfly_inc : short_inc;
-  assign narrow   = !long_sel || long_narrow;
-  assign taps     = long_sel ? long_taps : short_taps;
-
-  // acquisition tap mask, from the stage at the interval's last vector
-  function automatic bit tap_kept(int unsigned k, int unsigned count);
-    int unsigned distance;
-    distance = (k > BFLY_CENTER) ? k - BFLY_CENTER : BFLY_CENTER - k;
-    return distance <= (count >> 1);
-  endfunction
-
+  // Increments of the long loop landing on the same vector take precedence. The data select is a
+  // register of the scheduler, set a clock ahead when the pending update lands on the vector that
+  // the butterfly takes next, so that neither the vector's own valid and index nor a compare reach
+  // the wide output multiplexers. Off a start of record, bf_idx equals the scheduler's count of
+  // vectors, and neither path lands on a start of record. Select and tap masks come as registers
+  // with a copy for each tap of each filter, each read by that tap's multiplexers alone.
   always_comb begin
     for (int f = 0; f < BFLY_FILTERS; f++) begin
       for (int k = 0; k < BFLY_TAPS_MAX; k++) begin
-        bfly_inc_o[f][k] = (narrow && !tap_kept(k, 32'(taps))) ? '0 : inc_pick[f][k];
+        if (long_sel[f][k]) begin
+          bfly_inc_o[f][k] = long_keep[f][k] ? bfly_inc[f][k] : '0;
+          bfly_wr_o[f][k]  = long_wr[f][k];
+        end else begin
+          bfly_inc_o[f][k] = short_keep[f][k] ? short_inc[f][k] : '0;
+          bfly_wr_o[f][k]  = short_wr[f][k];
+        end
       end
     end
   end
 
   assign bfly_inc_valid_o = long_inc_valid || short_inc_valid;
   assign bfly_wr_valid_o  = long_inc_valid ? long_wr_valid : short_wr_valid;
-  assign bfly_wr_o        = long_sel ? long_wr : short_wr;
 
   // first-stage calibration
   logic                           cal_done;
@@ -526,7 +515,7 @@ module vn_adapt
   `VN_ASSERT(adapt_inc_with_vector, mimo_inc_valid_o |-> rs_vec_i.valid)
   `VN_ASSERT(adapt_bfly_with_vector, bfly_inc_valid_o |-> mimo_vec_i.valid)
   `VN_ASSERT(adapt_write_with_update, bfly_wr_valid_o |-> bfly_inc_valid_o)
-  `VN_ASSERT(adapt_long_select, long_inc_valid |-> long_sel)
+  `VN_ASSERT(adapt_long_select, long_inc_valid |-> long_sel[0][0])
   `VN_COVER(adapt_short_and_long_c, long_inc_valid && short_inc_valid)
   `VN_ASSERT(adapt_acq_with_vector, bfly_acq_valid_o |-> mimo_vec_i.valid)
   `VN_ASSERT(adapt_cal_load_with_vector, cal_load_valid_o |-> rs_vec_i.valid)

@@ -252,4 +252,11 @@ package vn_adapt_pkg;
     return ADAPT_GAIN_W'(shifted);
   endfunction
 
+  // acquisition tap masks: tap k lies within a window of taps taps about the center tap
+  function automatic bit adapt_tap_kept(int unsigned k, int unsigned center, int unsigned taps);
+    int unsigned distance;
+    distance = (k > center) ? k - center : center - k;
+    return distance <= (taps >> 1);
+  endfunction
+
 endpackage

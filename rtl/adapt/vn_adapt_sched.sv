@@ -45,17 +45,18 @@ module vn_adapt_sched
 
     input vn_bfly_acc_t bfly_coef_i,
 
-    output logic         mimo_inc_valid_o,
-    output vn_mimo_acc_t mimo_inc_o,
-    output logic         bfly_inc_valid_o,
-    // the pending update lands on the butterfly's next vector: a register, set a clock ahead
-    output logic         bfly_sel_o,
-    output logic         bfly_narrow_o,
-    output logic [BFLY_TAPS_W-1:0] bfly_taps_o,
-    output logic         bfly_wr_valid_o,
-    output vn_bfly_acc_t bfly_wr_o,
-    output logic         mimo_acq_valid_o,
-    output logic         bfly_acq_valid_o
+    output logic                                               mimo_inc_valid_o,
+    output vn_mimo_acc_t                                       mimo_inc_o,
+    output logic                                               bfly_inc_valid_o,
+    // Copies of one register, a bit for each tap of each filter, set a clock ahead: the pending
+    // update lands on the butterfly's next vector.
+    output logic         [BFLY_FILTERS-1:0][BFLY_TAPS_MAX-1:0] bfly_sel_o,
+    // Copies for each filter of the tap mask of the pending update: the tap keeps its increment.
+    output logic         [BFLY_FILTERS-1:0][BFLY_TAPS_MAX-1:0] bfly_keep_o,
+    output logic                                               bfly_wr_valid_o,
+    output vn_bfly_acc_t                                       bfly_wr_o,
+    output logic                                               mimo_acq_valid_o,
+    output logic                                               bfly_acq_valid_o
 );
 
   localparam int unsigned MIMO_LEAD = 1;
@@ -106,9 +107,19 @@ module vn_adapt_sched
   logic              mimo_drop;
   logic              bfly_drop;
 
-  assign mimo_hit    = mimo_pend_q && rs_valid_i && !rs_sor_i && rs_idx_i == mimo_target_q;
-  assign bfly_hit    = bfly_pend_q && bf_valid_i && !bf_sor_i && bf_idx_i == bfly_target_q;
-  assign mirror_hit  = mirror_pend_q && bf_valid_i && !bf_sor_i && bf_idx_i == mirror_target_q;
+  // A pending update lands where its target equals the vector's index. The compares are made a
+  // clock ahead against the index of the next vector (below), so that the vectors' valid and
+  // index reach the strobes through gates alone. Off a start of record the index of a vector is
+  // the count of vectors before it in the record.
+  logic              mimo_match_q;
+  logic              bfly_match_q;
+  logic              mirror_match_q;
+  logic              mimo_dmatch_q;
+  logic              bfly_dmatch_q;
+
+  assign mimo_hit    = mimo_pend_q && rs_valid_i && !rs_sor_i && mimo_match_q;
+  assign bfly_hit    = bfly_pend_q && bf_valid_i && !bf_sor_i && bfly_match_q;
+  assign mirror_hit  = mirror_pend_q && bf_valid_i && !bf_sor_i && mirror_match_q;
   assign commit_auto = blk_pend_i.adapt_mode == ADAPT_AUTO;
   assign mimo_init   = rs_valid_i && !rs_sor_i && rs_commit_i && blk_pend_i.coef_load;
   assign bfly_init   = bf_valid_i && !bf_sor_i && bf_commit_i && blk_pend_i.coef_load;
@@ -117,7 +128,7 @@ module vn_adapt_sched
   // output vector just before the commit, so the commit leaves that one alone.
   logic bfly_before;
 
-  assign bfly_before = bf_idx_i + 1'b1 == bfly_target_q;
+  assign bfly_before    = bf_idx_i + 1'b1 == bfly_target_q;
 
   // An initializing commit at a filter input in the clock of a strobe counts as passed, because
   // the commit registers take it only at the end of that clock.
@@ -129,10 +140,10 @@ module vn_adapt_sched
   assign bfly_seen_idx  = bfly_init ? bf_idx_i : bfly_commit_idx_q;
 
   // an update formed before an initializing commit that the filter has passed
-  assign mimo_void = mimo_seen && upd_vidx_i < mimo_seen_idx;
-  assign bfly_void = bfly_seen && upd_vidx_i < bfly_seen_idx;
-  assign mimo_drop = mimo_void && mimo_seen_auto;
-  assign bfly_drop = bfly_void && bfly_seen_auto;
+  assign mimo_void      = mimo_seen && upd_vidx_i < mimo_seen_idx;
+  assign bfly_void      = bfly_seen && upd_vidx_i < bfly_seen_idx;
+  assign mimo_drop      = mimo_void && mimo_seen_auto;
+  assign bfly_drop      = bfly_void && bfly_seen_auto;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -235,22 +246,26 @@ module vn_adapt_sched
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (upd_valid_i) begin
-      mimo_target_q   <= upd_vidx_i + MIMO_OFFSET;
-      mirror_target_q <= upd_vidx_i + MIRROR_OFFSET;
-    end
-  end
+  logic [VIDX_W-1:0] mimo_target_d;
+  logic [VIDX_W-1:0] mirror_target_d;
+
+  assign mimo_target_d   = upd_valid_i ? upd_vidx_i + MIMO_OFFSET : mimo_target_q;
+  assign mirror_target_d = upd_valid_i ? upd_vidx_i + MIRROR_OFFSET : mirror_target_q;
 
   // The butterfly's pending update in next-state form, so that its select towards the wide write
   // multiplexers of the parent can be a register: bfly_sel_q holds whether the pending update
-  // lands on the vector that the butterfly takes next, as bf_next_q counts them.
-  logic              bfly_pend_d;
-  logic              bfly_inc_ok_d;
-  logic [VIDX_W-1:0] bfly_target_d;
-  logic [VIDX_W-1:0] bf_next_q;
-  logic [VIDX_W-1:0] bf_next_d;
-  logic              bfly_sel_q;
+  // lands on the vector that the butterfly takes next, as bf_next_q counts them. The parent's
+  // multiplexers spread over its whole width, so the register has a copy for each tap of each
+  // filter, which synthesis keeps apart (keep) and layout places beside that tap's multiplexers.
+  logic                                       bfly_pend_d;
+  logic                                       bfly_inc_ok_d;
+  logic [      VIDX_W-1:0]                    bfly_target_d;
+  logic [      VIDX_W-1:0]                    bf_next_q;
+  logic [      VIDX_W-1:0]                    bf_next_d;
+  logic [      VIDX_W-1:0]                    rs_next_q;
+  logic [      VIDX_W-1:0]                    rs_next_d;
+  logic                                       bfly_match_d;
+  (* keep *)logic [BFLY_FILTERS-1:0][BFLY_TAPS_MAX-1:0] bfly_sel_q;
 
   always_comb begin
     bfly_pend_d   = bfly_pend_q;
@@ -272,23 +287,29 @@ module vn_adapt_sched
 
   assign bfly_target_d = upd_valid_i ? upd_vidx_i + BFLY_OFFSET : bfly_target_q;
   assign bf_next_d     = clear_i ? '0 : (bf_valid_i ? bf_idx_i + 1'b1 : bf_next_q);
+  assign rs_next_d     = clear_i ? '0 : (rs_valid_i ? rs_idx_i + 1'b1 : rs_next_q);
+  assign bfly_match_d  = bfly_target_d == bf_next_d;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bfly_pend_q   <= 1'b0;
       bfly_inc_ok_q <= 1'b0;
       bf_next_q     <= '0;
-      bfly_sel_q    <= 1'b0;
+      rs_next_q     <= '0;
+      bfly_sel_q    <= '0;
     end else begin
       bfly_pend_q   <= bfly_pend_d;
       bfly_inc_ok_q <= bfly_inc_ok_d;
       bf_next_q     <= bf_next_d;
-      bfly_sel_q    <= bfly_pend_d && bfly_inc_ok_d && bfly_target_d == bf_next_d;
+      rs_next_q     <= rs_next_d;
+      bfly_sel_q    <= {BFLY_FILTERS * BFLY_TAPS_MAX{bfly_pend_d && bfly_inc_ok_d && bfly_match_d}};
     end
   end
 
   always_ff @(posedge clk_i) begin
-    bfly_target_q <= bfly_target_d;
+    mimo_target_q   <= mimo_target_d;
+    bfly_target_q   <= bfly_target_d;
+    mirror_target_q <= mirror_target_d;
   end
 
   assign mimo_inc_valid_o = mimo_hit && mimo_inc_ok_q;
@@ -315,8 +336,8 @@ module vn_adapt_sched
   assign mimo_dvoid = mimo_seen && short_vidx < mimo_seen_idx;
   assign bfly_dvoid = bfly_seen && short_vidx < bfly_seen_idx;
 
-  assign mimo_dhit = mimo_dpend_q && rs_valid_i && !rs_sor_i && rs_idx_i == mimo_dtarget_q;
-  assign bfly_dhit = bfly_dpend_q && bf_valid_i && !bf_sor_i && bf_idx_i == bfly_dtarget_q;
+  assign mimo_dhit  = mimo_dpend_q && rs_valid_i && !rs_sor_i && mimo_dmatch_q;
+  assign bfly_dhit  = bfly_dpend_q && bf_valid_i && !bf_sor_i && bfly_dmatch_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -334,10 +355,31 @@ module vn_adapt_sched
     end
   end
 
+  logic [VIDX_W-1:0] mimo_dtarget_d;
+  logic [VIDX_W-1:0] bfly_dtarget_d;
+
+  assign mimo_dtarget_d = short_acq ? acq_vidx_i + VIDX_W'(MIMO_LEAD) : mimo_dtarget_q;
+  assign bfly_dtarget_d = short_acq ? acq_vidx_i + VIDX_W'(BFLY_LEAD) : bfly_dtarget_q;
+
   always_ff @(posedge clk_i) begin
-    if (short_acq) begin
-      mimo_dtarget_q <= acq_vidx_i + VIDX_W'(MIMO_LEAD);
-      bfly_dtarget_q <= acq_vidx_i + VIDX_W'(BFLY_LEAD);
+    mimo_dtarget_q <= mimo_dtarget_d;
+    bfly_dtarget_q <= bfly_dtarget_d;
+  end
+
+  // targets against the index of the next vector of each filter, a clock ahead
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mimo_match_q   <= 1'b0;
+      bfly_match_q   <= 1'b0;
+      mirror_match_q <= 1'b0;
+      mimo_dmatch_q  <= 1'b0;
+      bfly_dmatch_q  <= 1'b0;
+    end else begin
+      mimo_match_q   <= mimo_target_d == rs_next_d;
+      bfly_match_q   <= bfly_match_d;
+      mirror_match_q <= mirror_target_d == bf_next_d;
+      mimo_dmatch_q  <= mimo_dtarget_d == rs_next_d;
+      bfly_dmatch_q  <= bfly_dtarget_d == bf_next_d;
     end
   end
 
@@ -356,10 +398,10 @@ module vn_adapt_sched
   } vn_mask_t;
 
   vn_mask_t mask_q;
+  vn_mask_t mask_d;
 
-  always_ff @(posedge clk_i) begin
-    if (upd_valid_i) begin
-      mask_q <= '{
+  assign mask_d = upd_valid_i ?
+      '{
           bfly_narrow: upd_i.auto_mode && upd_i.stage != STAGE_DD,
           mimo_narrow: upd_i.auto_mode && upd_i.stage != STAGE_DD,
           mimo_dd: upd_i.auto_mode && upd_i.stage == STAGE_DD,
@@ -367,22 +409,29 @@ module vn_adapt_sched
           mimo_taps: upd_i.acq_mimo_taps,
           acq_cross: upd_i.acq_mimo_cross,
           dd_cross: upd_i.mimo_dd_cross
-      };
+      }
+      : mask_q;
+
+  // the butterfly's mask in the same copies as the select: a tap keeps its increment unless
+  // the mask is narrow and the tap lies outside it
+  (* keep *) logic [BFLY_FILTERS-1:0][BFLY_TAPS_MAX-1:0] bfly_keep_q;
+
+  always_ff @(posedge clk_i) begin
+    mask_q <= mask_d;
+    for (int f = 0; f < BFLY_FILTERS; f++) begin
+      for (int k = 0; k < BFLY_TAPS_MAX; k++) begin
+        bfly_keep_q[f][k] <= !mask_d.bfly_narrow ||
+            adapt_tap_kept(k, BFLY_CENTER, 32'(mask_d.bfly_taps));
+      end
     end
   end
-
-  function automatic bit tap_kept(int unsigned k, int unsigned center, int unsigned taps);
-    int unsigned distance;
-    distance = (k > center) ? k - center : center - k;
-    return distance <= (taps >> 1);
-  endfunction
 
   always_comb begin
     for (int f = 0; f < MIMO_FILTERS; f++) begin
       for (int k = 0; k < MIMO_TAPS_MAX; k++) begin
         logic same;
         same = (f / NUM_TRIB) / 2 == (f % NUM_TRIB) / 2;
-        if (mask_q.mimo_narrow && !((same || mask_q.acq_cross) && tap_kept(
+        if (mask_q.mimo_narrow && !((same || mask_q.acq_cross) && adapt_tap_kept(
                 k, MIMO_CENTER, 32'(mask_q.mimo_taps)
             ))) begin
           mimo_inc_o[f][k] = '0;
@@ -395,9 +444,8 @@ module vn_adapt_sched
     end
   end
 
-  // the butterfly applies its mask to the increments of either loop
-  assign bfly_narrow_o = mask_q.bfly_narrow;
-  assign bfly_taps_o   = mask_q.bfly_taps;
+  // the parent applies the mask to the increments of the long loop
+  assign bfly_keep_o = bfly_keep_q;
 
   // mirror of the x filters, read once coef_o shows the vector
   logic mirror_idle;
@@ -425,8 +473,38 @@ module vn_adapt_sched
   `VN_ASSERT(sched_write_from_capture, bfly_wr_valid_o |-> mirror_taken_q && mirror_idle)
 `endif
 
+  // the mask copies hold the mask of the pending update
+`ifndef SYNTHESIS
+  logic [BFLY_FILTERS-1:0][BFLY_TAPS_MAX-1:0] keep_expected;
+
+  always_comb begin
+    for (int f = 0; f < BFLY_FILTERS; f++) begin
+      for (int k = 0; k < BFLY_TAPS_MAX; k++) begin
+        keep_expected[f][k] = !mask_q.bfly_narrow ||
+            adapt_tap_kept(k, BFLY_CENTER, 32'(mask_q.bfly_taps));
+      end
+    end
+  end
+
+  `VN_ASSERT(sched_keep_copies, bfly_sel_q[0][0] |-> bfly_keep_q == keep_expected)
+`endif
+
   `VN_ASSERT_KNOWN(sched_mimo_valid_known, mimo_inc_valid_o)
   `VN_ASSERT_KNOWN(sched_bfly_valid_known, bfly_inc_valid_o)
+  // the compares made a clock ahead agree with the index of each vector that a pending update meets
+  `VN_ASSERT(sched_mimo_match,
+             mimo_pend_q && rs_valid_i && !rs_sor_i |-> mimo_match_q == (rs_idx_i == mimo_target_q))
+  `VN_ASSERT(sched_bfly_match,
+             bfly_pend_q && bf_valid_i && !bf_sor_i |-> bfly_match_q == (bf_idx_i == bfly_target_q))
+  `VN_ASSERT(
+      sched_mirror_match,
+      mirror_pend_q && bf_valid_i && !bf_sor_i |-> mirror_match_q == (bf_idx_i == mirror_target_q))
+  `VN_ASSERT(
+      sched_mimo_dmatch,
+      mimo_dpend_q && rs_valid_i && !rs_sor_i |-> mimo_dmatch_q == (rs_idx_i == mimo_dtarget_q))
+  `VN_ASSERT(
+      sched_bfly_dmatch,
+      bfly_dpend_q && bf_valid_i && !bf_sor_i |-> bfly_dmatch_q == (bf_idx_i == bfly_dtarget_q))
   `VN_ASSERT(sched_one_pending, upd_valid_i |-> !mimo_pend_q && !bfly_pend_q && !mirror_pend_q)
   `VN_ASSERT(sched_mimo_inc_ready, mimo_hit |-> inc_ready_q || inc_valid_i)
   `VN_ASSERT(sched_bfly_inc_ready, bfly_hit |-> inc_ready_q || inc_valid_i)

@@ -37,7 +37,8 @@ module vn_adapt_short
 
     output logic                   inc_valid_o,
     output vn_bfly_acc_t           inc_o,
-    output logic [BFLY_TAPS_W-1:0] taps_o,
+    // the tap mask of the landing update, a copy for each filter: the tap keeps its increment
+    output logic [BFLY_FILTERS-1:0][BFLY_TAPS_MAX-1:0] keep_o,
     output logic         wr_valid_o,
     output vn_bfly_acc_t wr_o
 );
@@ -455,16 +456,32 @@ module vn_adapt_short
     end
   end
 
+  // The mask of the first slot, held as the copies of keep_o. The parent's multiplexers spread
+  // over its whole width, so each filter has its own, which synthesis keeps apart (keep) and
+  // layout places beside that filter's multiplexers.
+  (* keep *) logic [BFLY_FILTERS-1:0][BFLY_TAPS_MAX-1:0] keep_q;
+
+  function automatic logic [BFLY_FILTERS-1:0][BFLY_TAPS_MAX-1:0] keep_of(
+      logic [BFLY_TAPS_W-1:0] taps);
+    for (int f = 0; f < BFLY_FILTERS; f++) begin
+      for (int k = 0; k < BFLY_TAPS_MAX; k++) begin
+        keep_of[f][k] = adapt_tap_kept(k, BFLY_CENTER, 32'(taps));
+      end
+    end
+  endfunction
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_valid_q  <= '0;
       slot_q        <= '0;
+      keep_q        <= keep_of('0);
       commit_q      <= 1'b0;
       commit_auto_q <= 1'b0;
       commit_idx_q  <= '0;
     end else if (clear_i || flush) begin
       slot_valid_q  <= '0;
       slot_q        <= '0;
+      keep_q        <= keep_of('0);
       commit_q      <= 1'b0;
       commit_auto_q <= 1'b0;
       commit_idx_q  <= '0;
@@ -495,6 +512,7 @@ module vn_adapt_short
       end
       slot_valid_q <= valid;
       slot_q       <= slot;
+      keep_q       <= keep_of(slot[0].taps);
       if (init) begin
         commit_q      <= 1'b1;
         commit_auto_q <= commit_auto;
@@ -513,9 +531,9 @@ module vn_adapt_short
     end
   end
 
-  // unmasked, the butterfly's mask is applied with the long loop's
+  // unmasked: the parent applies the mask
   assign inc_o  = data_q[0];
-  assign taps_o = slot_q[0].taps;
+  assign keep_o = keep_q;
 
   assign inc_valid_o = land && slot_q[0].ok;
 
@@ -548,6 +566,7 @@ module vn_adapt_short
   `VN_ASSERT(short_drain_matched, done_q |-> fill < 2'(ENTRIES))
   `VN_ASSERT(short_seq_aligned, err_valid |-> $past(seq_valid, ERR_LATENCY - 1))
   `VN_ASSERT(short_increments_ready, land |-> slot_q[0].filled)
+  `VN_ASSERT(short_keep_copies, keep_q == keep_of(slot_q[0].taps))
   `VN_ASSERT(short_mirror_first, land && slot_q[0].ok && slot_q[0].guarded |->
              !slot_q[0].mirror && mirror_idle)
   `VN_ASSERT(short_write_from_capture, wr_valid_o |-> slot_q[0].captured && mirror_idle)
