@@ -54,7 +54,29 @@ DIE_SIDE_vn_eq_core = 36
 DIE_SIDE_vn_adapt_cal = 285
 DIE_SIDE_vn_adapt_grad = 500
 DIE_SIDE_vn_adapt_short = 510
-DIE_SIDE_vn_adapt = 1500
+DIE_SIDE_vn_adapt = 880
+
+# vn_adapt's own logic has about 99,000 ports, most of them its boxes' pins. On the two pin
+# layers of the platform they need a die of 1,500 um a side, across which a path from port to
+# port cannot meet its share of the clock. With pins on the two upper signal layers too, a die of
+# 880 um a side has 128,092 pin slots, a fifth of them to spare.
+IO_PLACER_H_vn_adapt = M4 M6
+IO_PLACER_V_vn_adapt = M5 M7
+ifneq ($(IO_PLACER_H_$(LAYOUT_UNIT)),)
+export IO_PLACER_H = $(IO_PLACER_H_$(LAYOUT_UNIT))
+export IO_PLACER_V = $(IO_PLACER_V_$(LAYOUT_UNIT))
+endif
+
+# A glue unit whose outputs are wide multiplexers between black boxes has each slice of those
+# outputs placed with the box pins that feed it (pin_groups.tcl): the slice of vn_adapt is one tap
+# of one butterfly filter, with its copies of the select and masks.
+PIN_GROUP_BUSES_vn_adapt = bfly_inc_o bfly_wr_o
+PIN_GROUP_BITS_vn_adapt = 64
+ifneq ($(PIN_GROUP_BUSES_$(LAYOUT_UNIT)),)
+export PRE_IO_PLACEMENT_TCL = $(LAYOUT_DIR)/pin_groups.tcl
+export LAYOUT_PIN_GROUP_BUSES = $(PIN_GROUP_BUSES_$(LAYOUT_UNIT))
+export LAYOUT_PIN_GROUP_BITS = $(PIN_GROUP_BITS_$(LAYOUT_UNIT))
+endif
 
 ifneq ($(DIE_SIDE_$(LAYOUT_UNIT)),)
 export HOLD_REPAIR_PASSES = 6
