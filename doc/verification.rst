@@ -4416,68 +4416,124 @@ per net, under which synthesis builds the buffer trees of wide data nets into th
 the timing as a whole times them as layout will have them. The clock and the asynchronous reset
 nets, which synthesis leaves to layout, are ideal in that timing (Timing constraints, Results).
 
-``make synth`` has not been run in full on the present tree. The rows below are the unit runs of
-``make synth`` run alone on the present tree, with the arguments of ``make synth`` and the same
-scripts, and each netlist timed as a whole by the script of the builds. Slack is in picoseconds.
+One plain ``make synth`` on the present tree took 75 minutes on 8 cores and failed. Every unit
+and the core and both builds meet the clock on the estimate, and vn_adapt, which missed by 7.3 ps
+on the tree before, meets it by 35.1 ps, because the scheduler's landing compares are now made a
+clock ahead. The core and both builds miss the clock in the timing as a whole, which the summary
+takes for their verdict. Slack is in picoseconds; the units are not timed as a whole by
+``make synth``.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Settings
      - Cells
      - Estimate slack
      - Netlist slack
      - Timing as a whole
+   * - vn_ctrl
+     - 59,956
+     - 85.9
+     - 61.1
+     - not run
+   * - vn_ingest
+     - 306,363
+     - 17.0
+     - -134.1
+     - not run
+   * - vn_resampler
+     - 420,936
+     - 2.2
+     - -219.2
+     - not run
+   * - vn_mimo
+     - 1,065,808
+     - 6.7
+     - -264.2
+     - not run
+   * - vn_butterfly
+     - 978,276
+     - 2.0
+     - -346.2
+     - not run
+   * - vn_adapt
+     - 1,252,014
+     - 35.1
+     - -205.6
+     - not run
+   * - vn_foe
+     - 88,800
+     - 23.4
+     - -173.0
+     - not run
+   * - vn_bps
+     - 390,801
+     - 168.3
+     - 51.3
+     - not run
+   * - vn_decide
+     - 32,379
+     - 7.0
+     - -68.0
+     - not run
+   * - vn_stats
+     - 20,616
+     - 34.3
+     - -348.1
+     - not run
+   * - vn_outq
+     - 14,222
+     - 10.7
+     - 343.9
+     - not run
+   * - vn_rdma
+     - 25,368
+     - 1.6
+     - -4.3
+     - not run
    * - vn_wdma
-     - before (round before, as in the table below)
-     - 46,199
-     - 21.1
-     - -933.6
-     - -933.6
-   * - vn_wdma
-     - fan-out limit alone, without the trees of register pins
-     - 49,469
-     - 4
-     - -988.0
-     - -988.0
-   * - vn_wdma
-     - present
      - 51,823
      - 70.5
      - 447.9
-     - 447.9
-   * - vn_bps
-     - trees of register and macro pins alone, without the fan-out limit
-     - 378,157
-     - 139
-     - -48.1
-     - -48.1
-   * - vn_bps
-     - present
-     - 390,801
-     - 168
-     - 51.3
-     - 51.3
-   * - vn_adapt
-     - present
-     - 1,251,688
-     - -7.3
-     - -207.8
      - not run
+   * - vn_sin
+     - 5,585
+     - 16.6
+     - -59.7
+     - not run
+   * - vn_sout
+     - 1,413
+     - 286.8
+     - 359.3
+     - not run
+   * - vn_eq_core
+     - 4,688,721
+     - 89.2
+     - -181.7
+     - -181.7
+   * - vn_eq_mem_top
+     - 4,783,957
+     - 100.2
+     - -131.5
+     - -131.5
+   * - vn_eq_stream_top
+     - 4,709,379
+     - 61.8
+     - -134.8
+     - -134.8
 
-With the trees built, the phase search's window pointer no longer shows (its -25,500 ps of the
-round before), and the worst path of vn_bps as a whole is a product of the distance unit. With the
-trees of register pins but no limit on gate loads, vn_bps kept -48.1 ps on the carrier rotator's
-products, where an inverter drove 21 gates. vn_adapt misses its estimate by 7.3 ps on a path from
-port to port: a bit of the MIMO output vector reaches the scheduler's landing compare (the vector
-index against the pending update's target) and leaves as ``bfly_acq_valid_o``, in the 450 ps that
-the two port delays leave. Making those compares a clock ahead against the next vector's index,
-as the butterfly write select now is, removes them from the path; it was written and not landed,
-because the scheduler's and the engine's layouts could not be run again on it in this round
-(README, Known issues). The core and the two builds have not been synthesized on the present tree.
+The timing as a whole takes wires by fan-out and the clock as ideal, where the estimate takes the
+layout estimate of synthesis, so the two can differ. The core misses by 181.7 ps on the MIMO
+filter's products (a coefficient register through the partial products and a final carry chain of
+about 20 full-adder cells to ``prod_q``), the memory build by 131.5 ps on a product of the
+frequency estimator, and the stream build by 134.8 ps on the MIMO products. Of the core's 741
+failing ends, 281 lie in the MIMO filter (worst -181.7 ps), 264 in the butterfly (-115.8), 125 in
+the resampler (-104.2), 54 in the adaptation engine (-100.2), 14 in the frequency unit (-110.6) and
+3 in ingest (-32.0). Each of these units meets the clock in its own layout (Layout), where repair
+rebuilds such chains. A product split over two registers into the adder tree behind it would
+mend these paths in the RTL; it is not built (README, Known issues).
 
-The round before, on the tree before the short loop's registered history read, without the
+Two rounds before, on the tree before the short loop's registered history read, without the
 fan-out limit and with the timing as a whole taking every net as written:
 
 .. list-table::
@@ -4569,7 +4625,7 @@ The timing as a whole of that table was run with ``tools/synth_whole.tcl`` by ha
 netlist. It found negative slack wherever one register drove many pins through an unbuffered net,
 the worst the phase search window's write pointer (-25,500 ps). On the present tree
 ``vn_adapt_short`` has its history read address formed a clock ahead in registers (Timing
-constraints, Fan-out). A full run of ``make synth`` on the tree before this round (28d1f1d, 73
+constraints, Fan-out). A full run of ``make synth`` on an earlier tree (28d1f1d, 73
 minutes on 8 cores) synthesized the core (4,163,754 cells), the memory build (4,253,051) and the
 stream build (4,192,006), each met on its estimate (53.3, 52.5 and 68.9 ps), and timed them as a
 whole with every net as written: -24,941 ps for the core on the window pointer, -1,072,651 ps
@@ -4601,13 +4657,14 @@ Present constraints
 
 The constraints give every data input a minimum delay of 20 ps and every output a minimum delay of
 -20 ps, and time the release of ``rst_ni`` in every unit (Timing constraints, Port delays and False
-paths). In this round every unit of ``syn/layout/units.txt`` was synthesized and laid out again on
-the present RTL by the rules of ``make pnr`` (its per-unit targets, under make -j with 2 or 4
-cores a run, in place of one plain ``make pnr``), and each row below was read with
-``syn/layout/pnr_report.py``, the reader of ``make pnr``. vn_adapt_sched and vn_adapt (own logic)
-were laid out on the butterfly write select as a register of the scheduler; every other unit's
-RTL is the same as the tree's. Hold buffers are counted among the cells. Slack is in picoseconds,
-area in um2.
+paths). Every unit of ``syn/layout/units.txt`` was synthesized and laid out on the present RTL
+by the rules of ``make pnr`` (its per-unit targets, under make -j with 2 or 4 cores a run, in
+place of one plain ``make pnr``), and the rows below are ``make pnr-summary`` over those runs,
+which passes. vn_adapt (own logic), vn_adapt_sched and vn_adapt_short were laid out last, on the
+kept copies of the butterfly select and tap masks, with the pin groups and the die of 880 um of
+vn_adapt (own logic); the other 52 units were laid out in the round before on RTL that this
+round leaves as it was, and were not run again. Hold buffers are counted among the cells. Slack
+is in picoseconds, area in um2.
 
 .. list-table::
    :header-rows: 1
@@ -4773,15 +4830,15 @@ area in um2.
      - 26.9
      - pass
    * - vn_adapt (own logic)
-     - 213,998
+     - 167,855
      - 0
-     - 126,398
-     - 18,624.2
-     - -1,709.9
-     - 65.4
-     - -843.6
-     - 21.4
-     - FAIL
+     - 84,966
+     - 14,024.7
+     - 59.1
+     - 65.7
+     - 210.0
+     - 23.8
+     - pass
    * - vn_adapt_grad (own logic)
      - 56,858
      - 0
@@ -4803,14 +4860,14 @@ area in um2.
      - 7.4
      - pass
    * - vn_adapt_short (own logic)
-     - 223,991
+     - 224,052
      - 0
-     - 103,849
-     - 24,107.0
-     - 41.8
-     - 46.1
+     - 103,373
+     - 24,044.1
+     - 59.9
+     - 60.6
      - 246.3
-     - 17.2
+     - 17.1
      - pass
    * - vn_deskew
      - 40,232
@@ -4963,14 +5020,14 @@ area in um2.
      - 26.2
      - pass
    * - vn_adapt_sched
-     - 108,392
+     - 98,185
      - 0
-     - 53,849
-     - 9,559.1
-     - 117.0
-     - 65.9
-     - 278.2
-     - 26.5
+     - 42,503
+     - 8,781.0
+     - 165.4
+     - 64.1
+     - 310.9
+     - 20.6
      - pass
    * - vn_adapt_snap
      - 67,377
@@ -5174,23 +5231,48 @@ area in um2.
      - pass
 
 
-vn_adapt (own logic) misses setup by 1,709.9 ps at the slow and 843.6 ps at the fast corner, with
-every net routed and no router DRC violation; hold is met (65.4 and 21.4 ps). Its worst path
-after global routing (-1,932.4 ps) starts at the box pin of the scheduler's butterfly write
-select, which the layout takes as an input port 1,000 ps after the clock, and runs through a chain
-of buffers and inverters across the die of 1,500 um to the select of the butterfly increment and
-write buses at the unit's output ports, 2,373 ps from port to port against the 450 ps that the two
-port delays leave. In the run of the round before, with the select formed by a compare in the
-engine's own logic, the slow corner missed by 2,684 ps after the clock tree. The select is now a
-register, but of the scheduler, whose pin the unit layout takes as a port. Copies of that register
-in the engine's own logic, each beside the output pins it drives, would leave the tree 1,450 ps;
-they are not built (README, Known issues), and ``make pnr`` fails on this unit.
+vn_adapt (own logic) meets setup by 59.1 ps at the slow corner, where the run of the round before
+missed by 1,709.9 ps: there the butterfly write select entered as a single box pin of the
+scheduler, which the layout takes as an input port 1,000 ps after the clock, and a chain of
+buffers and inverters carried it across a die of 1,500 um to the multiplexers of the butterfly
+increment and write buses, 2,373 ps from port to port against the 450 ps that the two port delays
+leave. Three runs on the present RTL, each read with ``syn/layout/pnr_report.py``:
 
-The first run of vn_adapt (own logic) in this round was stopped by the out-of-memory killer in its
-clock tree step at 12.1 GB, beside the butterfly's layout. A first batch of runs stopped on a full
+.. list-table::
+   :header-rows: 1
+
+   * - Floorplan of vn_adapt (own logic)
+     - Setup WC
+     - Setup BC
+     - Worst path
+   * - die 1,500 um, pins on M4 and M5
+     - -584.5
+     - -187.1
+     - a tap's select and mask pins through its multiplexers to ``bfly_inc_o``
+   * - die 1,500 um, pins on M4 and M5, pin groups
+     - -138.6
+     - 61.4
+     - ``bfly_wr_valid_o`` from the scheduler's valid; the vector index handed to the boxes
+   * - die 880 um, pins on M4 to M7, pin groups (present)
+     - 59.1
+     - 210.0
+     - ``bfly_wr_valid_o`` from the scheduler's valid
+
+The copies alone left each tap's pins wherever the pin placer put them; the groups place each
+tap's outputs beside its inputs (``layout/pin_groups.tcl``, syn/README.rst), and the smaller die
+shortens the paths between ports that no group holds, the butterfly write strobe and the vector
+index that the engine hands to its boxes among them. In the second run 29 endpoints missed, all
+paths from port to port. Hold is met in all three. Beside ``make test``, the scheduler and output
+multiplexers before and after the copies were compared outside the repository, in simulation on
+the stimuli of ``make test-adapt`` and in a formal comparison (no difference within 19 clocks at
+full width, and proved by induction with the accumulators cut to 2 bits and the short loop's mask modelled); neither is kept.
+
+In the round before, the first run of vn_adapt (own logic) was stopped by the out-of-memory killer
+in its clock tree step at 12.1 GB, beside the butterfly's layout. A first batch of runs stopped on a full
 disk, with vn_mimo's stage databases at 28 GB; the flow rule now deletes them when a run ends
 (``tools/README.rst``), and those units were run again. vn_mimo and vn_butterfly, each over a
 million cells after layout, took 18.6 and 17.9 GB at their largest, and vn_adapt (own logic) 15.2 GB.
+On the die of 880 um, vn_adapt (own logic) takes 4.8 GB and 14 minutes.
 
 The layouts of vn_adapt_sched and vn_resampler run at 2% and 25% utilization for their ports
 (``syn/layout/config.mk``). The butterfly gradient engine of the short loop is a box of
@@ -5199,8 +5281,29 @@ vn_adapt_short and is laid out only at its default parameters, in vn_adapt_grad_
 Netlist checks
 --------------
 
-The proofs of ``make pnr-equiv`` below are of the layouts of the round before. The layouts of this
-round have not been proved.
+Every present layout of the 55 units (Layout) was run through ``make pnr-equiv-<unit>``, one unit
+at a time with 2 threads, and each verdict below was read from the unit's ``verdict`` file. The
+rows of the first table after these are of earlier layouts and are kept for their history.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Units
+     - Result
+   * - vn_adapt (own logic, compared at its box pins), vn_adapt_sched and vn_adapt_short (own
+       logic), laid out last
+     - equivalent in 485 s, 9 s and 202 s
+   * - the other 52 units, laid out before the last change of the adaptation engine, but for
+       vn_adapt_cal_image and vn_adapt_err; the own logic of units with black boxes compared at
+       their box pins
+     - equivalent, 1 s to 706 s each (vn_mimo 631 s, vn_butterfly 706 s)
+   * - vn_adapt_cal_image
+     - undecided within the budget (3,068 s), so not proved
+   * - vn_adapt_err
+     - not decided: its run (budget 3,600 s) was cut off by a restart of the machine before it
+       ended, and the layout folder went with it, so it was not run again; an earlier layout of
+       this unit gave no answer within 3,088 s
 
 These checks run outside CI, beside layout. ``make pnr-equiv-<unit>`` proves the routed netlist of
 a unit equal to its RTL, with the RAM macros compared at their pins, and only a proof counts. A
@@ -5265,7 +5368,7 @@ test that cuts a record short fails instead.
      - ``make pnr-equiv-<unit>``
    * - Routed netlist equal to its RTL, the own logic of vn_eq_mem_top, vn_eq_stream_top,
        vn_adapt_cal and vn_adapt_short
-     - not run on the present layouts
+     - not run on the layouts of this table; proved on the present ones (table above)
      - ``make pnr-equiv-<unit>``
    * - Start from unknown state, memory and stream build
      - every control output known on all 72 clocks after reset, through 4 writes and 7 reads. A

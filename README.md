@@ -177,9 +177,9 @@ Each figure is described in the verification plan with the tree it was measured 
 | Acquisition of the same draws by the double-precision twin, stage 0 on | at least 196 of 200 | Not met: 126 of 200 (16-QAM 88, 64-QAM 38) | `make acquisition-twin ACQ_CASES=200 ACQ_JOBS=2 ACQ_TWIN_SETTINGS='{"cal": 1}'` |
 | Symbol count within one of samples divided by the true ratio: short records at +100 to +220 ppm, held and with HOLD clear; HOLD clear with TARGET near either end up to 240 ppm | every record | Met in both builds | `make test-pull_count-<build>`, `make test-pull_count_walk-<build>`, `make test-pull_count_ends-<build>` |
 | Symbol count within one in the model, 1,200 records of four classes (symbols joined by straight lines, clean, noisy, impaired) at up to 230 ppm, HOLD clear at five targets and HOLD set | every record | Met, 1,200 of 1,200 at every target and with HOLD set | `make count-study` |
-| Setup slack, ASAP7 slow corner, 2,500 ps, synthesis estimate and timing as a whole | 0 ps or more | Not met: vn_adapt -7.3 ps on its estimate, the one unit run on the present tree with vn_wdma (70.5 ps) and vn_bps (168 ps); the core and both builds not synthesized on the present tree (verification plan, Synthesis) | `make synth` |
-| Layout: routed, no DRC violation, no negative setup or hold slack at both corners, the builds unit by unit (55 units of `syn/layout/units.txt`, the large units by their submodules, each unit's own logic with its submodules as black boxes) | every unit | Not met: 54 of 55 units met on the present RTL, all laid out again in this round; vn_adapt (own logic) misses setup by 1,709.9 ps, so `make pnr` fails (verification plan, Layout) | `make pnr` |
-| Routed netlist equal to its RTL | every laid-out unit | Not run on the layouts of this round; of the round before's 25 layouts of the then present RTL, 23 proved and vn_adapt_grad_bfly not run (verification plan, Netlist checks) | `make pnr-equiv-<unit>` |
+| Setup slack, ASAP7 slow corner, 2,500 ps, synthesis estimate and timing as a whole | 0 ps or more | Not met: every unit, the core and both builds meet on the estimate (vn_adapt 35.1 ps, the core 89.2 ps); the core and both builds miss in the timing as a whole by 181.7, 131.5 and 134.8 ps on product paths (verification plan, Synthesis) | `make synth` |
+| Layout: routed, no DRC violation, no negative setup or hold slack at both corners, the builds unit by unit (55 units of `syn/layout/units.txt`, the large units by their submodules, each unit's own logic with its submodules as black boxes) | every unit | Met: all 55 units pass on the present RTL, vn_adapt (own logic) at 59.1 ps setup; 52 were laid out before the last change of the adaptation engine, which left their RTL as it was (verification plan, Layout) | `make pnr` |
+| Routed netlist equal to its RTL | every laid-out unit | Not met: 53 of the 55 present layouts proved; vn_adapt_cal_image undecided within the budget (3,068 s), vn_adapt_err's run cut off before it ended (verification plan, Netlist checks) | `make pnr-equiv-<unit>` |
 | Fixed-point loss of the chain against the twin, steady state | at most 0.3 dB | at most 0.028 dB | `make noise-budget` |
 | Fixed-point loss of each unit against its share | within its share | Not met: the ingest gain stage 0.0202 dB against 0.02 dB | `make noise-budget` |
 | Loss of the phase-search distance quantization | at most 0.1 dB | at most 0.04 dB | `make test-model` |
@@ -210,12 +210,11 @@ One line each. The verification plan gives the figures and reasons in the sectio
 - The controller and stage 0 drop stale decisions with a 2-bit count of record starts and commits, which four commits within about 15 vectors would wrap.
 - The frequency unit's event fix relies on the adaptation engine's timing, which `foe_event_lag` asserts; a record tag on each event would not.
 - The commit-timing tests sweep exact clocks, so a one-clock shift of the pipeline could let them pass without reaching the fault.
-- `make synth` has not been run in full on the present tree: the core and both builds are not synthesized, so the paths across unit borders have no timing on it. The last full run, on the tree before, synthesized all three and met on their estimates, with the timing as a whole then taking every net unbuffered (-1,072,651 ps on the reset net). The start from X has not been run on a netlist since the gate testbench's INT_ENABLE mask was corrected.
+- `make synth` fails: the core and both builds miss the clock in the timing as a whole by up to 181.7 ps, on products of the MIMO filter, butterfly, resampler, adaptation engine and frequency unit (741 ends in the core), which meet it on the synthesis estimate and in their unit layouts. Products split over two registers would mend them and are not built. The start from X has not been run on a netlist since the gate testbench's INT_ENABLE mask was corrected.
 - The timing as a whole takes the asynchronous reset nets as ideal, as synthesis leaves their trees to layout; the release of the reset is timed only in the unit layouts, each against its port delays.
-- vn_adapt's own logic misses setup by 1,709.9 ps in its unit layout (best of two runs): the butterfly write select, now a register in the scheduler, enters the layout as a box pin with 1,000 ps of input delay and crosses the 1,500 um die to thousands of output pins in 2,373 ps against 450 ps. Copies of the select register in the engine's own logic beside the output pins would be the mend, not made. `make pnr` fails on it.
-- vn_adapt misses its synthesis estimate by 7.3 ps on a path from the MIMO vector ports through the scheduler's landing compare to `bfly_acq_valid_o`; making the compares a clock ahead was written and not landed, because the scheduler's and the engine's layouts could not be run again on it.
 - A record that starts while the previous record's pull-in passes run (within about 40 clocks of that record's pull-in end) lets those passes go on under its own settings: they meet its first lag pass and fire `pull_pass_one`, and can read past the last entry of the sub-block store, so `phase_o` is unknown for 4 clocks. The routed netlist of vn_ted_pull is therefore proved equal to its RTL only with that value taken as any value. `make -C dv/unit/resampler test-ted-follow` fails on it (known failure, outside `make test`); ending those passes at a record start is the mend, not made.
-- Hold repair fills the glue units with buffers (20,948 of 29,323 cells in vn_adapt_cal, 126,398 of 213,998 in vn_adapt's own logic).
+- Hold repair fills the glue units with buffers (20,948 of 29,323 cells in vn_adapt_cal, 84,966 of 167,855 in vn_adapt's own logic).
+- `make pnr` has not been run as one plain command: its per-unit targets ran under make -j, and 52 of the 55 layouts predate the last change of the adaptation engine, which left their RTL as it was.
 - The ingest gain stage saturates at 12 bits and exceeds its noise share by 0.0002 dB.
 - The model's closed loops fall short of the twin by more than 0.3 dB (`test_loops.TwinTest`, an expected failure).
 - One read skew of 400 (case 186, X) lies 0.226 symbol off, beyond the specification's 0.18.
