@@ -75,8 +75,10 @@ read_rtl {*}$read_words {*}$files
 if {[llength $resets] > 0} { set_reset_inputs $resets }
 foreach sdc $sdcs { read_sdc $sdc }
 # Wide data nets get their buffer trees in synthesis rather than in layout, so that the written
-# netlist carries them and its timing as a whole (synth_whole.tcl) times them as built.
-set_layout_estimate -figures {pin_trees 8}
+# netlist carries them and its timing as a whole (synth_whole.tcl) times them as built. That
+# timing takes wires by fan-out alone and ran up to 300 ps later than the layout estimate on the
+# carry chains of products, so synthesis aims at 85% of the period.
+set_layout_estimate -figures {pin_trees 8 aim 0.85}
 set_thread_count $threads
 
 synthesize

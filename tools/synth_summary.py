@@ -72,14 +72,18 @@ def parse_paths(lines):
 def parse_estimate(lines, top):
     """Worst path over all modules; a module that is built once for several instances is
     timed at its own borders, so its paths carry its name."""
-    module_pattern = re.compile(r"^Module (\S+): period")
+    module_pattern = re.compile(r"^Module (\S+): period ([0-9.]+), of which the aim leaves ([0-9.]+) unused$")
     path_pattern = re.compile(r"^Path from (\S+) to (\S+): starts at .*, slack (-?[0-9.]+)$")
     module = None
+    unused = None
     worst = None
     for line in lines:
-        match = module_pattern.match(line)
-        if match:
+        if line.startswith("Module "):
+            match = module_pattern.match(line)
+            if not match:
+                raise ParseError(f"estimate: module line not understood: {line}")
             module = match.group(1)
+            unused = float(match.group(3))
             continue
         match = path_pattern.match(line)
         if not match:
@@ -87,7 +91,9 @@ def parse_estimate(lines, top):
         if module is None:
             raise ParseError("estimate: path before any module")
         prefix = "" if module == top else f"{module}: "
-        path = (float(match.group(3)), prefix + match.group(1), match.group(2))
+        # A path is needed before the share of the period that synthesis aims to leave unused
+        # (tools/synth.tcl), so that share is added back to give the slack at the clock.
+        path = (float(match.group(3)) + unused, prefix + match.group(1), match.group(2))
         if worst is None or path[0] < worst[0]:
             worst = path
     if worst is None:
